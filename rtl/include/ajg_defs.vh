@@ -1,0 +1,74 @@
+// Ajuga-DPU shared constants, included inside module bodies
+
+// FIELD WIDTHS
+localparam AJG_ADDR_W    = 40;   // AXI byte address
+localparam AJG_COORD_W   = 13;   // pixel and line coordinates
+localparam AJG_CAD_W     = 16;   // cadence numerator and denominator
+localparam AJG_PITCH_W   = 16;
+localparam AJG_OFFSET_W  = 32;   // plane 1 offset
+localparam AJG_BAND_W    = 8;    // band index within a frame
+localparam AJG_GROUP_W   = 9;    // source coordinate / 16
+localparam AJG_COLOR_W   = 30;   // 10:10:10 RGB
+localparam AJG_QOS_W     = 4;
+localparam AJG_WM_W      = 8;
+localparam AJG_SLACK_W   = 16;
+localparam AJG_LEN_W     = 3;    // beats minus one, at most 8 beats
+localparam AJG_BEAT_W    = 256;
+localparam AJG_WORD_W    = 32;   // transpose buffer word
+localparam AJG_SUBBANKS  = 8;
+localparam AJG_BANK_LINES = 16;
+localparam AJG_AXI_ID_W  = 3;
+localparam AJG_TAG_W     = 6;    // {id, slot}
+localparam AJG_CNT_W     = 13;   // outstanding beats of one bank
+
+// PIPELINE CONSTANTS
+localparam AJG_D          = 16;  // DE to pixel output, every mode
+localparam AJG_L          = 16;  // band deadline lead before the first window slot
+localparam AJG_TRD_LAT    = 4;   // DE to trd output
+localparam AJG_CVT_LAT    = 8;   // trd output to cvt output
+localparam AJG_OUT_LAT    = AJG_D - AJG_TRD_LAT - AJG_CVT_LAT;
+localparam AJG_TBUF_RD_LAT = 2;  // read enable to read data
+localparam AJG_LOCK_DELAY = 4;   // lock pulse to frame start
+localparam AJG_MIN_H_TOTAL = 128;
+
+// PIXEL FORMATS
+localparam [2:0] AJG_FMT_RGB565      = 3'd0;
+localparam [2:0] AJG_FMT_ARGB8888    = 3'd1;
+localparam [2:0] AJG_FMT_ARGB2101010 = 3'd2;
+localparam [2:0] AJG_FMT_NV12        = 3'd3;
+localparam [2:0] AJG_FMT_P010        = 3'd4;
+
+// LAYOUTS
+localparam AJG_LAYOUT_LINEAR = 1'b0;
+localparam AJG_LAYOUT_TILE32 = 1'b1;
+
+// ROTATIONS
+localparam [1:0] AJG_ROT_0   = 2'd0;
+localparam [1:0] AJG_ROT_90  = 2'd1;
+localparam [1:0] AJG_ROT_180 = 2'd2;
+localparam [1:0] AJG_ROT_270 = 2'd3;
+
+// COLOR MATRICES
+localparam [1:0] AJG_CSC_709_LIMITED  = 2'd0;
+localparam [1:0] AJG_CSC_709_FULL     = 2'd1;
+localparam [1:0] AJG_CSC_2020_LIMITED = 2'd2;
+localparam [1:0] AJG_CSC_2020_FULL    = 2'd3;
+
+// FRAME LOCK MODES
+localparam [1:0] AJG_LOCK_OFF    = 2'd0;
+localparam [1:0] AJG_LOCK_MASTER = 2'd1;
+localparam [1:0] AJG_LOCK_SLAVE  = 2'd2;
+
+// AXI
+localparam [1:0] AJG_RESP_OKAY   = 2'b00;
+localparam [1:0] AJG_RESP_SLVERR = 2'b10;
+localparam [1:0] AJG_RESP_DECERR = 2'b11;
+localparam [2:0] AJG_ARSIZE_32B  = 3'b101;
+localparam [1:0] AJG_BURST_INCR  = 2'b01;
+localparam [3:0] AJG_ARCACHE     = 4'b0011;
+
+// BANK STATES
+localparam [1:0] AJG_BANK_FREE = 2'd0;
+localparam [1:0] AJG_BANK_FILL = 2'd1;
+localparam [1:0] AJG_BANK_FULL = 2'd2;
+localparam [1:0] AJG_BANK_READ = 2'd3;

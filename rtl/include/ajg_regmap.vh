@@ -1,0 +1,109 @@
+// Ajuga-DPU register offsets and fields, included inside module bodies
+
+// REGISTER OFFSETS
+localparam [11:0] AJG_REG_ID              = 12'h000;
+localparam [11:0] AJG_REG_CAPS            = 12'h004;
+localparam [11:0] AJG_REG_CTRL            = 12'h008;
+localparam [11:0] AJG_REG_COMMIT          = 12'h00C;
+localparam [11:0] AJG_REG_STATUS          = 12'h010;
+localparam [11:0] AJG_REG_INT_STATUS      = 12'h014;
+localparam [11:0] AJG_REG_INT_ENABLE      = 12'h018;
+localparam [11:0] AJG_REG_ERR_INFO        = 12'h01C;
+localparam [11:0] AJG_REG_ERR_ADDR_LO     = 12'h020;
+localparam [11:0] AJG_REG_ERR_ADDR_HI     = 12'h024;
+localparam [11:0] AJG_REG_FRAME_CRC       = 12'h028;
+localparam [11:0] AJG_REG_UNDERFLOW_COUNT = 12'h02C;
+localparam [11:0] AJG_REG_MIN_SLACK       = 12'h030;
+localparam [11:0] AJG_REG_FIRST_SLACK     = 12'h034;
+localparam [11:0] AJG_REG_FRAME_COUNT     = 12'h038;
+localparam [11:0] AJG_REG_SRC0_BASE_LO    = 12'h040;
+localparam [11:0] AJG_REG_SRC0_BASE_HI    = 12'h044;
+localparam [11:0] AJG_REG_SRC1_BASE_LO    = 12'h048;
+localparam [11:0] AJG_REG_SRC1_BASE_HI    = 12'h04C;
+localparam [11:0] AJG_REG_PLANE1_OFFSET   = 12'h050;
+localparam [11:0] AJG_REG_PITCH           = 12'h054;
+localparam [11:0] AJG_REG_FMT             = 12'h058;
+localparam [11:0] AJG_REG_LAYOUT          = 12'h05C;
+localparam [11:0] AJG_REG_ROT             = 12'h060;
+localparam [11:0] AJG_REG_CSC_MODE        = 12'h064;
+localparam [11:0] AJG_REG_SRC_X           = 12'h068;
+localparam [11:0] AJG_REG_SRC_Y           = 12'h06C;
+localparam [11:0] AJG_REG_SRC_W           = 12'h070;
+localparam [11:0] AJG_REG_SRC_H           = 12'h074;
+localparam [11:0] AJG_REG_WIN_X           = 12'h078;
+localparam [11:0] AJG_REG_WIN_Y           = 12'h07C;
+localparam [11:0] AJG_REG_H_TOTAL         = 12'h080;
+localparam [11:0] AJG_REG_H_ACTIVE_START  = 12'h084;
+localparam [11:0] AJG_REG_H_ACTIVE        = 12'h088;
+localparam [11:0] AJG_REG_V_TOTAL         = 12'h08C;
+localparam [11:0] AJG_REG_V_ACTIVE_START  = 12'h090;
+localparam [11:0] AJG_REG_V_ACTIVE        = 12'h094;
+localparam [11:0] AJG_REG_CADENCE_NUM     = 12'h098;
+localparam [11:0] AJG_REG_CADENCE_DEN     = 12'h09C;
+localparam [11:0] AJG_REG_PREFETCH_LINE   = 12'h0A0;
+localparam [11:0] AJG_REG_LATCH_LINE      = 12'h0A4;
+localparam [11:0] AJG_REG_BG_COLOR        = 12'h0A8;
+localparam [11:0] AJG_REG_FILL_COLOR      = 12'h0AC;
+localparam [11:0] AJG_REG_QOS_LEVEL       = 12'h0B0;
+localparam [11:0] AJG_REG_QOS_WM          = 12'h0B4;
+
+// ID AND VERSION
+localparam [15:0] AJG_ID_MAGIC   = 16'h414A;
+localparam [15:0] AJG_ID_VERSION = 16'h0100;
+
+// CTRL FIELDS
+localparam AJG_CTRL_ENABLE     = 0;
+localparam AJG_CTRL_BUF_SEL    = 1;
+localparam AJG_CTRL_LOCK_LSB   = 4;
+localparam AJG_CTRL_LOCK_MSB   = 5;
+
+// STATUS FIELDS
+localparam AJG_STATUS_ACTIVE_BUF     = 0;
+localparam AJG_STATUS_COMMIT_PENDING = 1;
+localparam AJG_STATUS_COMMIT_REJECT  = 2;
+localparam AJG_STATUS_IDLE           = 3;
+localparam AJG_STATUS_LOCKED         = 4;
+localparam AJG_STATUS_FRAME_FAILED   = 5;
+localparam AJG_STATUS_RUNNING        = 6;
+localparam AJG_STATUS_CAUSE_LSB      = 16;
+localparam AJG_STATUS_CAUSE_MSB      = 23;
+
+// COMMIT CHECK CAUSES, bit positions within STATUS.REJECT_CAUSE
+localparam AJG_CHECK_OUT_W    = 0;
+localparam AJG_CHECK_OUT_H    = 1;
+localparam AJG_CHECK_WINDOW   = 2;
+localparam AJG_CHECK_LINES    = 3;
+localparam AJG_CHECK_TIMING   = 4;
+localparam AJG_CHECK_CODES    = 5;
+localparam AJG_CHECK_ALIGN    = 6;
+localparam AJG_CHECK_LOCK     = 7;
+localparam AJG_CHECKS         = 8;
+
+// INTERRUPT BITS
+localparam AJG_INT_FRAME_END    = 0;
+localparam AJG_INT_LATCHED      = 1;
+localparam AJG_INT_COMMIT_REJECT = 2;
+localparam AJG_INT_UNDERFLOW    = 3;
+localparam AJG_INT_AXI_ERROR    = 4;
+localparam AJG_INT_LOCK_LOST    = 5;
+localparam AJG_INT_IDLE         = 6;
+localparam AJG_INTS             = 7;
+
+// ERR_INFO FIELDS
+localparam AJG_ERR_RESP_LSB  = 0;
+localparam AJG_ERR_RESP_MSB  = 1;
+localparam AJG_ERR_BAND_LSB  = 8;
+localparam AJG_ERR_BAND_MSB  = 15;
+localparam AJG_ERR_VALID     = 31;
+
+// ROT FIELDS
+localparam AJG_ROT_LSB    = 0;
+localparam AJG_ROT_MSB    = 1;
+localparam AJG_ROT_MIRROR = 4;
+
+// QOS FIELDS
+localparam AJG_QOS_LEVEL0_LSB = 0;
+localparam AJG_QOS_LEVEL1_LSB = 4;
+localparam AJG_QOS_LEVEL2_LSB = 8;
+localparam AJG_QOS_WM1_LSB    = 0;
+localparam AJG_QOS_WM2_LSB    = 8;
