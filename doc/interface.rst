@@ -1,0 +1,768 @@
+Interface specification
+=======================
+
+Ajuga-DPU reads a frame buffer over AXI4, turns it by 0, 90, 180 or 270
+degrees with an optional mirror, converts it to 30-bit RGB and sends two
+pixels per valid cycle to a panel link. Everything runs on one clock,
+``clk``, with one active-low asynchronous reset, ``rst_n``. The pixel rate
+is set by a valid cadence, and the output never sees backpressure.
+
+This note specifies what is seen at the ports and registers. A testbench
+and a reference model can be written from it alone. Numbers that the
+internal design depends on are in the microarchitecture note.
+
+Parameters
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - name
+     - default
+     - meaning
+   * - MAX_LINE
+     - 2160
+     - longest output line in pixels, a multiple of 8 (512 in the layout
+       build)
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - description
+   * - clk
+     - in
+     - 1
+     - core clock, 450 MHz
+   * - rst_n
+     - in
+     - 1
+     - asynchronous reset, active low
+   * - apb_psel, apb_penable, apb_pwrite
+     - in
+     - 1
+     - APB4 control
+   * - apb_paddr
+     - in
+     - 12
+     - byte address, bits 1:0 ignored
+   * - apb_pwdata
+     - in
+     - 32
+     - write data
+   * - apb_pstrb
+     - in
+     - 4
+     - byte strobes of a write
+   * - apb_pprot
+     - in
+     - 3
+     - ignored
+   * - apb_pready
+     - out
+     - 1
+     - low in reset, high otherwise (no wait states)
+   * - apb_prdata
+     - out
+     - 32
+     - read data
+   * - apb_pslverr
+     - out
+     - 1
+     - high with PREADY for an unmapped address
+   * - axi_arvalid, axi_arready
+     - out, in
+     - 1
+     - read address handshake
+   * - axi_araddr
+     - out
+     - 40
+     - byte address, a multiple of 32
+   * - axi_arid
+     - out
+     - 3
+     - ID 0 to 7
+   * - axi_arlen
+     - out
+     - 8
+     - beats minus one, 0 to 7
+   * - axi_arsize
+     - out
+     - 3
+     - always 5 (32 bytes)
+   * - axi_arburst
+     - out
+     - 2
+     - always INCR (1)
+   * - axi_arlock, axi_arcache, axi_arprot
+     - out
+     - 1, 4, 3
+     - always 0, 4'b0011 and 0
+   * - axi_arqos
+     - out
+     - 4
+     - QoS level, see `Quality of service`_
+   * - axi_rvalid, axi_rready
+     - in, out
+     - 1
+     - read data handshake
+   * - axi_rid
+     - in
+     - 3
+     - ID of the beat
+   * - axi_rdata
+     - in
+     - 256
+     - beat data, byte ``n`` of the beat in bits ``8n+7:8n``
+   * - axi_rresp
+     - in
+     - 2
+     - OKAY, SLVERR or DECERR (EXOKAY is taken as OKAY)
+   * - axi_rlast
+     - in
+     - 1
+     - last beat of a burst
+   * - pix_valid
+     - out
+     - 1
+     - a pair of active pixels
+   * - pix_data
+     - out
+     - 60
+     - pixel 0 (even x) in bits 29:0, pixel 1 in bits 59:30; each
+       pixel is R in 29:20, G in 19:10, B in 9:0
+   * - pix_line_start
+     - out
+     - 1
+     - with the first pair of each active line
+   * - pix_frame_start
+     - out
+     - 1
+     - with the first pair of each frame
+   * - frame_lock_in
+     - in
+     - 1
+     - lock pulse from the partner instance
+   * - frame_lock_out
+     - out
+     - 1
+     - lock pulse to the partner instance
+   * - irq
+     - out
+     - 1
+     - level interrupt, ``|(INT_STATUS & INT_ENABLE)``
+
+There is no AXI write channel. ``frame_lock_in`` is synchronous to ``clk``:
+the two instances of a pair share the clock.
+
+Registers
+---------
+
+Every register is 32 bits wide at a word address. A read of an unmapped
+address returns zero with PSLVERR, and a write to one is ignored with
+PSLVERR. Writes to read-only registers are ignored without an error. A
+write takes effect for the bytes whose PSTRB bit is set. Reset values are
+zero unless given.
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - name
+     - access
+     - fields
+   * - 0x000
+     - ID
+     - RO
+     - 31:16 0x414A, 15:0 version 0x0100
+   * - 0x004
+     - CAPS
+     - RO
+     - 15:0 MAX_LINE
+   * - 0x008
+     - CTRL
+     - RW
+     - 0 ENABLE (live), 1 BUF_SEL, 5:4 LOCK_MODE (0 off, 1 master,
+       2 slave, 3 reserved)
+   * - 0x00C
+     - COMMIT
+     - RW
+     - write 1 to bit 0 to commit the shadow copy; reads bit 0 as
+       STATUS.COMMIT_PENDING
+   * - 0x010
+     - STATUS
+     - RO
+     - 0 ACTIVE_BUF, 1 COMMIT_PENDING, 2 COMMIT_REJECTED, 3 IDLE
+       (reset 1), 4 LOCKED, 5 FRAME_FAILED, 6 RUNNING, 23:16
+       REJECT_CAUSE
+   * - 0x014
+     - INT_STATUS
+     - W1C
+     - 0 FRAME_END, 1 LATCHED, 2 COMMIT_REJECT, 3 UNDERFLOW, 4
+       AXI_ERROR, 5 LOCK_LOST, 6 IDLE
+   * - 0x018
+     - INT_ENABLE
+     - RW
+     - one enable per INT_STATUS bit
+   * - 0x01C
+     - ERR_INFO
+     - RO, bit 31 W1C
+     - 1:0 RESP, 15:8 BAND, 31 VALID
+   * - 0x020
+     - ERR_ADDR_LO
+     - RO
+     - burst address bits 31:0
+   * - 0x024
+     - ERR_ADDR_HI
+     - RO
+     - 7:0 burst address bits 39:32
+   * - 0x028
+     - FRAME_CRC
+     - RO
+     - CRC-32 of the last frame sent
+   * - 0x02C
+     - UNDERFLOW_COUNT
+     - RO, write clears
+     - 15:0 frames failed by underflow, saturating
+   * - 0x030
+     - MIN_SLACK
+     - RO
+     - 15:0 signed, smallest band slack of the last frame, in lines
+   * - 0x034
+     - FIRST_SLACK
+     - RO
+     - 15:0 signed, slack of the first band of the last frame
+   * - 0x038
+     - FRAME_COUNT
+     - RO
+     - frames ended since reset, wrapping
+   * - 0x040
+     - SRC0_BASE_LO
+     - RW
+     - frame buffer 0 address bits 31:0
+   * - 0x044
+     - SRC0_BASE_HI
+     - RW
+     - 7:0 frame buffer 0 address bits 39:32
+   * - 0x048
+     - SRC1_BASE_LO
+     - RW
+     - frame buffer 1 address bits 31:0
+   * - 0x04C
+     - SRC1_BASE_HI
+     - RW
+     - 7:0 frame buffer 1 address bits 39:32
+   * - 0x050
+     - PLANE1_OFFSET
+     - RW
+     - chroma plane offset from the base, in bytes
+   * - 0x054
+     - PITCH
+     - RW
+     - 15:0 bytes per row of a plane
+   * - 0x058
+     - FMT
+     - RW
+     - 2:0 format: 0 RGB565, 1 ARGB8888, 2 ARGB2101010, 3 NV12, 4 P010
+   * - 0x05C
+     - LAYOUT
+     - RW
+     - 0 layout: 0 LINEAR, 1 TILE32
+   * - 0x060
+     - ROT
+     - RW
+     - 1:0 rotation: 0, 90, 180, 270 degrees clockwise; 4 MIRROR
+   * - 0x064
+     - CSC_MODE
+     - RW
+     - 1:0 matrix: 0 BT.709 limited, 1 BT.709 full, 2 BT.2020 limited,
+       3 BT.2020 full
+   * - 0x068 to 0x074
+     - SRC_X, SRC_Y, SRC_W, SRC_H
+     - RW
+     - 12:0 crop origin and size in source pixels
+   * - 0x078, 0x07C
+     - WIN_X, WIN_Y
+     - RW
+     - 12:0 window origin in the active area
+   * - 0x080 to 0x088
+     - H_TOTAL, H_ACTIVE_START, H_ACTIVE
+     - RW
+     - 12:0 in pixels, even
+   * - 0x08C to 0x094
+     - V_TOTAL, V_ACTIVE_START, V_ACTIVE
+     - RW
+     - 12:0 in lines
+   * - 0x098, 0x09C
+     - CADENCE_NUM, CADENCE_DEN
+     - RW
+     - 15:0 pair slots per cycle as a fraction
+   * - 0x0A0, 0x0A4
+     - PREFETCH_LINE, LATCH_LINE
+     - RW
+     - 12:0 frame line numbers
+   * - 0x0A8, 0x0AC
+     - BG_COLOR, FILL_COLOR
+     - RW
+     - 29:0 RGB, R in 29:20
+   * - 0x0B0
+     - QOS_LEVEL
+     - RW
+     - 3:0 LEVEL0, 7:4 LEVEL1, 11:8 LEVEL2
+   * - 0x0B4
+     - QOS_WM
+     - RW
+     - 7:0 WM1, 15:8 WM2, in lines
+
+Bits not named read as zero and ignore writes.
+
+Shadow and active copies
+------------------------
+
+Every RW register except CTRL.ENABLE, COMMIT and INT_ENABLE is a shadow
+register. A read returns the shadow value. The block works from an active
+copy, which takes all shadow values at once when a commit is applied. Only
+CTRL.ENABLE and INT_ENABLE act directly.
+
+A write of 1 to COMMIT bit 0 runs the commit checks on the shadow values as
+they stand in the cycle in which the write completes. Call that cycle ``W``
+(the cycle with PSEL, PENABLE, PWRITE and PREADY high). A rejected commit
+sets STATUS.COMMIT_REJECTED, REJECT_CAUSE and INT_STATUS.COMMIT_REJECT and
+leaves COMMIT_PENDING as it was. An accepted commit clears COMMIT_REJECTED
+and REJECT_CAUSE and sets COMMIT_PENDING from cycle ``W + 1``.
+
+A pending commit is applied at the latch. The latch happens on the first
+cycle of frame line LATCH_LINE of the active copy, call it ``T``, in every
+frame. A COMMIT that completes in cycle ``T - 1`` or earlier is applied at
+``T``. A COMMIT that completes in cycle ``T`` or later waits for the next
+frame's latch. The active copy takes the shadow values that stand in cycle
+``T``, so a shadow write that completes in ``T - 1`` or earlier is applied,
+including writes made after the COMMIT, and a write in ``T`` or later is
+not. From cycle ``T + 1`` the new values are active, COMMIT_PENDING is clear
+and INT_STATUS.LATCHED is set. STATUS.ACTIVE_BUF shows the BUF_SEL of the
+active copy.
+
+While the timing generator is stopped (STATUS.RUNNING low), an accepted
+COMMIT is applied in cycle ``W + 1`` and a pending one is applied in the
+cycle after the generator stops. The first frame after ENABLE therefore
+runs with the committed settings throughout. The generator starts only once
+a commit has been applied since reset.
+
+Commit checks
+-------------
+
+``OUT_W`` is SRC_H for ROT 90 and 270 and SRC_W otherwise, and ``OUT_H`` is
+the other size. A commit is rejected when any check fails, and each failed
+check sets its bit of REJECT_CAUSE.
+
+.. list-table::
+   :header-rows: 1
+
+   * - bit
+     - check
+   * - 0
+     - OUT_W is even, nonzero and at most MAX_LINE
+   * - 1
+     - OUT_H is nonzero
+   * - 2
+     - WIN_X is even, WIN_X + OUT_W <= H_ACTIVE, WIN_Y + OUT_H <= V_ACTIVE
+   * - 3
+     - 1 <= LATCH_LINE < PREFETCH_LINE < V_ACTIVE_START + WIN_Y
+   * - 4
+     - H_TOTAL, H_ACTIVE_START and H_ACTIVE even; H_TOTAL >= 128;
+       H_ACTIVE >= 2; H_ACTIVE_START + H_ACTIVE <= H_TOTAL; V_ACTIVE >= 1;
+       V_ACTIVE_START + V_ACTIVE <= V_TOTAL; 1 <= CADENCE_NUM <=
+       CADENCE_DEN
+   * - 5
+     - FMT is 0 to 4 (LAYOUT and CSC_MODE have no invalid codes)
+   * - 6
+     - the selected base and ``base + PLANE1_OFFSET`` (two-plane formats)
+       are multiples of 64 for LINEAR and of 4096 for TILE32, and PITCH
+       is a multiple of 64 for LINEAR and of 128 for TILE32
+   * - 7
+     - LOCK_MODE is not 3
+
+The minimum H_TOTAL of 128 pixels makes every line at least 64 cycles long,
+longer than the output delay D, so LATCH_LINE >= 1 guarantees that the last
+pixels of a frame have left before its successor's settings take effect.
+
+Frame timing
+------------
+
+The timing generator adds CADENCE_NUM to an accumulator every cycle. With
+the accumulator at zero in the first cycle of a frame, a cycle is a pair
+slot when ``acc + CADENCE_NUM >= CADENCE_DEN``, and the accumulator then
+becomes ``acc + CADENCE_NUM - CADENCE_DEN``, or ``acc + CADENCE_NUM``
+otherwise. Slot ``k`` of a frame (from 0) therefore falls in cycle
+``F + ceil((k + 1) * DEN / NUM) - 1``, where ``F`` is the frame's first
+cycle.
+
+A line is ``H_TOTAL / 2`` slots and a frame is V_TOTAL lines. Line 0 starts
+in cycle ``F``, and line ``n`` starts in the cycle after the last slot of
+line ``n - 1``. Slot ``s`` of a line carries pixels ``2s`` and ``2s + 1``.
+It is active when ``H_ACTIVE_START <= 2s < H_ACTIVE_START + H_ACTIVE`` on
+a line from V_ACTIVE_START to ``V_ACTIVE_START + V_ACTIVE - 1``. Its pixels
+have active-area coordinates ``x = 2s - H_ACTIVE_START`` and
+``y = line - V_ACTIVE_START``, and they lie in the window when
+``WIN_X <= x < WIN_X + OUT_W`` and ``WIN_Y <= y < WIN_Y + OUT_H``.
+Inside the window, ``u = x - WIN_X`` and ``v = y - WIN_Y``.
+
+The data enable (DE) of an active slot is internal. Its pair leaves on
+``pix_valid`` exactly ``D = 16`` cycles after the DE, in every format,
+orientation and state of the block. ``pix_line_start`` marks the first
+active pair of each line and ``pix_frame_start`` the first active pair of
+the frame. An active slot always produces a pair, and no other cycle does.
+
+The frame ends in the cycle after its last slot, call it ``E``. In LOCK_MODE
+off and master, ``frame_lock_out`` is high for the one cycle ``E``, and the
+next frame starts at ``F = E + 4``. A frame is therefore
+``ceil(V_TOTAL * H_TOTAL / 2 * DEN / NUM) + 4`` cycles long. The eye panel
+(2,200 x 2,250 total, cadence 33/50) gives 3,750,004 cycles, 120.0 Hz at
+450 MHz. When the generator starts from the stopped state, cycle ``E`` is
+the second cycle after the ENABLE write completes, or the second cycle
+after the first commit is applied, whichever is later.
+
+A testbench finds the DE of any slot from the ``frame_lock_out`` pulse and
+the cadence, and so measures D on every line.
+
+Latch and prefetch
+------------------
+
+The latch is the first cycle of line LATCH_LINE. Prefetch is the first
+cycle of the first line at or after PREFETCH_LINE that follows the latch,
+once a frame. The fetch of the frame's first band starts at prefetch, when
+the reads of a previous frame have drained. A commit whose new LATCH_LINE or
+PREFETCH_LINE lies before the active LATCH_LINE is still applied at the
+active latch, and prefetch then fires on the next line. If a band deadline
+has already passed by then, the frame fails by underflow.
+
+Frame lock
+----------
+
+Both instances of a pair must hold the same timing registers. In master
+mode ``frame_lock_out`` pulses as above. In slave mode ``frame_lock_out``
+stays low, and a pulse is a cycle with ``frame_lock_in`` high.
+
+* A locked slave expects the pulse in its own cycle ``E``. When it comes,
+  the next frame starts at ``E + 4`` and the slave stays locked. When it
+  does not, the slave drops lock, sets INT_STATUS.LOCK_LOST and starts its
+  next frame at ``E + 4`` all the same.
+* An unlocked slave that has seen a pulse during the frame that just ended
+  holds at its cycle ``E`` until the next pulse ``P`` and starts its frame
+  at ``P + 4``, locked. A pulse in its cycle ``E`` itself locks it at
+  once. The hold lasts at most the length of the frame that just ended.
+  Then the slave starts its next frame unlocked and forgets the pulse.
+* An unlocked slave that has seen no pulse runs free, starting each frame
+  at ``E + 4``.
+* When a slave starts from the stopped state it is unlocked and behaves as
+  above.
+
+A master and a slave with the same registers therefore put their first
+active pixels on the same cycle once locked, and a slave locks within two
+frames of pulses starting. STATUS.LOCKED is set while a slave is locked
+and is zero in the other modes. When one instance of a pair is reset or
+disabled alone, its partner slave drops lock at its next frame end, runs
+free and recaptures when pulses return.
+
+Memory formats
+--------------
+
+A surface is read as one plane (RGB formats) or two planes (NV12 and P010).
+The base is SRC1_BASE when BUF_SEL is set, else SRC0_BASE, and plane 1 (the
+chroma plane) starts at ``base + PLANE1_OFFSET``. Both planes use PITCH. An
+element is a pixel of an RGB format, a luma sample of plane 0, or a chroma
+pair (Cb and Cr) of plane 1.
+
+.. list-table::
+   :header-rows: 1
+
+   * - FMT
+     - plane 0 element
+     - plane 1 element
+   * - RGB565
+     - 16 bits: B 4:0, G 10:5, R 15:11
+     - none
+   * - ARGB8888
+     - 32 bits: B 7:0, G 15:8, R 23:16, A 31:24
+     - none
+   * - ARGB2101010
+     - 32 bits: B 9:0, G 19:10, R 29:20, A 31:30
+     - none
+   * - NV12
+     - 8-bit Y
+     - 16 bits: Cb 7:0, Cr 15:8
+   * - P010
+     - 16-bit Y, value in 15:6
+     - 32 bits: Cb 15:0 and Cr 31:16, values in 15:6 of each
+
+Elements are little-endian. With ``e`` the element size in bytes, element
+``(x, y)`` of a plane lies at the plane's start plus:
+
+* LINEAR: ``y * PITCH + x * e``
+* TILE32: ``(y / 32) * 32 * PITCH + (x / 32) * 1024 * e + ((y % 32) / 4) *
+  128 * e + ((x % 32) / 4) * 16 * e + (y % 4) * 4 * e + (x % 4) * e``
+
+A TILE32 surface is thus 32 x 32-element tiles stored row-major, each tile
+made of 4 x 4-element micro-tiles stored row-major. The chroma plane of a
+two-plane format holds chroma element ``(i, j)`` for the luma samples in
+columns ``2i, 2i + 1`` and rows ``2j, 2j + 1``.
+
+Every read lies in a 32-byte block (LINEAR) or micro-tile (TILE32) that
+holds an element the frame needs. A block can be read more than once.
+
+Orientation and window
+----------------------
+
+Mirror flips the crop horizontally before it is turned. With ``u`` and
+``v`` the window coordinates and ``x``, ``y`` the source position relative
+to the crop origin (SRC_X, SRC_Y):
+
+.. list-table::
+   :header-rows: 1
+
+   * - ROT
+     - MIRROR
+     - x
+     - y
+   * - 0
+     - 0
+     - u
+     - v
+   * - 0
+     - 1
+     - SRC_W - 1 - u
+     - v
+   * - 90
+     - 0
+     - v
+     - SRC_H - 1 - u
+   * - 90
+     - 1
+     - SRC_W - 1 - v
+     - SRC_H - 1 - u
+   * - 180
+     - 0
+     - SRC_W - 1 - u
+     - SRC_H - 1 - v
+   * - 180
+     - 1
+     - u
+     - SRC_H - 1 - v
+   * - 270
+     - 0
+     - SRC_W - 1 - v
+     - u
+   * - 270
+     - 1
+     - v
+     - u
+
+ROT 90 matches ffmpeg's ``transpose=clock``, ROT 270 ``transpose=cclock``,
+MIRROR ``hflip`` applied first, and ROT 180 ``hflip,vflip``. The crop origin
+can be odd. Every window pixel shows exactly one source pixel.
+
+Bands
+-----
+
+The block fetches the frame in bands on the source's own 16-line grid. The
+band coordinate is the source x (absolute) for ROT 90 and 270 and the source
+y otherwise. A band is the part of the crop whose band coordinate divided by
+16 is one value, so the first and last bands are short when the crop edge is
+off the grid. Band 0 is the band of window line 0, and band indices rise
+with ``v``. Window line ``v`` is in band ``(v + skip) / 16``, where ``skip``
+is ``first % 16`` when the band coordinate rises with ``v`` and
+``15 - first % 16`` when it falls, and ``first`` is the band coordinate of
+line 0. It rises for ROT 0, for ROT 90 without mirror and for ROT 270 with
+mirror.
+
+The deadline of band ``b`` is ``L = 16`` cycles before the DE of its first
+window slot (the slot at ``u = 0`` of its first window line). The band's
+data must be complete in the buffer by then.
+
+Conversion
+----------
+
+RGB formats are widened to 10 bits by bit replication: a 5-bit component
+``c`` becomes ``{c, c}``, a 6-bit one ``{c, c[5:2]}`` and an 8-bit one
+``{c, c[7:6]}``. ARGB2101010 components are taken as they are. Alpha is
+dropped.
+
+For NV12 and P010, every window pixel at absolute source position
+``(x, y)`` takes its own luma sample ``Y`` (NV12: ``y8 << 2``; P010: bits
+15:6) and chroma from the four nearest chroma elements. Chroma is sited at
+luma column ``2i`` and between luma rows ``2j`` and ``2j + 1``, the MPEG-2
+default.
+
+* Columns: for even ``x``, ``i0 = i1 = x / 2``; for odd ``x``,
+  ``i0 = (x - 1) / 2`` and ``i1 = (x + 1) / 2``.
+* Rows: for even ``y``, the near row is ``jn = y / 2`` and the far row
+  ``jf = y / 2 - 1``; for odd ``y``, ``jn = (y - 1) / 2`` and
+  ``jf = (y + 1) / 2``.
+* An index outside the crop's chroma range is clamped to it. The range is
+  ``SRC_X / 2`` to ``(SRC_X + SRC_W - 1) / 2`` for ``i`` and the same in
+  ``y`` for ``j`` (integer division).
+* Each of Cb and Cr is ``(3 C(i0, jn) + C(i0, jf) + 3 C(i1, jn) +
+  C(i1, jf) + 4) >> 3`` on 10-bit samples (NV12 ``c8 << 2``, P010 bits
+  15:6).
+
+The rule is stated in source coordinates, so it is the same in every
+orientation. For ROT 90 and 270 the vertical filter runs along the output
+line.
+
+The color matrix turns ``(Y, Cb, Cr)`` into RGB with
+``Y' = Y - 64`` (limited range) or ``Y' = Y`` (full range),
+``Cb' = Cb - 512`` and ``Cr' = Cr - 512``:
+
+* ``R = clip((KY * Y' + KRV * Cr' + 2048) >> 12)``
+* ``G = clip((KY * Y' - KGU * Cb' - KGV * Cr' + 2048) >> 12)``
+* ``B = clip((KY * Y' + KBU * Cb' + 2048) >> 12)``
+
+The shift is arithmetic and ``clip`` limits to 0 to 1023. The coefficients
+are the standard values rounded to 12 fractional bits, with the limited
+range scaled by 1023/876 for luma and 1023/896 for chroma.
+
+.. list-table::
+   :header-rows: 1
+
+   * - CSC_MODE
+     - KY
+     - KRV
+     - KGU
+     - KGV
+     - KBU
+   * - 0 BT.709 limited
+     - 4783
+     - 7365
+     - 876
+     - 2189
+     - 8678
+   * - 1 BT.709 full
+     - 4096
+     - 6450
+     - 767
+     - 1917
+     - 7601
+   * - 2 BT.2020 limited
+     - 4783
+     - 6896
+     - 770
+     - 2672
+     - 8799
+   * - 3 BT.2020 full
+     - 4096
+     - 6040
+     - 674
+     - 2340
+     - 7706
+
+Output and frame CRC
+--------------------
+
+An active pixel outside the window shows BG_COLOR. A window pixel shows its
+converted source pixel, or FILL_COLOR in a failed frame as described below.
+
+FRAME_CRC is the CRC-32 of IEEE 802.3 (reflected, polynomial 0x04C11DB7,
+initial value and final XOR 0xFFFFFFFF) over every active pixel of the
+frame in output order, pixel 0 before pixel 1 of each pair. Each pixel is
+taken as the 4 bytes of the little-endian word ``{2'b00, R, G, B}``.
+FRAME_CRC takes the value after the frame's last active pixel has left,
+and INT_STATUS.FRAME_END is set in the same cycle. MIN_SLACK, FIRST_SLACK,
+STATUS.FRAME_FAILED and FRAME_COUNT take the frame's values at or before
+that cycle.
+
+Band slack
+----------
+
+The slack of band ``b`` is the frame line of its first window line minus
+the frame line in which its data became complete. A band that misses its
+deadline has slack -1. MIN_SLACK is the smallest slack of the bands of the
+last frame and FIRST_SLACK the slack of its band 0. Bands after a failure
+are not counted.
+
+Quality of service
+------------------
+
+``axi_arqos`` is LEVEL0 while no band is being filled. While one is, with
+``left`` the frame line of its first window line minus the current frame
+line, it is LEVEL2 when ``left < WM2``, LEVEL1 when ``left < WM1``, and
+LEVEL0 otherwise. The level is taken a few cycles before the request
+appears on AR and is held with it.
+
+AXI reads
+---------
+
+Every burst is INCR with 32-byte beats, at most 8 beats, starts on a
+32-byte boundary and never crosses a 4 KB boundary. At most 8 reads are
+outstanding on each ID and 64 in total. The block accepts beats of
+different IDs interleaved in any order, and the beats of one ID in the
+order of its reads, as AXI requires. ``axi_rready`` can be low at any time.
+Every read the block issues is consumed, even after a failure or a
+disable. AXI reads cannot be abandoned, so the slave must be reset with the
+block, or the block must be disabled and idle (STATUS.IDLE) before its
+reset.
+
+Failures and recovery
+---------------------
+
+A frame fails at band ``b`` when:
+
+* band ``b`` is not complete at its deadline (underflow)
+* a beat read for band ``b`` returns SLVERR or DECERR
+* a pair is due to leave and its data is not ready (also an underflow,
+  a safety net that the deadline check makes rare)
+
+From the failure on, no new read is issued for the frame, outstanding reads
+complete, and the buffer is released. From the first window slot of a line
+of band ``b`` or later (the next window slot when that point has passed),
+every active pixel to the end of the frame shows FILL_COLOR. A pair whose
+data was not ready also shows FILL_COLOR. The next frame starts cleanly at
+its prefetch line, waiting for the drain if it has not finished.
+
+An underflow sets INT_STATUS.UNDERFLOW and counts once a frame in
+UNDERFLOW_COUNT. Every error beat sets INT_STATUS.AXI_ERROR. The first
+error beat while ERR_INFO.VALID is clear is captured in ERR_INFO and
+ERR_ADDR (the burst address, the response and the band), and VALID is set
+until it is written with 1. STATUS.FRAME_FAILED shows whether the last
+frame failed for any reason.
+
+Clearing CTRL.ENABLE in a write that completes in cycle ``W`` stops new
+reads, lets the outstanding ones complete, and shows FILL_COLOR on every
+active pair whose DE is in cycle ``W + 2`` or later, that is every pair on
+``pix_valid`` from cycle ``W + 18`` to the end of the frame. The generator
+stops at the end of that frame. Setting ENABLE again, during that frame or
+later, starts the next frame from line 0. STATUS.IDLE is set when the
+generator is stopped, no read is held or outstanding, and the walker is
+idle, and INT_STATUS.IDLE is set when STATUS.IDLE rises.
+
+Interrupts
+----------
+
+INT_STATUS bits are set by hardware and cleared by writing 1. When a write
+of 1 and a hardware set meet on a bit in the same cycle, the bit stays set.
+``irq`` is high while any enabled bit is set.
+
+Reset
+-----
+
+``rst_n`` resets the whole block, so there is no reset of one clock domain
+alone. The internal reset ends on the second rising edge of ``clk`` after
+``rst_n`` rises. Until then ``apb_pready``, ``axi_arvalid``,
+``axi_rready``, ``pix_valid``, ``frame_lock_out`` and ``irq`` are low. An
+APB transfer in progress waits with PREADY low and completes in the first
+cycle after the internal reset ends, with reset values. The registers take
+their reset values and the generator is stopped until a commit and ENABLE.
+
+Programming notes
+-----------------
+
+* A page flip is a write of BUF_SEL and a COMMIT before the latch line.
+* The first band must be fetched between prefetch and its deadline. A short
+  first band leaves little time before the second band is due, because the
+  fetch of a transposed LINEAR band takes about as long whatever its width.
+  At the eye timing in LINEAR layout, the prefetch lead in lines plus the
+  height of the first band should be at least 25 lines.
