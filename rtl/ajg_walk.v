@@ -36,29 +36,51 @@ module ajg_walk (
     walk_idle
 );
 
+  /* verilator lint_off UNUSEDPARAM */
+  // Shared constants, most of them unused here
   `include "ajg_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
 
-  input  clk;
-  input  rst_n;
-  input  [AJG_ADDR_W-1:0] cfg_base;
-  input  [AJG_OFFSET_W-1:0] cfg_plane1_offset;
-  input  [AJG_PITCH_W-1:0] cfg_pitch;
-  input  [2:0] cfg_fmt;
-  input  cfg_layout;
-  input  [1:0] cfg_rot;
-  input  cfg_mirror;
-  input  cfg_transposed;
-  input  [AJG_COORD_W-1:0] cfg_src_x;
-  input  [AJG_COORD_W-1:0] cfg_src_y;
-  input  [AJG_COORD_W-1:0] cfg_src_w;
-  input  [AJG_COORD_W-1:0] cfg_src_h;
-  input  [AJG_BAND_W-1:0] cfg_band_last;
-  input  tgen_frame_start;
-  input  tgen_prefetch;
-  input  mon_abort;
-  input  [1:0] tbuf_bank_free;
+  localparam OFFSET_W = 32;
+  localparam BASE_LOW_W = OFFSET_W - 1;
+  localparam BASE_HIGH_W = AJG_ADDR_W - BASE_LOW_W;
+  localparam PLANE_LUMA = 1'b0;
+
+  // CONTROL STATES
+  localparam [2:0] ST_IDLE = 3'd0;
+  localparam [2:0] ST_FRAME = 3'd1;  // frame constants settle
+  localparam [2:0] ST_BAND = 3'd2;  // band geometry settles
+  localparam [2:0] ST_WAIT = 3'd3;  // bank of the band not yet free
+  localparam [2:0] ST_RUN = 3'd4;
+
+  // Settle times cover the frame and band stages of ajg_walk_plane.
+  localparam [2:0] FRAME_SETTLE = 3'd2;
+  localparam [2:0] BAND_SETTLE = 3'd4;
+
+  input clk;
+  input rst_n;
+  input [AJG_ADDR_W-1:0] cfg_base;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The chroma plane is not fetched yet, so the offset has no reader.
+  input [AJG_OFFSET_W-1:0] cfg_plane1_offset;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input [AJG_PITCH_W-1:0] cfg_pitch;
+  input [2:0] cfg_fmt;
+  input cfg_layout;
+  input [1:0] cfg_rot;
+  input cfg_mirror;
+  input cfg_transposed;
+  input [AJG_COORD_W-1:0] cfg_src_x;
+  input [AJG_COORD_W-1:0] cfg_src_y;
+  input [AJG_COORD_W-1:0] cfg_src_w;
+  input [AJG_COORD_W-1:0] cfg_src_h;
+  input [AJG_BAND_W-1:0] cfg_band_last;
+  input tgen_frame_start;
+  input tgen_prefetch;
+  input mon_abort;
+  input [1:0] tbuf_bank_free;
   output walk_req_valid;
-  input  axr_req_ready;
+  input axr_req_ready;
   output [AJG_ADDR_W-1:0] walk_req_addr;
   output [AJG_LEN_W-1:0] walk_req_len;
   output walk_req_bank;
@@ -72,5 +94,245 @@ module ajg_walk (
   output walk_band_bank;
   output [AJG_BAND_W-1:0] walk_band_band;
   output walk_idle;
+
+  // FORMAT AND ORIENTATION
+  reg [1:0] walk_bpp_log2;
+
+  always @(*) begin
+    case (cfg_fmt)
+      AJG_FMT_RGB565: walk_bpp_log2 = 2'd1;
+      AJG_FMT_NV12:   walk_bpp_log2 = 2'd0;
+      AJG_FMT_P010:   walk_bpp_log2 = 2'd1;
+      default:        walk_bpp_log2 = 2'd2;
+    endcase
+  end
+
+  wire walk_ascending = cfg_rot == AJG_ROT_0 || (cfg_rot == AJG_ROT_90 && !cfg_mirror) ||
+      (cfg_rot == AJG_ROT_270 && cfg_mirror);
+
+  // LUMA PLANE
+  wire [AJG_GROUP_W-1:0] walk_group_lo;
+  wire [AJG_GROUP_W-1:0] walk_group_hi;
+  wire walk_band_load;
+  wire walk_run_ready;
+  wire walk_run_valid;
+  wire [OFFSET_W-1:0] walk_run_offset;
+  wire [AJG_COORD_W-1:0] walk_run_beats_m1;
+  wire [AJG_COORD_W-1:0] walk_run_x;
+  wire [AJG_COORD_W-1:0] walk_run_y;
+  wire walk_run_last;
+  reg [AJG_GROUP_W-1:0] walk_group_q;
+
+  ajg_walk_plane u_luma (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .walk_plane_base_low  (cfg_base[BASE_LOW_W-1:0]),
+      .walk_plane_pitch     (cfg_pitch),
+      .walk_plane_bpp_log2  (walk_bpp_log2),
+      .walk_plane_tiled     (cfg_layout),
+      .walk_plane_transposed(cfg_transposed),
+      .walk_plane_src_x     (cfg_src_x),
+      .walk_plane_src_y     (cfg_src_y),
+      .walk_plane_src_w     (cfg_src_w),
+      .walk_plane_src_h     (cfg_src_h),
+      .walk_plane_group_lo  (walk_group_lo),
+      .walk_plane_group_hi  (walk_group_hi),
+      .walk_band_group      (walk_group_q),
+      .walk_band_load       (walk_band_load),
+      .walk_plane_flush     (mon_abort),
+      .walk_run_ready       (walk_run_ready),
+      .walk_run_valid       (walk_run_valid),
+      .walk_run_offset      (walk_run_offset),
+      .walk_run_beats_m1    (walk_run_beats_m1),
+      .walk_run_x           (walk_run_x),
+      .walk_run_y           (walk_run_y),
+      .walk_run_last        (walk_run_last)
+  );
+
+  // FRAME AND BAND CONTROL
+  reg [2:0] walk_state_q;
+  reg [2:0] walk_settle_q;
+  reg walk_pending_q;  // prefetch seen, frame not started
+  reg walk_descend_q;
+  reg [AJG_BAND_W-1:0] walk_band_q;
+  reg walk_band_start_q;
+  reg walk_sp_valid_q;
+  reg walk_out_valid_q;
+
+  wire walk_held = walk_sp_valid_q || walk_out_valid_q;
+  wire walk_frame_go = walk_state_q == ST_IDLE && walk_pending_q && !mon_abort &&
+      tbuf_bank_free == 2'b11 && !walk_held;
+  wire walk_band_done = walk_run_valid && walk_run_ready && walk_run_last;
+  wire walk_frame_done = walk_band_done && walk_band_q == cfg_band_last;
+
+  assign walk_band_load = walk_state_q == ST_WAIT && tbuf_bank_free[walk_band_q[0]] && !mon_abort;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) walk_pending_q <= 1'b0;
+    else if (tgen_prefetch) walk_pending_q <= 1'b1;
+    else if (mon_abort || tgen_frame_start || walk_frame_go) walk_pending_q <= 1'b0;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_state_q      <= ST_IDLE;
+      walk_settle_q     <= 3'd0;
+      walk_descend_q    <= 1'b0;
+      walk_band_q       <= {AJG_BAND_W{1'b0}};
+      walk_group_q      <= {AJG_GROUP_W{1'b0}};
+      walk_band_start_q <= 1'b0;
+    end else if (mon_abort) begin
+      walk_state_q      <= ST_IDLE;
+      walk_band_start_q <= 1'b0;
+    end else begin
+      walk_band_start_q <= walk_band_load;
+      case (walk_state_q)
+        ST_IDLE: begin
+          if (walk_frame_go) begin
+            walk_state_q  <= ST_FRAME;
+            walk_settle_q <= FRAME_SETTLE;
+          end
+        end
+        ST_FRAME: begin
+          if (walk_settle_q == 3'd0) begin
+            walk_state_q   <= ST_BAND;
+            walk_settle_q  <= BAND_SETTLE;
+            walk_descend_q <= !walk_ascending;
+            walk_band_q    <= {AJG_BAND_W{1'b0}};
+            walk_group_q   <= walk_ascending ? walk_group_lo : walk_group_hi;
+          end else begin
+            walk_settle_q <= walk_settle_q - 3'd1;
+          end
+        end
+        ST_BAND: begin
+          if (walk_settle_q == 3'd0) walk_state_q <= ST_WAIT;
+          else walk_settle_q <= walk_settle_q - 3'd1;
+        end
+        ST_WAIT: begin
+          if (walk_band_load) walk_state_q <= ST_RUN;
+        end
+        ST_RUN: begin
+          if (walk_frame_done) begin
+            walk_state_q <= ST_IDLE;
+          end else if (walk_band_done) begin
+            walk_state_q  <= ST_BAND;
+            walk_settle_q <= BAND_SETTLE;
+            walk_band_q   <= walk_band_q + 1'b1;
+            walk_group_q  <= walk_descend_q ? walk_group_q - 1'b1 : walk_group_q + 1'b1;
+          end
+        end
+        default: walk_state_q <= ST_IDLE;
+      endcase
+    end
+  end
+
+  // BURST SPLITTER
+  reg [OFFSET_W-1:0] walk_sp_off_q;
+  reg [AJG_COORD_W-1:0] walk_sp_left_q;  // beats of the run still to issue, minus one
+  reg [AJG_COORD_W-1:0] walk_sp_x_q;
+  reg [AJG_COORD_W-1:0] walk_sp_y_q;
+  reg [AJG_GROUP_W-1:0] walk_sp_group_q;
+  reg [AJG_BAND_W-1:0] walk_sp_band_q;
+  reg walk_sp_run_last_q;
+
+  wire walk_adv = !walk_out_valid_q || axr_req_ready;
+
+  // Pieces end on 256-byte boundaries, so a piece never crosses 4 KB.
+  wire [2:0] walk_sp_room_m1 = ~walk_sp_off_q[7:5];
+  wire walk_sp_final = walk_sp_left_q <= {{(AJG_COORD_W - 3) {1'b0}}, walk_sp_room_m1};
+  wire [AJG_LEN_W-1:0] walk_sp_len = walk_sp_final ? walk_sp_left_q[2:0] : walk_sp_room_m1;
+  wire [3:0] walk_sp_room = {1'b0, walk_sp_room_m1} + 4'd1;
+  wire [2:0] walk_sp_x_shift = cfg_layout == AJG_LAYOUT_TILE32 ? 3'd3 - {1'b0, walk_bpp_log2} :
+      3'd5 - {1'b0, walk_bpp_log2};
+  wire [AJG_COORD_W-1:0] walk_sp_x_step = {{(AJG_COORD_W - 4) {1'b0}}, walk_sp_room} <<
+      walk_sp_x_shift;
+  wire [OFFSET_W-9:0] walk_sp_block_next = walk_sp_off_q[OFFSET_W-1:8] + 1'b1;
+
+  assign walk_run_ready = walk_state_q == ST_RUN && walk_adv && (!walk_sp_valid_q || walk_sp_final);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_sp_valid_q    <= 1'b0;
+      walk_sp_off_q      <= {OFFSET_W{1'b0}};
+      walk_sp_left_q     <= {AJG_COORD_W{1'b0}};
+      walk_sp_x_q        <= {AJG_COORD_W{1'b0}};
+      walk_sp_y_q        <= {AJG_COORD_W{1'b0}};
+      walk_sp_group_q    <= {AJG_GROUP_W{1'b0}};
+      walk_sp_band_q     <= {AJG_BAND_W{1'b0}};
+      walk_sp_run_last_q <= 1'b0;
+    end else if (mon_abort) begin
+      walk_sp_valid_q <= 1'b0;
+    end else if (walk_adv) begin
+      if (!walk_sp_valid_q || walk_sp_final) begin
+        walk_sp_valid_q    <= walk_run_valid && walk_run_ready;
+        walk_sp_off_q      <= walk_run_offset;
+        walk_sp_left_q     <= walk_run_beats_m1;
+        walk_sp_x_q        <= walk_run_x;
+        walk_sp_y_q        <= walk_run_y;
+        walk_sp_group_q    <= walk_group_q;
+        walk_sp_band_q     <= walk_band_q;
+        walk_sp_run_last_q <= walk_run_last;
+      end else begin
+        walk_sp_off_q  <= {walk_sp_block_next, 8'h00};
+        walk_sp_left_q <= walk_sp_left_q - {{(AJG_COORD_W - 4) {1'b0}}, walk_sp_room};
+        walk_sp_x_q    <= walk_sp_x_q + walk_sp_x_step;
+      end
+    end
+  end
+
+  // REQUEST REGISTER
+  reg [AJG_ADDR_W-1:0] walk_out_addr_q;
+  reg [AJG_LEN_W-1:0] walk_out_len_q;
+  reg [AJG_COORD_W-1:0] walk_out_x_q;
+  reg [AJG_COORD_W-1:0] walk_out_y_q;
+  reg [AJG_GROUP_W-1:0] walk_out_group_q;
+  reg [AJG_BAND_W-1:0] walk_out_band_q;
+  reg walk_out_last_q;
+
+  // Offsets carry base bits 30:0 and their carry, so only the top bits add here.
+  wire [BASE_HIGH_W-1:0] walk_out_addr_high = cfg_base[AJG_ADDR_W-1:BASE_LOW_W] +
+      {{(BASE_HIGH_W - 1) {1'b0}}, walk_sp_off_q[OFFSET_W-1]};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_out_valid_q <= 1'b0;
+      walk_out_addr_q  <= {AJG_ADDR_W{1'b0}};
+      walk_out_len_q   <= {AJG_LEN_W{1'b0}};
+      walk_out_x_q     <= {AJG_COORD_W{1'b0}};
+      walk_out_y_q     <= {AJG_COORD_W{1'b0}};
+      walk_out_group_q <= {AJG_GROUP_W{1'b0}};
+      walk_out_band_q  <= {AJG_BAND_W{1'b0}};
+      walk_out_last_q  <= 1'b0;
+    end else if (mon_abort) begin
+      walk_out_valid_q <= 1'b0;
+    end else if (walk_adv) begin
+      walk_out_valid_q <= walk_sp_valid_q;
+      walk_out_addr_q  <= {walk_out_addr_high, walk_sp_off_q[BASE_LOW_W-1:0]};
+      walk_out_len_q   <= walk_sp_len;
+      walk_out_x_q     <= walk_sp_x_q;
+      walk_out_y_q     <= walk_sp_y_q;
+      walk_out_group_q <= walk_sp_group_q;
+      walk_out_band_q  <= walk_sp_band_q;
+      walk_out_last_q  <= walk_sp_final && walk_sp_run_last_q;
+    end
+  end
+
+  // OUTPUTS
+  // A held request is withdrawn in the cycle mon_abort rises, because axr
+  // must not take a read for a frame that has already failed.
+  assign walk_req_valid  = walk_out_valid_q && !mon_abort;
+  assign walk_req_addr   = walk_out_addr_q;
+  assign walk_req_len    = walk_out_len_q;
+  assign walk_req_bank   = walk_out_band_q[0];
+  assign walk_req_plane  = PLANE_LUMA;
+  assign walk_req_x      = walk_out_x_q;
+  assign walk_req_y      = walk_out_y_q;
+  assign walk_req_group  = walk_out_group_q;
+  assign walk_req_band   = walk_out_band_q;
+  assign walk_req_last   = walk_out_last_q;
+  assign walk_band_start = walk_band_start_q;
+  assign walk_band_bank  = walk_band_q[0];
+  assign walk_band_band  = walk_band_q;
+  assign walk_idle       = walk_state_q == ST_IDLE && !walk_pending_q && !walk_held;
 
 endmodule
