@@ -1,0 +1,96 @@
+// Frame CRC-32 over two pixels a cycle
+module ajg_out_crc (
+    clk,
+    rst_n,
+    out_valid_s2,
+    out_first_s2,
+    out_last_s2,
+    out_data_s2,
+    out_crc_valid,
+    out_crc
+);
+
+  localparam DATA_W = 64;
+  localparam CRC_W = 32;
+  localparam [CRC_W-1:0] POLY = 32'hEDB88320;  // IEEE 802.3, reflected
+  localparam [CRC_W-1:0] ALL_ONES = {CRC_W{1'b1}};
+
+  input clk;
+  input rst_n;
+  input out_valid_s2;
+  input out_first_s2;
+  input out_last_s2;
+  input [DATA_W-1:0] out_data_s2;
+  output out_crc_valid;
+  output [CRC_W-1:0] out_crc;
+
+  // Bit i of the data is the i-th bit on the wire, LSB of byte 0 first.
+  function [CRC_W-1:0] crc_step;
+    input [CRC_W-1:0] crc_in;
+    input [DATA_W-1:0] data;
+    integer i;
+    reg [CRC_W-1:0] crc;
+    begin
+      crc = crc_in;
+      for (i = 0; i < DATA_W; i = i + 1) begin
+        crc = (crc >> 1) ^ ((crc[0] ^ data[i]) ? POLY : {CRC_W{1'b0}});
+      end
+      crc_step = crc;
+    end
+  endfunction
+
+  localparam [CRC_W-1:0] START_TERM = crc_step(ALL_ONES, {DATA_W{1'b0}});
+
+  // DATA TERM
+  // The data term has no feedback, so it is taken a stage ahead of the state update.
+  reg out_valid_s3;
+  reg out_first_s3;
+  reg out_last_s3;
+  reg [CRC_W-1:0] out_term_s3;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_valid_s3 <= 1'b0;
+      out_first_s3 <= 1'b0;
+      out_last_s3  <= 1'b0;
+    end else begin
+      out_valid_s3 <= out_valid_s2;
+      out_first_s3 <= out_valid_s2 && out_first_s2;
+      out_last_s3  <= out_valid_s2 && out_last_s2;
+    end
+  end
+
+  always @(posedge clk) begin
+    out_term_s3 <= crc_step({CRC_W{1'b0}}, out_data_s2);
+  end
+
+  // STATE UPDATE
+  reg [CRC_W-1:0] out_state_q;
+  reg out_crc_valid_q;
+  reg [CRC_W-1:0] out_crc_q;
+
+  wire [CRC_W-1:0] out_state_term = out_first_s3 ? START_TERM : crc_step(
+      out_state_q, {DATA_W{1'b0}}
+  );
+  wire [CRC_W-1:0] out_state_next = out_state_term ^ out_term_s3;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_state_q     <= ALL_ONES;
+      out_crc_valid_q <= 1'b0;
+      out_crc_q       <= {CRC_W{1'b0}};
+    end else begin
+      out_crc_valid_q <= out_last_s3;
+      if (out_valid_s3) begin
+        out_state_q <= out_state_next;
+      end
+      if (out_last_s3) begin
+        out_crc_q <= ~out_state_next;
+      end
+    end
+  end
+
+  assign out_crc_valid = out_crc_valid_q;
+  assign out_crc = out_crc_q;
+
+endmodule

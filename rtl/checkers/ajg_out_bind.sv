@@ -1,0 +1,16 @@
+// Binds the output checker
+bind ajg_out ajg_out_chk u_out_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .tgen_de(tgen_de),
+    .tgen_de_win(tgen_de_win),
+    .tgen_de_line_first(tgen_de_line_first),
+    .tgen_de_frame_first(tgen_de_frame_first),
+    .tgen_de_frame_last(tgen_de_frame_last),
+    .cvt_pix_valid(cvt_pix_valid),
+    .cvt_pix_empty(cvt_pix_empty),
+    .pix_valid(pix_valid),
+    .pix_line_start(pix_line_start),
+    .pix_frame_start(pix_frame_start),
+    .out_crc_valid(out_crc_valid)
+);
