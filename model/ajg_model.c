@@ -1,0 +1,584 @@
+#include <stdlib.h>
+
+#include "ajg_model.h"
+#include "../sw/ajg_regs.h"
+
+#define ADDR_MASK ((1ull << 40) - 1)
+
+static uint32_t regs[AJG_REG_SPAN / 4];
+
+static uint32_t *frame;        /* expected active area, row-major */
+static size_t frame_capacity;
+static unsigned frame_width;
+static unsigned frame_height;
+static int frame_valid;
+static uint32_t frame_crc;
+
+/* REGISTERS */
+static uint32_t write_mask(unsigned offset)
+{
+    switch (offset) {
+    case AJG_REG_CTRL:
+        return AJG_CTRL_ENABLE | AJG_CTRL_BUF_SEL | AJG_CTRL_LOCK_MODE_MASK;
+    case AJG_REG_INT_ENABLE:
+        return AJG_INT_MASK;
+    case AJG_REG_SRC0_BASE_LO:
+    case AJG_REG_SRC1_BASE_LO:
+    case AJG_REG_PLANE1_OFFSET:
+        return 0xFFFFFFFFu;
+    case AJG_REG_SRC0_BASE_HI:
+    case AJG_REG_SRC1_BASE_HI:
+        return AJG_BASE_HI_MASK;
+    case AJG_REG_PITCH:
+        return AJG_PITCH_MASK;
+    case AJG_REG_FMT:
+        return AJG_FMT_MASK;
+    case AJG_REG_LAYOUT:
+        return AJG_LAYOUT_MASK;
+    case AJG_REG_ROT:
+        return AJG_ROT_ANGLE_MASK | AJG_ROT_MIRROR;
+    case AJG_REG_CSC_MODE:
+        return AJG_CSC_MODE_MASK;
+    case AJG_REG_SRC_X:
+    case AJG_REG_SRC_Y:
+    case AJG_REG_SRC_W:
+    case AJG_REG_SRC_H:
+    case AJG_REG_WIN_X:
+    case AJG_REG_WIN_Y:
+    case AJG_REG_H_TOTAL:
+    case AJG_REG_H_ACTIVE_START:
+    case AJG_REG_H_ACTIVE:
+    case AJG_REG_V_TOTAL:
+    case AJG_REG_V_ACTIVE_START:
+    case AJG_REG_V_ACTIVE:
+    case AJG_REG_PREFETCH_LINE:
+    case AJG_REG_LATCH_LINE:
+        return AJG_COORD_MASK;
+    case AJG_REG_CADENCE_NUM:
+    case AJG_REG_CADENCE_DEN:
+        return AJG_CADENCE_MASK;
+    case AJG_REG_BG_COLOR:
+    case AJG_REG_FILL_COLOR:
+        return AJG_COLOR_MASK;
+    case AJG_REG_QOS_LEVEL:
+        return AJG_QOS_LEVEL_MASK;
+    case AJG_REG_QOS_WM:
+        return AJG_QOS_WM_MASK;
+    default:
+        return 0;
+    }
+}
+
+uint32_t ajg_model_reg(unsigned offset)
+{
+    if (offset >= AJG_REG_SPAN || (offset & 3))
+        return 0;
+    return regs[offset / 4];
+}
+
+void ajg_model_invalidate(void)
+{
+    frame_valid = 0;
+}
+
+void ajg_model_reset(void)
+{
+    unsigned i;
+
+    for (i = 0; i < AJG_REG_SPAN / 4; i++)
+        regs[i] = 0;
+    ajg_model_invalidate();
+}
+
+void ajg_model_set(int offset, int value)
+{
+    unsigned word = (unsigned)offset;
+
+    if (word < AJG_REG_SPAN && !(word & 3))
+        regs[word / 4] = (uint32_t)value & write_mask(word);
+    ajg_model_invalidate();
+}
+
+static unsigned reg_field(unsigned offset, uint32_t mask, unsigned shift)
+{
+    return (ajg_model_reg(offset) & mask) >> shift;
+}
+
+/* GEOMETRY */
+static unsigned rotation(void)
+{
+    return reg_field(AJG_REG_ROT, AJG_ROT_ANGLE_MASK, AJG_ROT_ANGLE_SHIFT);
+}
+
+static int mirrored(void)
+{
+    return (ajg_model_reg(AJG_REG_ROT) & AJG_ROT_MIRROR) != 0;
+}
+
+static int transposed(void)
+{
+    return rotation() == AJG_ROT_90 || rotation() == AJG_ROT_270;
+}
+
+unsigned ajg_model_out_w(void)
+{
+    return ajg_model_reg(transposed() ? AJG_REG_SRC_H : AJG_REG_SRC_W);
+}
+
+unsigned ajg_model_out_h(void)
+{
+    return ajg_model_reg(transposed() ? AJG_REG_SRC_W : AJG_REG_SRC_H);
+}
+
+void ajg_map_window(unsigned rot, int mirror, unsigned width, unsigned height,
+                    unsigned u, unsigned v, unsigned *x, unsigned *y)
+{
+    switch (rot & 3) {
+    case AJG_ROT_0:
+        *x = mirror ? width - 1 - u : u;
+        *y = v;
+        break;
+    case AJG_ROT_90:
+        *x = mirror ? width - 1 - v : v;
+        *y = height - 1 - u;
+        break;
+    case AJG_ROT_180:
+        *x = mirror ? u : width - 1 - u;
+        *y = height - 1 - v;
+        break;
+    default:
+        *x = mirror ? v : width - 1 - v;
+        *y = u;
+        break;
+    }
+}
+
+/* ELEMENTS */
+static unsigned format(void)
+{
+    return ajg_model_reg(AJG_REG_FMT);
+}
+
+static int two_plane(unsigned fmt)
+{
+    return fmt == AJG_FMT_NV12 || fmt == AJG_FMT_P010;
+}
+
+unsigned ajg_element_bytes(unsigned fmt, unsigned plane)
+{
+    switch (fmt) {
+    case AJG_FMT_RGB565:
+        return 2;
+    case AJG_FMT_NV12:
+        return plane ? 2 : 1;
+    case AJG_FMT_P010:
+        return plane ? 4 : 2;
+    default:
+        return 4;
+    }
+}
+
+static uint64_t plane_start(unsigned plane)
+{
+    int buffer = (ajg_model_reg(AJG_REG_CTRL) & AJG_CTRL_BUF_SEL) != 0;
+    unsigned lo = buffer ? AJG_REG_SRC1_BASE_LO : AJG_REG_SRC0_BASE_LO;
+    unsigned hi = buffer ? AJG_REG_SRC1_BASE_HI : AJG_REG_SRC0_BASE_HI;
+    uint64_t base = ((uint64_t)ajg_model_reg(hi) << 32) | ajg_model_reg(lo);
+
+    if (plane)
+        base += ajg_model_reg(AJG_REG_PLANE1_OFFSET);
+    return base & ADDR_MASK;
+}
+
+static uint64_t element_offset(unsigned x, unsigned y, unsigned bytes)
+{
+    uint64_t pitch = ajg_model_reg(AJG_REG_PITCH);
+
+    if (ajg_model_reg(AJG_REG_LAYOUT) == AJG_LAYOUT_LINEAR)
+        return (uint64_t)y * pitch + (uint64_t)x * bytes;
+    return (uint64_t)(y / 32) * 32 * pitch
+         + (uint64_t)(x / 32) * 1024 * bytes
+         + (uint64_t)((y % 32) / 4) * 128 * bytes
+         + (uint64_t)((x % 32) / 4) * 16 * bytes
+         + (uint64_t)(y % 4) * 4 * bytes
+         + (uint64_t)(x % 4) * bytes;
+}
+
+uint64_t ajg_element_addr(unsigned plane, unsigned x, unsigned y)
+{
+    unsigned bytes = ajg_element_bytes(format(), plane);
+
+    return (plane_start(plane) + element_offset(x, y, bytes)) & ADDR_MASK;
+}
+
+uint32_t ajg_element_read(unsigned plane, unsigned x, unsigned y)
+{
+    uint64_t addr = ajg_element_addr(plane, x, y);
+    unsigned bytes = ajg_element_bytes(format(), plane);
+    uint32_t value = 0;
+    unsigned i;
+
+    for (i = bytes; i > 0; i--)
+        value = (value << 8) | ajg_mem_peek(addr + i - 1);
+    return value;
+}
+
+/* TEST IMAGE */
+static uint32_t element_hash(int seed, unsigned buffer, unsigned plane, int x, int y)
+{
+    uint64_t h = ((uint64_t)(uint32_t)seed << 32)
+               | ((uint64_t)(buffer & 1) << 31)
+               | ((uint64_t)(plane & 1) << 30)
+               | ((uint64_t)((uint32_t)x & 0x7FFF) << 15)
+               | ((uint64_t)(uint32_t)y & 0x7FFF);
+
+    h += 0x9E3779B97F4A7C15ull;
+    h = (h ^ (h >> 30)) * 0xBF58476D1CE4E5B9ull;
+    h = (h ^ (h >> 27)) * 0x94D049BB133111EBull;
+    h ^= h >> 31;
+    return (uint32_t)h;
+}
+
+static void write_element(uint64_t addr, uint32_t value, unsigned bytes)
+{
+    unsigned i;
+
+    for (i = 0; i < bytes; i++)
+        ajg_mem_poke(addr + i, (uint8_t)(value >> (8 * i)));
+}
+
+/*
+ * LINEAR rows are filled in whole 64-byte blocks. A byte of a block outside
+ * the crop takes the hash of the element that would hold it in the same row,
+ * so a stray read sees a plausible but distinct value.
+ */
+static void fill_linear_row(int seed, unsigned buffer, unsigned plane,
+                            unsigned x0, unsigned x1, unsigned y)
+{
+    unsigned bytes = ajg_element_bytes(format(), plane);
+    uint64_t row = plane_start(plane) + (uint64_t)y * ajg_model_reg(AJG_REG_PITCH);
+    uint64_t first = (row + (uint64_t)x0 * bytes) & ~63ull;
+    uint64_t last = (row + (uint64_t)(x1 + 1) * bytes + 63) & ~63ull;
+    uint64_t addr;
+
+    for (addr = first; addr < last; addr++) {
+        int64_t offset = (int64_t)(addr - row);
+        int64_t x = offset >= 0 ? offset / bytes : -((-offset + bytes - 1) / bytes);
+        unsigned byte = (unsigned)(offset - x * bytes);
+        uint32_t value = element_hash(seed, buffer, plane, (int)x, (int)y);
+
+        ajg_mem_poke(addr, (uint8_t)(value >> (8 * byte)));
+    }
+}
+
+static void fill_plane(int seed, unsigned buffer, unsigned plane,
+                       unsigned x0, unsigned x1, unsigned y0, unsigned y1)
+{
+    unsigned bytes = ajg_element_bytes(format(), plane);
+    unsigned x, y;
+
+    if (ajg_model_reg(AJG_REG_LAYOUT) == AJG_LAYOUT_LINEAR) {
+        for (y = y0; y <= y1; y++)
+            fill_linear_row(seed, buffer, plane, x0, x1, y);
+        return;
+    }
+
+    for (y = y0 & ~31u; y <= (y1 | 31u); y++)
+        for (x = x0 & ~31u; x <= (x1 | 31u); x++)
+            write_element(ajg_element_addr(plane, x, y),
+                          element_hash(seed, buffer, plane, (int)x, (int)y), bytes);
+}
+
+void ajg_model_fill_image(int seed)
+{
+    unsigned buffer = (ajg_model_reg(AJG_REG_CTRL) & AJG_CTRL_BUF_SEL) ? 1 : 0;
+    unsigned src_x = ajg_model_reg(AJG_REG_SRC_X);
+    unsigned src_y = ajg_model_reg(AJG_REG_SRC_Y);
+    unsigned src_w = ajg_model_reg(AJG_REG_SRC_W);
+    unsigned src_h = ajg_model_reg(AJG_REG_SRC_H);
+
+    ajg_model_invalidate();
+    if (src_w == 0 || src_h == 0)
+        return;
+
+    fill_plane(seed, buffer, 0, src_x, src_x + src_w - 1, src_y, src_y + src_h - 1);
+    if (two_plane(format()))
+        fill_plane(seed, buffer, 1, src_x / 2, (src_x + src_w - 1) / 2,
+                   src_y / 2, (src_y + src_h - 1) / 2);
+}
+
+/* CONVERSION */
+struct csc_matrix {
+    int ky, krv, kgu, kgv, kbu;
+    int limited;
+};
+
+static const struct csc_matrix csc_table[4] = {
+    {4783, 7365, 876, 2189, 8678, 1},  /* BT.709 limited */
+    {4096, 6450, 767, 1917, 7601, 0},  /* BT.709 full */
+    {4783, 6896, 770, 2672, 8799, 1},  /* BT.2020 limited */
+    {4096, 6040, 674, 2340, 7706, 0},  /* BT.2020 full */
+};
+
+static int clip10(int value)
+{
+    return value < 0 ? 0 : value > 1023 ? 1023 : value;
+}
+
+/* Right shifts of negative values are written as floor divisions so the
+   result does not depend on the compiler's choice for signed shifts. */
+static int shift12(int value)
+{
+    return value >= 0 ? value >> 12 : -((-value + 4095) >> 12);
+}
+
+void ajg_csc(unsigned mode, int y, int cb, int cr, int *r, int *g, int *b)
+{
+    const struct csc_matrix *m = &csc_table[mode & 3];
+    int luma = m->limited ? y - 64 : y;
+    int u = cb - 512;
+    int v = cr - 512;
+
+    *r = clip10(shift12(m->ky * luma + m->krv * v + 2048));
+    *g = clip10(shift12(m->ky * luma - m->kgu * u - m->kgv * v + 2048));
+    *b = clip10(shift12(m->ky * luma + m->kbu * u + 2048));
+}
+
+static uint32_t pack_rgb(unsigned r, unsigned g, unsigned b)
+{
+    return (r << AJG_COLOR_R_SHIFT) | (g << AJG_COLOR_G_SHIFT) | (b << AJG_COLOR_B_SHIFT);
+}
+
+static unsigned widen5(unsigned c) { return (c << 5) | c; }
+static unsigned widen6(unsigned c) { return (c << 4) | (c >> 2); }
+static unsigned widen8(unsigned c) { return (c << 2) | (c >> 6); }
+
+static unsigned clamp_index(int index, unsigned low, unsigned high)
+{
+    if (index < (int)low)
+        return low;
+    if (index > (int)high)
+        return high;
+    return (unsigned)index;
+}
+
+static void chroma_sample(unsigned fmt, unsigned i, unsigned j, unsigned *cb, unsigned *cr)
+{
+    uint32_t element = ajg_element_read(1, i, j);
+
+    if (fmt == AJG_FMT_NV12) {
+        *cb = (element & 0xFF) << 2;
+        *cr = ((element >> 8) & 0xFF) << 2;
+    } else {
+        *cb = (element >> 6) & 0x3FF;
+        *cr = (element >> 22) & 0x3FF;
+    }
+}
+
+static uint32_t yuv_pixel(unsigned fmt, unsigned x, unsigned y)
+{
+    unsigned src_x = ajg_model_reg(AJG_REG_SRC_X);
+    unsigned src_y = ajg_model_reg(AJG_REG_SRC_Y);
+    unsigned i_low = src_x / 2;
+    unsigned i_high = (src_x + ajg_model_reg(AJG_REG_SRC_W) - 1) / 2;
+    unsigned j_low = src_y / 2;
+    unsigned j_high = (src_y + ajg_model_reg(AJG_REG_SRC_H) - 1) / 2;
+    uint32_t luma_element = ajg_element_read(0, x, y);
+    unsigned luma = fmt == AJG_FMT_NV12 ? luma_element << 2 : (luma_element >> 6) & 0x3FF;
+    int i0, i1, jn, jf;
+    unsigned cb[4], cr[4];
+    int r, g, b;
+
+    /* chroma neighbours, MPEG-2 siting */
+    if (x % 2 == 0) {
+        i0 = i1 = (int)x / 2;
+    } else {
+        i0 = ((int)x - 1) / 2;
+        i1 = ((int)x + 1) / 2;
+    }
+    if (y % 2 == 0) {
+        jn = (int)y / 2;
+        jf = (int)y / 2 - 1;
+    } else {
+        jn = ((int)y - 1) / 2;
+        jf = ((int)y + 1) / 2;
+    }
+
+    chroma_sample(fmt, clamp_index(i0, i_low, i_high), clamp_index(jn, j_low, j_high), &cb[0], &cr[0]);
+    chroma_sample(fmt, clamp_index(i0, i_low, i_high), clamp_index(jf, j_low, j_high), &cb[1], &cr[1]);
+    chroma_sample(fmt, clamp_index(i1, i_low, i_high), clamp_index(jn, j_low, j_high), &cb[2], &cr[2]);
+    chroma_sample(fmt, clamp_index(i1, i_low, i_high), clamp_index(jf, j_low, j_high), &cb[3], &cr[3]);
+
+    ajg_csc(ajg_model_reg(AJG_REG_CSC_MODE), (int)luma,
+            (int)((3 * cb[0] + cb[1] + 3 * cb[2] + cb[3] + 4) >> 3),
+            (int)((3 * cr[0] + cr[1] + 3 * cr[2] + cr[3] + 4) >> 3),
+            &r, &g, &b);
+    return pack_rgb((unsigned)r, (unsigned)g, (unsigned)b);
+}
+
+uint32_t ajg_source_pixel(unsigned x, unsigned y)
+{
+    unsigned fmt = format();
+    uint32_t element;
+
+    switch (fmt) {
+    case AJG_FMT_RGB565:
+        element = ajg_element_read(0, x, y);
+        return pack_rgb(widen5((element >> 11) & 0x1F), widen6((element >> 5) & 0x3F),
+                        widen5(element & 0x1F));
+    case AJG_FMT_ARGB8888:
+        element = ajg_element_read(0, x, y);
+        return pack_rgb(widen8((element >> 16) & 0xFF), widen8((element >> 8) & 0xFF),
+                        widen8(element & 0xFF));
+    case AJG_FMT_ARGB2101010:
+        return ajg_element_read(0, x, y) & AJG_COLOR_MASK;
+    case AJG_FMT_NV12:
+    case AJG_FMT_P010:
+        return yuv_pixel(fmt, x, y);
+    default:
+        return 0;  /* rejected at commit */
+    }
+}
+
+/* OUTPUT */
+static uint32_t compute_pixel(unsigned x, unsigned y)
+{
+    unsigned win_x = ajg_model_reg(AJG_REG_WIN_X);
+    unsigned win_y = ajg_model_reg(AJG_REG_WIN_Y);
+    unsigned out_w = ajg_model_out_w();
+    unsigned out_h = ajg_model_out_h();
+    unsigned sx, sy;
+
+    if (x < win_x || x >= win_x + out_w || y < win_y || y >= win_y + out_h)
+        return ajg_model_reg(AJG_REG_BG_COLOR);
+
+    ajg_map_window(rotation(), mirrored(), ajg_model_reg(AJG_REG_SRC_W),
+                   ajg_model_reg(AJG_REG_SRC_H), x - win_x, y - win_y, &sx, &sy);
+    return ajg_source_pixel(ajg_model_reg(AJG_REG_SRC_X) + sx, ajg_model_reg(AJG_REG_SRC_Y) + sy);
+}
+
+static void build_frame(void)
+{
+    unsigned width = ajg_model_reg(AJG_REG_H_ACTIVE);
+    unsigned height = ajg_model_reg(AJG_REG_V_ACTIVE);
+    uint32_t state = 0xFFFFFFFFu;
+    unsigned x, y;
+
+    if (frame_valid)
+        return;
+    if ((size_t)width * height + 1 > frame_capacity) {
+        free(frame);
+        frame_capacity = (size_t)width * height + 1;
+        frame = (uint32_t *)malloc(frame_capacity * sizeof *frame);
+        if (!frame)
+            abort();
+    }
+    frame_width = width;
+    frame_height = height;
+
+    for (y = 0; y < height; y++) {
+        for (x = 0; x < width; x++) {
+            uint32_t pixel = compute_pixel(x, y);
+
+            frame[(size_t)y * width + x] = pixel;
+            state = ajg_crc_pixel(state, (int)pixel);
+        }
+    }
+    frame_crc = ~state;
+    frame_valid = 1;
+}
+
+int ajg_model_pixel(int x, int y)
+{
+    build_frame();
+    if (x >= 0 && y >= 0 && (unsigned)x < frame_width && (unsigned)y < frame_height)
+        return (int)frame[(size_t)y * frame_width + (unsigned)x];
+    return (int)compute_pixel((unsigned)x, (unsigned)y);
+}
+
+int ajg_model_frame_crc(void)
+{
+    build_frame();
+    return (int)frame_crc;
+}
+
+/* CRC */
+uint32_t ajg_crc_bytes(uint32_t state, const uint8_t *data, unsigned length)
+{
+    static uint32_t table[256];
+    static int ready;
+    unsigned i, k;
+
+    if (!ready) {
+        for (i = 0; i < 256; i++) {
+            uint32_t c = i;
+
+            for (k = 0; k < 8; k++)
+                c = (c & 1) ? (c >> 1) ^ 0xEDB88320u : c >> 1;
+            table[i] = c;
+        }
+        ready = 1;
+    }
+
+    for (i = 0; i < length; i++)
+        state = table[(state ^ data[i]) & 0xFF] ^ (state >> 8);
+    return state;
+}
+
+unsigned int ajg_crc_pixel(unsigned int state, int pixel)
+{
+    uint32_t word = (uint32_t)pixel & AJG_COLOR_MASK;
+    uint8_t bytes[4];
+
+    bytes[0] = (uint8_t)word;
+    bytes[1] = (uint8_t)(word >> 8);
+    bytes[2] = (uint8_t)(word >> 16);
+    bytes[3] = (uint8_t)(word >> 24);
+    return ajg_crc_bytes(state, bytes, 4);
+}
+
+/* COMMIT CHECKS */
+int ajg_model_reject_cause(int max_line)
+{
+    unsigned out_w = ajg_model_out_w();
+    unsigned out_h = ajg_model_out_h();
+    unsigned win_x = ajg_model_reg(AJG_REG_WIN_X);
+    unsigned win_y = ajg_model_reg(AJG_REG_WIN_Y);
+    unsigned h_total = ajg_model_reg(AJG_REG_H_TOTAL);
+    unsigned h_start = ajg_model_reg(AJG_REG_H_ACTIVE_START);
+    unsigned h_active = ajg_model_reg(AJG_REG_H_ACTIVE);
+    unsigned v_total = ajg_model_reg(AJG_REG_V_TOTAL);
+    unsigned v_start = ajg_model_reg(AJG_REG_V_ACTIVE_START);
+    unsigned v_active = ajg_model_reg(AJG_REG_V_ACTIVE);
+    unsigned num = ajg_model_reg(AJG_REG_CADENCE_NUM);
+    unsigned den = ajg_model_reg(AJG_REG_CADENCE_DEN);
+    unsigned latch = ajg_model_reg(AJG_REG_LATCH_LINE);
+    unsigned prefetch = ajg_model_reg(AJG_REG_PREFETCH_LINE);
+    unsigned fmt = format();
+    int tiled = ajg_model_reg(AJG_REG_LAYOUT) == AJG_LAYOUT_TILE32;
+    uint64_t base_align = tiled ? 4096 : 64;
+    unsigned pitch_align = tiled ? 128 : 64;
+    int cause = 0;
+
+    if (out_w % 2 || out_w == 0 || out_w > (unsigned)max_line)
+        cause |= AJG_REJECT_OUT_W;
+    if (out_h == 0)
+        cause |= AJG_REJECT_OUT_H;
+    if (win_x % 2 || win_x + out_w > h_active || win_y + out_h > v_active)
+        cause |= AJG_REJECT_WINDOW;
+    if (latch < 1 || latch >= prefetch || prefetch >= v_start + win_y)
+        cause |= AJG_REJECT_LINES;
+    if (h_total % 2 || h_start % 2 || h_active % 2 || h_total < 128 || h_active < 2
+        || h_start + h_active > h_total || v_active < 1 || v_start + v_active > v_total
+        || num < 1 || num > den)
+        cause |= AJG_REJECT_TIMING;
+    if (fmt > AJG_FMT_P010)
+        cause |= AJG_REJECT_CODES;
+    if (plane_start(0) % base_align || (two_plane(fmt) && plane_start(1) % base_align)
+        || ajg_model_reg(AJG_REG_PITCH) % pitch_align)
+        cause |= AJG_REJECT_ALIGN;
+    if (reg_field(AJG_REG_CTRL, AJG_CTRL_LOCK_MODE_MASK, AJG_CTRL_LOCK_MODE_SHIFT)
+        == AJG_LOCK_MODE_RESERVED)
+        cause |= AJG_REJECT_LOCK;
+    return cause;
+}

@@ -1,0 +1,54 @@
+#ifndef AJG_MODEL_H
+#define AJG_MODEL_H
+
+#include <stdint.h>
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+/* DPI-C */
+void ajg_mem_clear(void);
+void ajg_mem_write8(long long addr, int value);
+int  ajg_mem_read32(long long addr);
+void ajg_model_reset(void);
+void ajg_model_set(int offset, int value);
+void ajg_model_fill_image(int seed);
+int  ajg_model_pixel(int x, int y);
+int  ajg_model_frame_crc(void);
+unsigned int ajg_crc_pixel(unsigned int state, int pixel);
+
+/* Commit checks on the model's register values, as STATUS.REJECT_CAUSE */
+int ajg_model_reject_cause(int max_line);
+
+/* Drops the cached frame after any change to registers or memory */
+void ajg_model_invalidate(void);
+
+/* MEMORY */
+uint8_t ajg_mem_peek(uint64_t addr);
+void    ajg_mem_poke(uint64_t addr, uint8_t value);
+
+/* GEOMETRY */
+uint32_t ajg_model_reg(unsigned offset);
+unsigned ajg_model_out_w(void);
+unsigned ajg_model_out_h(void);
+void     ajg_map_window(unsigned rot, int mirror, unsigned width, unsigned height,
+                        unsigned u, unsigned v, unsigned *x, unsigned *y);
+
+/* ELEMENTS */
+unsigned ajg_element_bytes(unsigned fmt, unsigned plane);
+uint64_t ajg_element_addr(unsigned plane, unsigned x, unsigned y);
+uint32_t ajg_element_read(unsigned plane, unsigned x, unsigned y);
+
+/* CONVERSION */
+void     ajg_csc(unsigned mode, int y, int cb, int cr, int *r, int *g, int *b);
+uint32_t ajg_source_pixel(unsigned x, unsigned y);
+
+/* CRC */
+uint32_t ajg_crc_bytes(uint32_t state, const uint8_t *data, unsigned length);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif

@@ -1,0 +1,306 @@
+#include <getopt.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "ajg_model.h"
+#include "../sw/ajg_regs.h"
+
+#define MAX_LINE       2160
+#define SRC0_BASE      0x0100000000ull
+#define SRC1_BASE      0x0200000000ull
+#define H_ACTIVE_START 32
+#define V_ACTIVE_START 24
+#define LATCH_LINE     2
+#define PREFETCH_LINE  8
+
+struct settings {
+    unsigned fmt, layout, rot, mirror, csc, buffer;
+    unsigned src_w, src_h, src_x, src_y;
+    unsigned win_x, win_y;
+    unsigned active_w, active_h;
+    int active_given;
+    uint32_t bg;
+    int seed;
+    int print_crc;
+    const char *rotated_file;
+    const char *source_file;
+};
+
+static const char usage_text[] =
+    "usage: ajg_ref [options]\n"
+    "\n"
+    "Builds the register settings below, writes the generated test image to the\n"
+    "model's memory and reports the expected frame.\n"
+    "\n"
+    "  --fmt F              rgb565, argb8888, argb2101010, nv12 or p010 (argb8888)\n"
+    "  --layout L           linear or tile32 (linear)\n"
+    "  --rot R              0, 90, 180 or 270 degrees clockwise (0)\n"
+    "  --mirror             flip the crop horizontally before turning it\n"
+    "  --src WxH            crop size in source pixels (required)\n"
+    "  --crop-origin X,Y    crop origin in the source surface (0,0)\n"
+    "  --window X,Y         window origin in the active area (0,0)\n"
+    "  --active WxH         active area (window origin plus OUT_W x OUT_H)\n"
+    "  --csc N              CSC_MODE 0 to 3 (0)\n"
+    "  --bg RGB             BG_COLOR, 30 bits with R in 29:20 (0)\n"
+    "  --seed N             test image seed (1)\n"
+    "  --buf N              BUF_SEL 0 or 1 (0)\n"
+    "  --crc                print the expected FRAME_CRC as 8 hex digits\n"
+    "  --dump-source FILE   write the crop as raw elements in the source format\n"
+    "  --dump-rotated FILE  write the turned crop before conversion, OUT_W x OUT_H\n"
+    "                       elements in the source format\n"
+    "  --help               show this text\n"
+    "\n"
+    "For NV12 and P010 the dumps hold the luma plane followed by the interleaved\n"
+    "chroma plane (ffmpeg's nv12 and p010le), and the crop origin and size must\n"
+    "be even. The surface is exactly as large as the crop and its origin need.\n";
+
+static void fail(const char *message, const char *value)
+{
+    fprintf(stderr, "ajg_ref: %s%s%s\n", message, value ? ": " : "", value ? value : "");
+    exit(2);
+}
+
+/* OPTION PARSING */
+static unsigned parse_number(const char *text, unsigned limit)
+{
+    char *end;
+    unsigned long value = strtoul(text, &end, 0);
+
+    if (*text == '\0' || *end != '\0' || value > limit)
+        fail("bad number", text);
+    return (unsigned)value;
+}
+
+static void parse_pair(const char *text, char separator, unsigned *first, unsigned *second)
+{
+    char *end;
+    unsigned long a = strtoul(text, &end, 10);
+    unsigned long b;
+
+    if (end == text || *end != separator)
+        fail("bad pair", text);
+    text = end + 1;
+    b = strtoul(text, &end, 10);
+    if (end == text || *end != '\0' || a > AJG_COORD_MASK || b > AJG_COORD_MASK)
+        fail("bad pair", text);
+    *first = (unsigned)a;
+    *second = (unsigned)b;
+}
+
+static unsigned parse_choice(const char *text, const char *const *names, unsigned count)
+{
+    unsigned i;
+
+    for (i = 0; i < count; i++)
+        if (strcmp(text, names[i]) == 0)
+            return i;
+    fail("unknown value", text);
+    return 0;
+}
+
+static void parse_options(int argc, char **argv, struct settings *s)
+{
+    static const char *const formats[] = {"rgb565", "argb8888", "argb2101010", "nv12", "p010"};
+    static const char *const layouts[] = {"linear", "tile32"};
+    static const char *const rotations[] = {"0", "90", "180", "270"};
+    static const struct option options[] = {
+        {"fmt", required_argument, NULL, 'f'},
+        {"layout", required_argument, NULL, 'l'},
+        {"rot", required_argument, NULL, 'r'},
+        {"mirror", no_argument, NULL, 'm'},
+        {"src", required_argument, NULL, 's'},
+        {"crop-origin", required_argument, NULL, 'o'},
+        {"window", required_argument, NULL, 'w'},
+        {"active", required_argument, NULL, 'a'},
+        {"csc", required_argument, NULL, 'c'},
+        {"bg", required_argument, NULL, 'b'},
+        {"seed", required_argument, NULL, 'e'},
+        {"buf", required_argument, NULL, 'u'},
+        {"crc", no_argument, NULL, 'C'},
+        {"dump-source", required_argument, NULL, 'S'},
+        {"dump-rotated", required_argument, NULL, 'R'},
+        {"help", no_argument, NULL, 'h'},
+        {NULL, 0, NULL, 0},
+    };
+    int option;
+
+    memset(s, 0, sizeof *s);
+    s->fmt = AJG_FMT_ARGB8888;
+    s->seed = 1;
+
+    while ((option = getopt_long(argc, argv, "", options, NULL)) != -1) {
+        switch (option) {
+        case 'f': s->fmt = parse_choice(optarg, formats, 5); break;
+        case 'l': s->layout = parse_choice(optarg, layouts, 2); break;
+        case 'r': s->rot = parse_choice(optarg, rotations, 4); break;
+        case 'm': s->mirror = 1; break;
+        case 's': parse_pair(optarg, 'x', &s->src_w, &s->src_h); break;
+        case 'o': parse_pair(optarg, ',', &s->src_x, &s->src_y); break;
+        case 'w': parse_pair(optarg, ',', &s->win_x, &s->win_y); break;
+        case 'a':
+            parse_pair(optarg, 'x', &s->active_w, &s->active_h);
+            s->active_given = 1;
+            break;
+        case 'c': s->csc = parse_number(optarg, 3); break;
+        case 'b': s->bg = parse_number(optarg, AJG_COLOR_MASK); break;
+        case 'e': s->seed = (int)parse_number(optarg, 0xFFFFFFFFu); break;
+        case 'u': s->buffer = parse_number(optarg, 1); break;
+        case 'C': s->print_crc = 1; break;
+        case 'S': s->source_file = optarg; break;
+        case 'R': s->rotated_file = optarg; break;
+        case 'h':
+            fputs(usage_text, stdout);
+            exit(0);
+        default:
+            fputs(usage_text, stderr);
+            exit(2);
+        }
+    }
+    if (optind != argc)
+        fail("unexpected argument", argv[optind]);
+    if (s->src_w == 0 || s->src_h == 0)
+        fail("--src WxH is required and nonzero", NULL);
+    if (!s->print_crc && !s->rotated_file && !s->source_file)
+        fail("nothing to do, give --crc or a dump", NULL);
+}
+
+/* REGISTER SETTINGS */
+static unsigned round_up(unsigned value, unsigned step)
+{
+    return (value + step - 1) / step * step;
+}
+
+static void program(const struct settings *s)
+{
+    int tiled = s->layout == AJG_LAYOUT_TILE32;
+    unsigned luma_bytes = ajg_element_bytes(s->fmt, 0);
+    unsigned chroma_bytes = ajg_element_bytes(s->fmt, 1);
+    unsigned width = s->src_x + s->src_w;
+    unsigned height = s->src_y + s->src_h;
+    unsigned luma_row = (tiled ? round_up(width, 32) : width) * luma_bytes;
+    unsigned chroma_row = (tiled ? round_up((width + 1) / 2, 32) : (width + 1) / 2) * chroma_bytes;
+    unsigned pitch = round_up(luma_row > chroma_row ? luma_row : chroma_row, tiled ? 128 : 64);
+    unsigned rows = tiled ? round_up(height, 32) : height;
+    unsigned plane1_offset = round_up(rows * pitch, 4096);
+    int transposed = s->rot == AJG_ROT_90 || s->rot == AJG_ROT_270;
+    unsigned out_w = transposed ? s->src_h : s->src_w;
+    unsigned out_h = transposed ? s->src_w : s->src_h;
+    unsigned active_w = s->active_given ? s->active_w : s->win_x + out_w;
+    unsigned active_h = s->active_given ? s->active_h : s->win_y + out_h;
+    unsigned h_total = round_up(H_ACTIVE_START + active_w + 32, 2);
+    int cause;
+
+    if (h_total < 128)
+        h_total = 128;
+
+    ajg_model_reset();
+    ajg_model_set(AJG_REG_CTRL, (int)(s->buffer ? AJG_CTRL_BUF_SEL : 0));
+    ajg_model_set(AJG_REG_SRC0_BASE_LO, (int)(uint32_t)SRC0_BASE);
+    ajg_model_set(AJG_REG_SRC0_BASE_HI, (int)(SRC0_BASE >> 32));
+    ajg_model_set(AJG_REG_SRC1_BASE_LO, (int)(uint32_t)SRC1_BASE);
+    ajg_model_set(AJG_REG_SRC1_BASE_HI, (int)(SRC1_BASE >> 32));
+    ajg_model_set(AJG_REG_PLANE1_OFFSET, (int)plane1_offset);
+    ajg_model_set(AJG_REG_PITCH, (int)pitch);
+    ajg_model_set(AJG_REG_FMT, (int)s->fmt);
+    ajg_model_set(AJG_REG_LAYOUT, (int)s->layout);
+    ajg_model_set(AJG_REG_ROT, (int)(s->rot | (s->mirror ? AJG_ROT_MIRROR : 0)));
+    ajg_model_set(AJG_REG_CSC_MODE, (int)s->csc);
+    ajg_model_set(AJG_REG_SRC_X, (int)s->src_x);
+    ajg_model_set(AJG_REG_SRC_Y, (int)s->src_y);
+    ajg_model_set(AJG_REG_SRC_W, (int)s->src_w);
+    ajg_model_set(AJG_REG_SRC_H, (int)s->src_h);
+    ajg_model_set(AJG_REG_WIN_X, (int)s->win_x);
+    ajg_model_set(AJG_REG_WIN_Y, (int)s->win_y);
+    ajg_model_set(AJG_REG_H_TOTAL, (int)h_total);
+    ajg_model_set(AJG_REG_H_ACTIVE_START, H_ACTIVE_START);
+    ajg_model_set(AJG_REG_H_ACTIVE, (int)active_w);
+    ajg_model_set(AJG_REG_V_TOTAL, (int)(V_ACTIVE_START + active_h + 4));
+    ajg_model_set(AJG_REG_V_ACTIVE_START, V_ACTIVE_START);
+    ajg_model_set(AJG_REG_V_ACTIVE, (int)active_h);
+    ajg_model_set(AJG_REG_CADENCE_NUM, 1);
+    ajg_model_set(AJG_REG_CADENCE_DEN, 1);
+    ajg_model_set(AJG_REG_PREFETCH_LINE, PREFETCH_LINE);
+    ajg_model_set(AJG_REG_LATCH_LINE, LATCH_LINE);
+    ajg_model_set(AJG_REG_BG_COLOR, (int)s->bg);
+
+    /* the frame is still computed, but the block would refuse these settings */
+    cause = ajg_model_reject_cause(MAX_LINE);
+    if (cause)
+        fprintf(stderr, "ajg_ref: warning: a commit of these settings is rejected, "
+                        "REJECT_CAUSE 0x%02x\n", cause);
+}
+
+/* DUMPS */
+static void write_element(FILE *file, unsigned plane, unsigned x, unsigned y)
+{
+    uint32_t value = ajg_element_read(plane, x, y);
+    unsigned bytes = ajg_element_bytes(ajg_model_reg(AJG_REG_FMT), plane);
+    unsigned i;
+
+    for (i = 0; i < bytes; i++)
+        fputc((int)((value >> (8 * i)) & 0xFF), file);
+}
+
+static void write_plane(FILE *file, unsigned plane, unsigned scale, int rotated)
+{
+    unsigned src_x = ajg_model_reg(AJG_REG_SRC_X) / scale;
+    unsigned src_y = ajg_model_reg(AJG_REG_SRC_Y) / scale;
+    unsigned src_w = ajg_model_reg(AJG_REG_SRC_W) / scale;
+    unsigned src_h = ajg_model_reg(AJG_REG_SRC_H) / scale;
+    unsigned rot = ajg_model_reg(AJG_REG_ROT) & AJG_ROT_ANGLE_MASK;
+    int mirror = (ajg_model_reg(AJG_REG_ROT) & AJG_ROT_MIRROR) != 0;
+    unsigned out_w = rotated ? ajg_model_out_w() / scale : src_w;
+    unsigned out_h = rotated ? ajg_model_out_h() / scale : src_h;
+    unsigned u, v, x, y;
+
+    for (v = 0; v < out_h; v++) {
+        for (u = 0; u < out_w; u++) {
+            if (rotated) {
+                ajg_map_window(rot, mirror, src_w, src_h, u, v, &x, &y);
+            } else {
+                x = u;
+                y = v;
+            }
+            write_element(file, plane, src_x + x, src_y + y);
+        }
+    }
+}
+
+static void dump(const char *path, int rotated)
+{
+    unsigned fmt = ajg_model_reg(AJG_REG_FMT);
+    int two_plane = fmt == AJG_FMT_NV12 || fmt == AJG_FMT_P010;
+    FILE *file;
+
+    if (two_plane && ((ajg_model_reg(AJG_REG_SRC_X) | ajg_model_reg(AJG_REG_SRC_Y)
+                       | ajg_model_reg(AJG_REG_SRC_W) | ajg_model_reg(AJG_REG_SRC_H)) & 1))
+        fail("a two-plane dump needs an even crop origin and size", path);
+
+    file = fopen(path, "wb");
+    if (!file)
+        fail("cannot open", path);
+    write_plane(file, 0, 1, rotated);
+    if (two_plane)
+        write_plane(file, 1, 2, rotated);
+    if (fclose(file) != 0)
+        fail("cannot write", path);
+}
+
+int main(int argc, char **argv)
+{
+    struct settings s;
+
+    parse_options(argc, argv, &s);
+    program(&s);
+    ajg_mem_clear();
+    ajg_model_fill_image(s.seed);
+
+    if (s.source_file)
+        dump(s.source_file, 0);
+    if (s.rotated_file)
+        dump(s.rotated_file, 1);
+    if (s.print_crc)
+        printf("%08x\n", (unsigned)ajg_model_frame_crc());
+    return 0;
+}

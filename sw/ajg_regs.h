@@ -1,0 +1,189 @@
+#ifndef AJG_REGS_H
+#define AJG_REGS_H
+
+/* REGISTER OFFSETS */
+#define AJG_REG_ID              0x000u
+#define AJG_REG_CAPS            0x004u
+#define AJG_REG_CTRL            0x008u
+#define AJG_REG_COMMIT          0x00Cu
+#define AJG_REG_STATUS          0x010u
+#define AJG_REG_INT_STATUS      0x014u
+#define AJG_REG_INT_ENABLE      0x018u
+#define AJG_REG_ERR_INFO        0x01Cu
+#define AJG_REG_ERR_ADDR_LO     0x020u
+#define AJG_REG_ERR_ADDR_HI     0x024u
+#define AJG_REG_FRAME_CRC       0x028u
+#define AJG_REG_UNDERFLOW_COUNT 0x02Cu
+#define AJG_REG_MIN_SLACK       0x030u
+#define AJG_REG_FIRST_SLACK     0x034u
+#define AJG_REG_FRAME_COUNT     0x038u
+#define AJG_REG_SRC0_BASE_LO    0x040u
+#define AJG_REG_SRC0_BASE_HI    0x044u
+#define AJG_REG_SRC1_BASE_LO    0x048u
+#define AJG_REG_SRC1_BASE_HI    0x04Cu
+#define AJG_REG_PLANE1_OFFSET   0x050u
+#define AJG_REG_PITCH           0x054u
+#define AJG_REG_FMT             0x058u
+#define AJG_REG_LAYOUT          0x05Cu
+#define AJG_REG_ROT             0x060u
+#define AJG_REG_CSC_MODE        0x064u
+#define AJG_REG_SRC_X           0x068u
+#define AJG_REG_SRC_Y           0x06Cu
+#define AJG_REG_SRC_W           0x070u
+#define AJG_REG_SRC_H           0x074u
+#define AJG_REG_WIN_X           0x078u
+#define AJG_REG_WIN_Y           0x07Cu
+#define AJG_REG_H_TOTAL         0x080u
+#define AJG_REG_H_ACTIVE_START  0x084u
+#define AJG_REG_H_ACTIVE        0x088u
+#define AJG_REG_V_TOTAL         0x08Cu
+#define AJG_REG_V_ACTIVE_START  0x090u
+#define AJG_REG_V_ACTIVE        0x094u
+#define AJG_REG_CADENCE_NUM     0x098u
+#define AJG_REG_CADENCE_DEN     0x09Cu
+#define AJG_REG_PREFETCH_LINE   0x0A0u
+#define AJG_REG_LATCH_LINE      0x0A4u
+#define AJG_REG_BG_COLOR        0x0A8u
+#define AJG_REG_FILL_COLOR      0x0ACu
+#define AJG_REG_QOS_LEVEL       0x0B0u
+#define AJG_REG_QOS_WM          0x0B4u
+#define AJG_REG_SPAN            0x0B8u  /* first offset past the map */
+
+/* ID */
+#define AJG_ID_MAGIC_SHIFT   16
+#define AJG_ID_MAGIC_MASK    0xFFFF0000u
+#define AJG_ID_MAGIC         0x414Au
+#define AJG_ID_VERSION_SHIFT 0
+#define AJG_ID_VERSION_MASK  0x0000FFFFu
+#define AJG_ID_VERSION       0x0100u
+
+/* CAPS */
+#define AJG_CAPS_MAX_LINE_SHIFT 0
+#define AJG_CAPS_MAX_LINE_MASK  0x0000FFFFu
+
+/* CTRL */
+#define AJG_CTRL_ENABLE_SHIFT    0
+#define AJG_CTRL_ENABLE          0x00000001u
+#define AJG_CTRL_BUF_SEL_SHIFT   1
+#define AJG_CTRL_BUF_SEL         0x00000002u
+#define AJG_CTRL_LOCK_MODE_SHIFT 4
+#define AJG_CTRL_LOCK_MODE_MASK  0x00000030u
+
+enum ajg_lock_mode {
+    AJG_LOCK_MODE_OFF      = 0,
+    AJG_LOCK_MODE_MASTER   = 1,
+    AJG_LOCK_MODE_SLAVE    = 2,
+    AJG_LOCK_MODE_RESERVED = 3
+};
+
+/* COMMIT */
+#define AJG_COMMIT_GO 0x00000001u
+
+/* STATUS */
+#define AJG_STATUS_ACTIVE_BUF         0x00000001u
+#define AJG_STATUS_COMMIT_PENDING     0x00000002u
+#define AJG_STATUS_COMMIT_REJECTED    0x00000004u
+#define AJG_STATUS_IDLE               0x00000008u
+#define AJG_STATUS_LOCKED             0x00000010u
+#define AJG_STATUS_FRAME_FAILED       0x00000020u
+#define AJG_STATUS_RUNNING            0x00000040u
+#define AJG_STATUS_REJECT_CAUSE_SHIFT 16
+#define AJG_STATUS_REJECT_CAUSE_MASK  0x00FF0000u
+#define AJG_STATUS_RESET              AJG_STATUS_IDLE
+
+/* REJECT_CAUSE bits, one per commit check */
+enum ajg_reject_cause {
+    AJG_REJECT_OUT_W  = 0x01,
+    AJG_REJECT_OUT_H  = 0x02,
+    AJG_REJECT_WINDOW = 0x04,
+    AJG_REJECT_LINES  = 0x08,
+    AJG_REJECT_TIMING = 0x10,
+    AJG_REJECT_CODES  = 0x20,
+    AJG_REJECT_ALIGN  = 0x40,
+    AJG_REJECT_LOCK   = 0x80
+};
+
+/* INT_STATUS and INT_ENABLE */
+enum ajg_int {
+    AJG_INT_FRAME_END     = 0x01,
+    AJG_INT_LATCHED       = 0x02,
+    AJG_INT_COMMIT_REJECT = 0x04,
+    AJG_INT_UNDERFLOW     = 0x08,
+    AJG_INT_AXI_ERROR     = 0x10,
+    AJG_INT_LOCK_LOST     = 0x20,
+    AJG_INT_IDLE          = 0x40
+};
+#define AJG_INT_MASK 0x0000007Fu
+
+/* ERR_INFO */
+#define AJG_ERR_INFO_RESP_SHIFT 0
+#define AJG_ERR_INFO_RESP_MASK  0x00000003u
+#define AJG_ERR_INFO_BAND_SHIFT 8
+#define AJG_ERR_INFO_BAND_MASK  0x0000FF00u
+#define AJG_ERR_INFO_VALID      0x80000000u
+#define AJG_ERR_ADDR_HI_MASK    0x000000FFu
+
+/* UNDERFLOW_COUNT, MIN_SLACK, FIRST_SLACK */
+#define AJG_UNDERFLOW_COUNT_MASK 0x0000FFFFu
+#define AJG_SLACK_MASK           0x0000FFFFu  /* signed 16 bits */
+
+/* SOURCE SURFACE */
+#define AJG_BASE_HI_MASK  0x000000FFu
+#define AJG_PITCH_MASK    0x0000FFFFu
+#define AJG_FMT_MASK      0x00000007u
+#define AJG_LAYOUT_MASK   0x00000001u
+#define AJG_CSC_MODE_MASK 0x00000003u
+
+enum ajg_fmt {
+    AJG_FMT_RGB565      = 0,
+    AJG_FMT_ARGB8888    = 1,
+    AJG_FMT_ARGB2101010 = 2,
+    AJG_FMT_NV12        = 3,
+    AJG_FMT_P010        = 4
+};
+
+enum ajg_layout {
+    AJG_LAYOUT_LINEAR = 0,
+    AJG_LAYOUT_TILE32 = 1
+};
+
+/* ROT */
+#define AJG_ROT_ANGLE_SHIFT 0
+#define AJG_ROT_ANGLE_MASK  0x00000003u
+#define AJG_ROT_MIRROR      0x00000010u
+
+enum ajg_rot {
+    AJG_ROT_0   = 0,
+    AJG_ROT_90  = 1,
+    AJG_ROT_180 = 2,
+    AJG_ROT_270 = 3
+};
+
+enum ajg_csc_mode {
+    AJG_CSC_BT709_LIMITED  = 0,
+    AJG_CSC_BT709_FULL     = 1,
+    AJG_CSC_BT2020_LIMITED = 2,
+    AJG_CSC_BT2020_FULL    = 3
+};
+
+/* GEOMETRY AND TIMING */
+#define AJG_COORD_MASK   0x00001FFFu  /* SRC_*, WIN_*, H_*, V_*, PREFETCH_LINE, LATCH_LINE */
+#define AJG_CADENCE_MASK 0x0000FFFFu
+
+/* COLORS, R in 29:20, G in 19:10, B in 9:0 */
+#define AJG_COLOR_MASK    0x3FFFFFFFu
+#define AJG_COLOR_R_SHIFT 20
+#define AJG_COLOR_G_SHIFT 10
+#define AJG_COLOR_B_SHIFT 0
+#define AJG_COMPONENT_MASK 0x3FFu
+
+/* QOS_LEVEL and QOS_WM */
+#define AJG_QOS_LEVEL0_SHIFT 0
+#define AJG_QOS_LEVEL1_SHIFT 4
+#define AJG_QOS_LEVEL2_SHIFT 8
+#define AJG_QOS_LEVEL_MASK   0x00000FFFu
+#define AJG_QOS_WM1_SHIFT    0
+#define AJG_QOS_WM2_SHIFT    8
+#define AJG_QOS_WM_MASK      0x0000FFFFu
+
+#endif
