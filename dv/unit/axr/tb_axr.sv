@@ -1,0 +1,505 @@
+// Random traffic testbench for the AXI read master
+module tb_axr;
+
+  localparam int IDS = 8;
+  localparam int TAGS = 64;
+  localparam int PHASE = 3000;
+  localparam int DRAIN_LIMIT = 20000;
+
+  // DUT PORTS
+  logic         clk = 1'b0;
+  logic         rst_n = 1'b1;
+  logic         walk_req_valid = 1'b0;
+  logic         axr_req_ready;
+  logic [ 39:0] walk_req_addr = '0;
+  logic [  2:0] walk_req_len = '0;
+  logic         walk_req_bank = 1'b0;
+  logic         walk_req_plane = 1'b0;
+  logic [ 12:0] walk_req_x = '0;
+  logic [ 12:0] walk_req_y = '0;
+  logic [  8:0] walk_req_group = '0;
+  logic [  7:0] walk_req_band = '0;
+  logic [  3:0] mon_qos = '0;
+  logic         axi_arvalid;
+  logic         axi_arready = 1'b0;
+  logic [ 39:0] axi_araddr;
+  logic [  2:0] axi_arid;
+  logic [  7:0] axi_arlen;
+  logic [  2:0] axi_arsize;
+  logic [  1:0] axi_arburst;
+  logic         axi_arlock;
+  logic [  3:0] axi_arcache;
+  logic [  2:0] axi_arprot;
+  logic [  3:0] axi_arqos;
+  logic         axi_rvalid = 1'b0;
+  logic         axi_rready;
+  logic [  2:0] axi_rid = '0;
+  logic [255:0] axi_rdata = '0;
+  logic [  1:0] axi_rresp = '0;
+  logic         axi_rlast = 1'b0;
+  logic         axr_beat_valid;
+  logic         tbw_beat_ready = 1'b0;
+  logic [255:0] axr_beat_data;
+  logic [  1:0] axr_beat_resp;
+  logic [  2:0] axr_beat_index;
+  logic         axr_beat_bank;
+  logic         axr_beat_plane;
+  logic [ 12:0] axr_beat_x;
+  logic [ 12:0] axr_beat_y;
+  logic [  8:0] axr_beat_group;
+  logic         axr_err_valid;
+  logic [ 39:0] axr_err_addr;
+  logic [  1:0] axr_err_resp;
+  logic [  7:0] axr_err_band;
+  logic         axr_idle;
+
+  always #5 clk = ~clk;
+
+  ajg_axr u_dut (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .walk_req_valid(walk_req_valid),
+      .axr_req_ready (axr_req_ready),
+      .walk_req_addr (walk_req_addr),
+      .walk_req_len  (walk_req_len),
+      .walk_req_bank (walk_req_bank),
+      .walk_req_plane(walk_req_plane),
+      .walk_req_x    (walk_req_x),
+      .walk_req_y    (walk_req_y),
+      .walk_req_group(walk_req_group),
+      .walk_req_band (walk_req_band),
+      .mon_qos       (mon_qos),
+      .axi_arvalid   (axi_arvalid),
+      .axi_arready   (axi_arready),
+      .axi_araddr    (axi_araddr),
+      .axi_arid      (axi_arid),
+      .axi_arlen     (axi_arlen),
+      .axi_arsize    (axi_arsize),
+      .axi_arburst   (axi_arburst),
+      .axi_arlock    (axi_arlock),
+      .axi_arcache   (axi_arcache),
+      .axi_arprot    (axi_arprot),
+      .axi_arqos     (axi_arqos),
+      .axi_rvalid    (axi_rvalid),
+      .axi_rready    (axi_rready),
+      .axi_rid       (axi_rid),
+      .axi_rdata     (axi_rdata),
+      .axi_rresp     (axi_rresp),
+      .axi_rlast     (axi_rlast),
+      .axr_beat_valid(axr_beat_valid),
+      .tbw_beat_ready(tbw_beat_ready),
+      .axr_beat_data (axr_beat_data),
+      .axr_beat_resp (axr_beat_resp),
+      .axr_beat_index(axr_beat_index),
+      .axr_beat_bank (axr_beat_bank),
+      .axr_beat_plane(axr_beat_plane),
+      .axr_beat_x    (axr_beat_x),
+      .axr_beat_y    (axr_beat_y),
+      .axr_beat_group(axr_beat_group),
+      .axr_err_valid (axr_err_valid),
+      .axr_err_addr  (axr_err_addr),
+      .axr_err_resp  (axr_err_resp),
+      .axr_err_band  (axr_err_band),
+      .axr_idle      (axr_idle)
+  );
+
+  // RANDOM NUMBERS
+  // A private xorshift generator gives the same traffic in every simulator.
+  int unsigned rng_state;
+
+  function automatic int unsigned rnd();
+    rng_state ^= rng_state << 13;
+    rng_state ^= rng_state >> 17;
+    rng_state ^= rng_state << 5;
+    return rng_state;
+  endfunction
+
+  function automatic bit chance(int unsigned percent);
+    return (rnd() % 100) < percent;
+  endfunction
+
+  function automatic int unsigned pick(int unsigned low, int unsigned high);
+    return low + rnd() % (high - low + 1);
+  endfunction
+
+  // SCOREBOARD STATE
+  typedef struct {
+    int unsigned serial;
+    logic [39:0] addr;
+    logic [2:0]  len;
+    logic        bank;
+    logic        plane;
+    logic [12:0] x;
+    logic [12:0] y;
+    logic [8:0]  group;
+    logic [7:0]  band;
+    longint      accept_cycle;
+  } req_t;
+
+  typedef struct {
+    int unsigned serial;
+    logic [2:0]  len;
+    int unsigned beat;
+    longint      ready_cycle;
+  } burst_t;
+
+  typedef struct {
+    logic [39:0] addr;
+    logic [1:0]  resp;
+    logic [7:0]  band;
+  } err_t;
+
+  req_t current;
+  req_t ar_expect_q[$];
+  req_t req_table[int unsigned];
+  burst_t slave_q[IDS][$];
+  logic [1:0] beat_expect[longint];
+  err_t err_q[$];
+  logic [3:0] qos_log[longint];
+
+  longint cycle = 0;
+  int unsigned serial_next = 1;
+  int open_accepted = 0;  // taken from the walker, RLAST not yet seen
+  int open_ar = 0;  // through AR, RLAST not yet seen
+  int peak_open = 0;
+  int accept_run = 0;
+  int peak_accept_run = 0;
+  int beat_run = 0;
+  int peak_beat_run = 0;
+  int count_req = 0;
+  int count_beat = 0;
+  int count_err = 0;
+  int count_reset = 0;
+  int failures = 0;
+  bit draining = 1'b0;
+  bit reset_check = 1'b0;
+
+  // KNOBS
+  int unsigned p_req = 100;
+  int unsigned p_arready = 100;
+  int unsigned p_rvalid = 100;
+  int unsigned p_tbw = 100;
+  int unsigned lat_low = 1;
+  int unsigned lat_high = 10;
+
+  task automatic fail(input string text);
+    failures++;
+    $error("cycle %0d: %s", cycle, text);
+  endtask
+
+  function automatic logic [255:0] beat_data(int unsigned serial, int unsigned beat);
+    logic [255:0] data;
+    int unsigned mix;
+    mix = serial * 32'h9e3779b1 ^ beat * 32'h85ebca6b;
+    for (int word = 2; word < 8; word++) begin
+      mix ^= mix << 7;
+      mix ^= mix >> 9;
+      mix += 32'h7f4a7c15;
+      data[word*32+:32] = mix;
+    end
+    data[31:0]  = serial;
+    data[63:32] = beat;
+    return data;
+  endfunction
+
+  // New walker request. The address never crosses a 4 KB boundary.
+  task automatic new_request();
+    current.serial = serial_next++;
+    current.len = 3'(pick(0, 7));
+    current.addr = {8'(rnd()), 20'(rnd()), 7'(pick(0, 127 - 32'(current.len))), 5'd0};
+    current.bank = 1'(rnd());
+    current.plane = 1'(rnd());
+    current.x = 13'(rnd());
+    current.y = 13'(rnd());
+    current.group = 9'(rnd());
+    current.band = 8'(rnd());
+    walk_req_valid <= 1'b1;
+    walk_req_addr <= current.addr;
+    walk_req_len <= current.len;
+    walk_req_bank <= current.bank;
+    walk_req_plane <= current.plane;
+    walk_req_x <= current.x;
+    walk_req_y <= current.y;
+    walk_req_group <= current.group;
+    walk_req_band <= current.band;
+  endtask
+
+  task automatic new_phase();
+    int unsigned shape;
+    shape = pick(0, 5);
+    p_req = (shape == 0) ? 100 : pick(20, 100);
+    p_arready = (shape == 0) ? 100 : pick(15, 100);
+    p_rvalid = (shape == 0) ? 100 : pick(20, 100);
+    p_tbw = (shape == 0) ? 100 : (shape == 1) ? 50 : pick(30, 100);
+    case (pick(
+        0, 2
+    ))
+      0: begin
+        lat_low  = 1;
+        lat_high = 12;
+      end
+      1: begin
+        lat_low  = 20;
+        lat_high = 150;
+      end
+      default: begin
+        lat_low  = 150;
+        lat_high = 700;
+      end
+    endcase
+  endtask
+
+  // Only R beats whose burst latency has elapsed are offered.
+  task automatic drive_r();
+    int unsigned       ready_ids[$];
+    int unsigned       id;
+    burst_t            burst;
+    logic        [1:0] resp;
+    int unsigned       roll;
+    for (int i = 0; i < IDS; i++) begin
+      if (slave_q[i].size() != 0 && slave_q[i][0].ready_cycle <= cycle) ready_ids.push_back(i);
+    end
+    if (ready_ids.size() == 0 || !chance(p_rvalid)) begin
+      axi_rvalid <= 1'b0;
+      return;
+    end
+    id = ready_ids[rnd()%ready_ids.size()];
+    burst = slave_q[id][0];
+    roll = pick(0, 99);
+    resp = (roll < 4) ? 2'b10 : (roll < 7) ? 2'b11 : (roll < 9) ? 2'b01 : 2'b00;
+    axi_rvalid <= 1'b1;
+    axi_rid <= 3'(id);
+    axi_rdata <= beat_data(burst.serial, burst.beat);
+    axi_rresp <= resp;
+    axi_rlast <= burst.beat == 32'(burst.len);
+  endtask
+
+  // MONITOR AND DRIVERS
+  always @(posedge clk) begin
+    cycle++;
+    if (!rst_n) begin
+      ar_expect_q.delete();
+      req_table.delete();
+      for (int i = 0; i < IDS; i++) slave_q[i].delete();
+      beat_expect.delete();
+      err_q.delete();
+      open_accepted = 0;
+      open_ar = 0;
+      accept_run = 0;
+      beat_run = 0;
+      axi_arready <= 1'b0;
+      axi_rvalid <= 1'b0;
+      tbw_beat_ready <= 1'b0;
+      if (!walk_req_valid && !draining) new_request();
+      if (axi_arvalid || axi_rready || axr_req_ready || axr_beat_valid) begin
+        fail("channel open in reset");
+      end
+    end else begin
+      qos_log[cycle] = mon_qos;
+
+      if (reset_check) begin
+        reset_check = 1'b0;
+        if (!axr_idle || axi_arvalid || axr_beat_valid) fail("not idle after reset");
+      end
+
+      // Walker handshake
+      if (walk_req_valid && axr_req_ready) begin
+        current.accept_cycle = cycle;
+        ar_expect_q.push_back(current);
+        req_table[current.serial] = current;
+        open_accepted++;
+        count_req++;
+        accept_run++;
+        if (accept_run > peak_accept_run) peak_accept_run = accept_run;
+        if (open_accepted > peak_open) peak_open = open_accepted;
+        if (open_accepted > TAGS) fail($sformatf("%0d reads accepted and open", open_accepted));
+      end else begin
+        accept_run = 0;
+      end
+
+      // AR handshake
+      if (axi_arvalid && axi_arready) begin
+        if (ar_expect_q.size() == 0) begin
+          fail("AR with no request behind it");
+        end else begin
+          req_t   expected;
+          burst_t burst;
+          bit     qos_seen;
+          expected = ar_expect_q.pop_front();
+          if (axi_araddr !== expected.addr || axi_arlen !== {5'd0, expected.len}) begin
+            fail($sformatf(
+                 "AR %h len %0d, expected %h len %0d",
+                 axi_araddr,
+                 axi_arlen,
+                 expected.addr,
+                 expected.len
+                 ));
+          end
+          qos_seen = 1'b0;
+          for (longint c = expected.accept_cycle + 1; c <= cycle; c++) begin
+            if (qos_log.exists(c) && qos_log[c] == axi_arqos) qos_seen = 1'b1;
+          end
+          if (!qos_seen) fail($sformatf("ARQOS %0d was not offered after the accept", axi_arqos));
+          burst.serial = expected.serial;
+          burst.len = expected.len;
+          burst.beat = 0;
+          burst.ready_cycle = cycle + 64'(pick(lat_low, lat_high));
+          slave_q[axi_arid].push_back(burst);
+          open_ar++;
+          if (open_ar > TAGS) fail($sformatf("%0d reads open on AXI", open_ar));
+          if (slave_q[axi_arid].size() > 8) fail("more than 8 reads open on one ID");
+        end
+      end
+
+      // R handshake
+      if (axi_rvalid && axi_rready) begin
+        burst_t burst;
+        longint key;
+        burst = slave_q[axi_rid][0];
+        key = longint'(burst.serial) * 8 + longint'(burst.beat);
+        beat_expect[key] = axi_rresp[1] ? axi_rresp : 2'b00;
+        if (axi_rresp[1]) begin
+          err_t error;
+          error.addr = req_table[burst.serial].addr;
+          error.resp = axi_rresp;
+          error.band = req_table[burst.serial].band;
+          err_q.push_back(error);
+        end
+        if (axi_rlast) begin
+          void'(slave_q[axi_rid].pop_front());
+          open_ar--;
+          open_accepted--;
+        end else begin
+          slave_q[axi_rid][0].beat++;
+        end
+      end
+
+      // Beat handshake
+      if (axr_beat_valid && tbw_beat_ready) begin
+        int unsigned serial;
+        int unsigned beat;
+        longint      key;
+        serial = axr_beat_data[31:0];
+        beat = axr_beat_data[63:32];
+        key = longint'(serial) * 8 + longint'(beat);
+        count_beat++;
+        beat_run++;
+        if (beat_run > peak_beat_run) peak_beat_run = beat_run;
+        if (!beat_expect.exists(key)) begin
+          fail($sformatf("beat %0d of read %0d unexpected or repeated", beat, serial));
+        end else begin
+          req_t expected;
+          expected = req_table[serial];
+          if (axr_beat_data !== beat_data(serial, beat)) fail("beat data corrupted");
+          if (axr_beat_resp !== beat_expect[key]) fail("beat response wrong");
+          if (axr_beat_index !== 3'(beat)) begin
+            fail($sformatf("index %0d for beat %0d", axr_beat_index, beat));
+          end
+          if (axr_beat_bank !== expected.bank || axr_beat_plane !== expected.plane ||
+              axr_beat_x !== expected.x || axr_beat_y !== expected.y ||
+              axr_beat_group !== expected.group) begin
+            fail($sformatf("descriptor of read %0d wrong on beat %0d", serial, beat));
+          end
+          beat_expect.delete(key);
+          if (beat == 32'(expected.len)) req_table.delete(serial);
+        end
+      end else begin
+        beat_run = 0;
+      end
+
+      // Error pulse
+      if (axr_err_valid) begin
+        count_err++;
+        if (err_q.size() == 0) begin
+          fail("error pulse with no error beat");
+        end else begin
+          err_t expected;
+          expected = err_q.pop_front();
+          if (axr_err_addr !== expected.addr || axr_err_resp !== expected.resp ||
+              axr_err_band !== expected.band) begin
+            fail($sformatf(
+                 "error %h %0d %0d, expected %h %0d %0d",
+                 axr_err_addr,
+                 axr_err_resp,
+                 axr_err_band,
+                 expected.addr,
+                 expected.resp,
+                 expected.band
+                 ));
+          end
+        end
+      end
+
+      // Next cycle
+      if (cycle % longint'(PHASE) == 0) new_phase();
+      if (!walk_req_valid || axr_req_ready) begin
+        if (!draining && chance(p_req)) new_request();
+        else walk_req_valid <= 1'b0;
+      end
+      axi_arready <= chance(p_arready);
+      if (!axi_rvalid || axi_rready) drive_r();
+      tbw_beat_ready <= chance(p_tbw);
+      if (chance(3)) mon_qos <= 4'(rnd());
+    end
+  end
+
+  // RESET SEQUENCE
+  // Reset falls and rises on the falling clock edge. The walker keeps a
+  // request offered through reset, so one is waiting in the first cycle after.
+  task automatic apply_reset(input int unsigned length);
+    @(negedge clk);
+    rst_n = 1'b0;
+    $display("cycle %0d: reset with %0d reads open", cycle, open_ar);
+    repeat (length) @(negedge clk);
+    rst_n = 1'b1;
+    reset_check = 1'b1;
+    count_reset++;
+  endtask
+
+  initial begin
+    int unsigned seed;
+    int unsigned cycles;
+    int unsigned reset_at;
+    longint      drain_start;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("cycles=%d", cycles)) cycles = 30000;
+    if (!$value$plusargs("reset_at=%d", reset_at)) reset_at = cycles / 2;
+    rng_state = seed * 32'h2545f491 + 32'h6b43a9b5;
+    if (rng_state == 0) rng_state = 1;
+    new_phase();
+    p_req = 100;
+    p_arready = 100;
+    p_rvalid = 100;
+    p_tbw = 100;
+    lat_low = 1;
+    lat_high = 12;
+
+    #2 rst_n = 1'b0;
+    apply_reset(4);
+    wait (cycle >= longint'(reset_at) && open_ar != 0 && walk_req_valid);
+    apply_reset(pick(1, 6));
+    wait (cycle >= longint'(cycles));
+
+    draining = 1'b1;
+    drain_start = cycle;
+    wait ((axr_idle && !walk_req_valid && ar_expect_q.size() == 0 && beat_expect.size() == 0 &&
+           err_q.size() == 0 && open_ar == 0) || cycle > drain_start + longint'(DRAIN_LIMIT));
+    @(posedge clk);
+    if (!axr_idle || open_ar != 0 || beat_expect.size() != 0 || req_table.size() != 0) begin
+      fail($sformatf("did not drain: %0d reads and %0d beats left", open_ar, beat_expect.size()));
+    end
+    if (peak_open != TAGS) fail($sformatf("only %0d reads were ever open", peak_open));
+    if (count_err == 0) fail("no error beat was seen");
+    if (peak_accept_run < 32) fail($sformatf("longest accept run %0d", peak_accept_run));
+    if (peak_beat_run < 32) fail($sformatf("longest beat run %0d", peak_beat_run));
+
+    $display("seed %0d: %0d requests, %0d beats, %0d error beats, %0d resets", seed, count_req,
+             count_beat, count_err, count_reset);
+    $display("peak open reads %0d, longest accept run %0d, longest beat run %0d", peak_open,
+             peak_accept_run, peak_beat_run);
+    if (failures == 0) $display("PASS");
+    else $display("FAIL: %0d errors", failures);
+    $finish;
+  end
+
+endmodule
