@@ -1,0 +1,81 @@
+# Run as: gatesyn tools/synth.tcl, with the SYNTH_* variables of tools.mk set
+
+proc env_or { name default } {
+  if { [info exists ::env($name)] && $::env($name) ne "" } {
+    return $::env($name)
+  }
+  return $default
+}
+
+# File lists take +incdir+ and paths relative to the list
+proc read_file_list { list_file } {
+  set base [file dirname $list_file]
+  set channel [open $list_file r]
+  set lines [split [read $channel] "\n"]
+  close $channel
+  foreach line $lines {
+    set line [string trim $line]
+    if { $line eq "" || [string match "//*" $line] || [string match "#*" $line] } {
+      continue
+    }
+    if { [regexp {^\+incdir\+(.*)$} $line -> dirs] } {
+      foreach dir [split [string trimright $dirs +] +] {
+        read_rtl -include [file join $base $dir]
+      }
+    } else {
+      read_rtl [file join $base $line]
+    }
+  }
+}
+
+set top      $::env(SYNTH_TOP)
+set out_dir  $::env(SYNTH_OUT)
+set paths    [env_or SYNTH_PATHS 20]
+file mkdir $out_dir
+
+# LIBRARIES
+# Standard cells come first because the first library sets the time unit.
+foreach lib $::env(SYNTH_LIBS) {
+  read_liberty $lib
+}
+foreach lef [env_or SYNTH_LEFS {}] {
+  read_lef $lef
+}
+set_dont_use [env_or SYNTH_DONT_USE {}]
+if { [env_or SYNTH_TIE_HIGH {}] ne "" } {
+  set_tie_cells -high $::env(SYNTH_TIE_HIGH) -low $::env(SYNTH_TIE_LOW) -per_port
+}
+
+# DESIGN
+set_thread_count [env_or SYNTH_THREADS 2]
+set_memory_limit [env_or SYNTH_MEMORY_MAX_BITS 4096]
+set_design_rules -same_polarity
+read_rtl -top $top
+foreach define [env_or SYNTH_DEFINES {}] {
+  read_rtl -define $define
+}
+foreach param [env_or SYNTH_PARAMS {}] {
+  read_rtl -parameter $param
+}
+read_file_list $::env(SYNTH_FILE_LIST)
+link_design $top
+read_sdc $::env(SYNTH_SDC)
+
+# OpenROAD builds longer wires and deeper clock trees than the estimate's
+# defaults, which are fitted to another router.
+set_layout_estimate -figures {wires 1.5 wire_lag 0.7 latency_buffers 2.6 latency_growth 0.3}
+
+# BUILD
+synthesize -stages $out_dir/stages
+
+# REPORTS
+report_results > $out_dir/results.rpt
+report_cell_usage > $out_dir/cells.rpt
+report_design_area > $out_dir/area.rpt
+report_memories > $out_dir/memories.rpt
+report_estimate -path_count $paths > $out_dir/estimate.rpt
+report_checks -path_count $paths -format end > $out_dir/endpoints.rpt
+report_checks -path_count $paths > $out_dir/paths.rpt
+report_worst_slack -max > $out_dir/slack.rpt
+
+write_netlist -noattr $out_dir/$top.v
