@@ -72,42 +72,70 @@ module ajg_cfg (
     irq
 );
 
+  /* verilator lint_off UNUSEDPARAM */
+  // Shared constants, most of them unused here
   `include "ajg_defs.vh"
+  `include "ajg_regmap.vh"
+  /* verilator lint_on UNUSEDPARAM */
 
   parameter MAX_LINE = 2160;
 
-  localparam SB_AW = $clog2(2 * MAX_LINE);
+  localparam WORD_W = 32;
+  localparam BASE_HI_W = AJG_ADDR_W - WORD_W;
+  localparam LOCK_W = 2;
+  localparam FMT_W = 3;
+  localparam ROT_W = 2;
+  localparam CSC_W = 2;
+  localparam RESP_W = 2;
+  localparam SKIP_W = 4;
+  localparam QOS_LEVEL_W = 3 * AJG_QOS_W;
+  localparam QOS_WM_W = 2 * AJG_WM_W;
+  localparam UNDERFLOW_W = 16;
+  localparam CAPS_W = 16;
+  localparam TILE_ALIGN_W = 12;
+  localparam TILE_PITCH_W = 7;
+  localparam BAND_SUM_W = AJG_BAND_W + SKIP_W;
+  localparam ACTIVE_W = LOCK_W + 1 + AJG_ADDR_W + AJG_OFFSET_W + AJG_PITCH_W + FMT_W + 1 + ROT_W + 1 + 1
+      + CSC_W + 16 * AJG_COORD_W + SKIP_W + AJG_BAND_W + 2 * AJG_CAD_W + 2 * AJG_COLOR_W
+      + QOS_LEVEL_W + QOS_WM_W;
+  localparam [CAPS_W-1:0] CAPS_MAX_LINE = MAX_LINE[CAPS_W-1:0];
 
-  input  clk;
-  input  rst_n;
-  input  apb_psel;
-  input  apb_penable;
-  input  apb_pwrite;
-  input  [11:0] apb_paddr;
-  input  [31:0] apb_pwdata;
-  input  [3:0] apb_pstrb;
-  input  [2:0] apb_pprot;
+  input clk;
+  input rst_n;
+  input apb_psel;
+  input apb_penable;
+  input apb_pwrite;
+  /* verilator lint_off UNUSEDSIGNAL */
+  input [11:0] apb_paddr;  // bits 1:0 ignored
+  /* verilator lint_on UNUSEDSIGNAL */
+  input [31:0] apb_pwdata;
+  input [3:0] apb_pstrb;
+  /* verilator lint_off UNUSEDSIGNAL */
+  input [2:0] apb_pprot;  // protection is not checked
+  /* verilator lint_on UNUSEDSIGNAL */
   output apb_pready;
   output [31:0] apb_prdata;
   output apb_pslverr;
-  input  tgen_running;
-  input  tgen_latch;
-  input  tgen_frame_end;
-  input  tgen_locked;
-  input  tgen_lock_lost;
-  input  walk_idle;
-  input  axr_idle;
-  input  axr_err_valid;
-  input  [AJG_ADDR_W-1:0] axr_err_addr;
-  input  [1:0] axr_err_resp;
-  input  [AJG_BAND_W-1:0] axr_err_band;
-  input  out_crc_valid;
-  input  [31:0] out_crc;
-  input  mon_frame_done;
-  input  mon_frame_failed;
-  input  mon_underflow;
-  input  [AJG_SLACK_W-1:0] mon_min_slack;
-  input  [AJG_SLACK_W-1:0] mon_first_slack;
+  input tgen_running;
+  input tgen_latch;
+  /* verilator lint_off UNUSEDSIGNAL */
+  input tgen_frame_end;  // frame results arrive through out and mon
+  /* verilator lint_on UNUSEDSIGNAL */
+  input tgen_locked;
+  input tgen_lock_lost;
+  input walk_idle;
+  input axr_idle;
+  input axr_err_valid;
+  input [AJG_ADDR_W-1:0] axr_err_addr;
+  input [1:0] axr_err_resp;
+  input [AJG_BAND_W-1:0] axr_err_band;
+  input out_crc_valid;
+  input [31:0] out_crc;
+  input mon_frame_done;
+  input mon_frame_failed;
+  input mon_underflow;
+  input [AJG_SLACK_W-1:0] mon_min_slack;
+  input [AJG_SLACK_W-1:0] mon_first_slack;
   output cfg_enable;
   output cfg_valid;
   output [1:0] cfg_lock_mode;
@@ -148,5 +176,624 @@ module ajg_cfg (
   output [AJG_WM_W-1:0] cfg_qos_wm1;
   output [AJG_WM_W-1:0] cfg_qos_wm2;
   output irq;
+
+
+  // APB ACCESS
+  wire [11:0] cfg_addr = {apb_paddr[11:2], 2'b00};
+  wire cfg_write = apb_psel && apb_penable && apb_pwrite;
+  wire [WORD_W-1:0] cfg_wmask = {
+    {8{apb_pstrb[3]}}, {8{apb_pstrb[2]}}, {8{apb_pstrb[1]}}, {8{apb_pstrb[0]}}
+  };
+  wire [WORD_W-1:0] cfg_wset = apb_pwdata & cfg_wmask;
+  wire [WORD_W-1:0] cfg_wkeep = ~cfg_wmask;
+
+  wire cfg_wr_ctrl = cfg_write && (cfg_addr == AJG_REG_CTRL);
+  wire cfg_wr_commit = cfg_write && (cfg_addr == AJG_REG_COMMIT);
+  wire cfg_wr_int_status = cfg_write && (cfg_addr == AJG_REG_INT_STATUS);
+  wire cfg_wr_int_enable = cfg_write && (cfg_addr == AJG_REG_INT_ENABLE);
+  wire cfg_wr_err_info = cfg_write && (cfg_addr == AJG_REG_ERR_INFO);
+  wire cfg_wr_underflow_count = cfg_write && (cfg_addr == AJG_REG_UNDERFLOW_COUNT);
+  wire cfg_wr_src0_lo = cfg_write && (cfg_addr == AJG_REG_SRC0_BASE_LO);
+  wire cfg_wr_src0_hi = cfg_write && (cfg_addr == AJG_REG_SRC0_BASE_HI);
+  wire cfg_wr_src1_lo = cfg_write && (cfg_addr == AJG_REG_SRC1_BASE_LO);
+  wire cfg_wr_src1_hi = cfg_write && (cfg_addr == AJG_REG_SRC1_BASE_HI);
+  wire cfg_wr_plane1_offset = cfg_write && (cfg_addr == AJG_REG_PLANE1_OFFSET);
+  wire cfg_wr_pitch = cfg_write && (cfg_addr == AJG_REG_PITCH);
+  wire cfg_wr_fmt = cfg_write && (cfg_addr == AJG_REG_FMT);
+  wire cfg_wr_layout = cfg_write && (cfg_addr == AJG_REG_LAYOUT);
+  wire cfg_wr_rot = cfg_write && (cfg_addr == AJG_REG_ROT);
+  wire cfg_wr_csc_mode = cfg_write && (cfg_addr == AJG_REG_CSC_MODE);
+  wire cfg_wr_src_x = cfg_write && (cfg_addr == AJG_REG_SRC_X);
+  wire cfg_wr_src_y = cfg_write && (cfg_addr == AJG_REG_SRC_Y);
+  wire cfg_wr_src_w = cfg_write && (cfg_addr == AJG_REG_SRC_W);
+  wire cfg_wr_src_h = cfg_write && (cfg_addr == AJG_REG_SRC_H);
+  wire cfg_wr_win_x = cfg_write && (cfg_addr == AJG_REG_WIN_X);
+  wire cfg_wr_win_y = cfg_write && (cfg_addr == AJG_REG_WIN_Y);
+  wire cfg_wr_h_total = cfg_write && (cfg_addr == AJG_REG_H_TOTAL);
+  wire cfg_wr_h_active_start = cfg_write && (cfg_addr == AJG_REG_H_ACTIVE_START);
+  wire cfg_wr_h_active = cfg_write && (cfg_addr == AJG_REG_H_ACTIVE);
+  wire cfg_wr_v_total = cfg_write && (cfg_addr == AJG_REG_V_TOTAL);
+  wire cfg_wr_v_active_start = cfg_write && (cfg_addr == AJG_REG_V_ACTIVE_START);
+  wire cfg_wr_v_active = cfg_write && (cfg_addr == AJG_REG_V_ACTIVE);
+  wire cfg_wr_cadence_num = cfg_write && (cfg_addr == AJG_REG_CADENCE_NUM);
+  wire cfg_wr_cadence_den = cfg_write && (cfg_addr == AJG_REG_CADENCE_DEN);
+  wire cfg_wr_prefetch_line = cfg_write && (cfg_addr == AJG_REG_PREFETCH_LINE);
+  wire cfg_wr_latch_line = cfg_write && (cfg_addr == AJG_REG_LATCH_LINE);
+  wire cfg_wr_bg_color = cfg_write && (cfg_addr == AJG_REG_BG_COLOR);
+  wire cfg_wr_fill_color = cfg_write && (cfg_addr == AJG_REG_FILL_COLOR);
+  wire cfg_wr_qos_level = cfg_write && (cfg_addr == AJG_REG_QOS_LEVEL);
+  wire cfg_wr_qos_wm = cfg_write && (cfg_addr == AJG_REG_QOS_WM);
+
+  // CONTROL AND SHADOW REGISTERS
+  reg cfg_enable_q;
+  reg [AJG_INTS-1:0] cfg_int_enable_q;
+  reg cfg_shadow_buf_sel_q;
+  reg [LOCK_W-1:0] cfg_shadow_lock_mode_q;
+  reg [WORD_W-1:0] cfg_shadow_src0_lo_q;
+  reg [BASE_HI_W-1:0] cfg_shadow_src0_hi_q;
+  reg [WORD_W-1:0] cfg_shadow_src1_lo_q;
+  reg [BASE_HI_W-1:0] cfg_shadow_src1_hi_q;
+  reg [AJG_OFFSET_W-1:0] cfg_shadow_plane1_offset_q;
+  reg [AJG_PITCH_W-1:0] cfg_shadow_pitch_q;
+  reg [FMT_W-1:0] cfg_shadow_fmt_q;
+  reg cfg_shadow_layout_q;
+  reg [ROT_W-1:0] cfg_shadow_rot_q;
+  reg cfg_shadow_mirror_q;
+  reg [CSC_W-1:0] cfg_shadow_csc_mode_q;
+  reg [AJG_COORD_W-1:0] cfg_shadow_src_x_q;
+  reg [AJG_COORD_W-1:0] cfg_shadow_src_y_q;
+  reg [AJG_COORD_W-1:0] cfg_shadow_src_w_q;
+  reg [AJG_COORD_W-1:0] cfg_shadow_src_h_q;
+  reg [AJG_COORD_W-1:0] cfg_shadow_win_x_q;
+  reg [AJG_COORD_W-1:0] cfg_shadow_win_y_q;
+  reg [AJG_COORD_W-1:0] cfg_shadow_h_total_q;
+  reg [AJG_COORD_W-1:0] cfg_shadow_h_active_start_q;
+  reg [AJG_COORD_W-1:0] cfg_shadow_h_active_q;
+  reg [AJG_COORD_W-1:0] cfg_shadow_v_total_q;
+  reg [AJG_COORD_W-1:0] cfg_shadow_v_active_start_q;
+  reg [AJG_COORD_W-1:0] cfg_shadow_v_active_q;
+  reg [AJG_CAD_W-1:0] cfg_shadow_cadence_num_q;
+  reg [AJG_CAD_W-1:0] cfg_shadow_cadence_den_q;
+  reg [AJG_COORD_W-1:0] cfg_shadow_prefetch_line_q;
+  reg [AJG_COORD_W-1:0] cfg_shadow_latch_line_q;
+  reg [AJG_COLOR_W-1:0] cfg_shadow_bg_color_q;
+  reg [AJG_COLOR_W-1:0] cfg_shadow_fill_color_q;
+  reg [QOS_LEVEL_W-1:0] cfg_shadow_qos_level_q;
+  reg [QOS_WM_W-1:0] cfg_shadow_qos_wm_q;
+
+  // NEXT VALUES UNDER THE BYTE STROBES
+  wire cfg_enable_d = cfg_wr_ctrl ?
+      (cfg_enable_q & cfg_wkeep[AJG_CTRL_ENABLE]) | cfg_wset[AJG_CTRL_ENABLE] : cfg_enable_q;
+  wire [AJG_INTS-1:0] cfg_int_enable_d = cfg_wr_int_enable ?
+      (cfg_int_enable_q & cfg_wkeep[AJG_INTS-1:0]) | cfg_wset[AJG_INTS-1:0] : cfg_int_enable_q;
+  wire cfg_shadow_buf_sel_d = cfg_wr_ctrl ?
+      (cfg_shadow_buf_sel_q & cfg_wkeep[AJG_CTRL_BUF_SEL]) | cfg_wset[AJG_CTRL_BUF_SEL] :
+      cfg_shadow_buf_sel_q;
+  wire [LOCK_W-1:0] cfg_shadow_lock_mode_d = cfg_wr_ctrl ?
+      (cfg_shadow_lock_mode_q & cfg_wkeep[AJG_CTRL_LOCK_MSB:AJG_CTRL_LOCK_LSB])
+      | cfg_wset[AJG_CTRL_LOCK_MSB:AJG_CTRL_LOCK_LSB] : cfg_shadow_lock_mode_q;
+  wire [WORD_W-1:0] cfg_shadow_src0_lo_d = cfg_wr_src0_lo ?
+      (cfg_shadow_src0_lo_q & cfg_wkeep) | cfg_wset : cfg_shadow_src0_lo_q;
+  wire [BASE_HI_W-1:0] cfg_shadow_src0_hi_d = cfg_wr_src0_hi ?
+      (cfg_shadow_src0_hi_q & cfg_wkeep[BASE_HI_W-1:0]) | cfg_wset[BASE_HI_W-1:0] :
+      cfg_shadow_src0_hi_q;
+  wire [WORD_W-1:0] cfg_shadow_src1_lo_d = cfg_wr_src1_lo ?
+      (cfg_shadow_src1_lo_q & cfg_wkeep) | cfg_wset : cfg_shadow_src1_lo_q;
+  wire [BASE_HI_W-1:0] cfg_shadow_src1_hi_d = cfg_wr_src1_hi ?
+      (cfg_shadow_src1_hi_q & cfg_wkeep[BASE_HI_W-1:0]) | cfg_wset[BASE_HI_W-1:0] :
+      cfg_shadow_src1_hi_q;
+  wire [AJG_OFFSET_W-1:0] cfg_shadow_plane1_offset_d = cfg_wr_plane1_offset ?
+      (cfg_shadow_plane1_offset_q & cfg_wkeep[AJG_OFFSET_W-1:0]) | cfg_wset[AJG_OFFSET_W-1:0] :
+      cfg_shadow_plane1_offset_q;
+  wire [AJG_PITCH_W-1:0] cfg_shadow_pitch_d = cfg_wr_pitch ?
+      (cfg_shadow_pitch_q & cfg_wkeep[AJG_PITCH_W-1:0]) | cfg_wset[AJG_PITCH_W-1:0] :
+      cfg_shadow_pitch_q;
+  wire [FMT_W-1:0] cfg_shadow_fmt_d = cfg_wr_fmt ?
+      (cfg_shadow_fmt_q & cfg_wkeep[FMT_W-1:0]) | cfg_wset[FMT_W-1:0] : cfg_shadow_fmt_q;
+  wire cfg_shadow_layout_d = cfg_wr_layout ?
+      (cfg_shadow_layout_q & cfg_wkeep[0]) | cfg_wset[0] : cfg_shadow_layout_q;
+  wire [ROT_W-1:0] cfg_shadow_rot_d = cfg_wr_rot ?
+      (cfg_shadow_rot_q & cfg_wkeep[AJG_ROT_MSB:AJG_ROT_LSB]) | cfg_wset[AJG_ROT_MSB:AJG_ROT_LSB] :
+      cfg_shadow_rot_q;
+  wire cfg_shadow_mirror_d = cfg_wr_rot ?
+      (cfg_shadow_mirror_q & cfg_wkeep[AJG_ROT_MIRROR]) | cfg_wset[AJG_ROT_MIRROR] :
+      cfg_shadow_mirror_q;
+  wire [CSC_W-1:0] cfg_shadow_csc_mode_d = cfg_wr_csc_mode ?
+      (cfg_shadow_csc_mode_q & cfg_wkeep[CSC_W-1:0]) | cfg_wset[CSC_W-1:0] : cfg_shadow_csc_mode_q;
+  wire [AJG_COORD_W-1:0] cfg_shadow_src_x_d = cfg_wr_src_x ?
+      (cfg_shadow_src_x_q & cfg_wkeep[AJG_COORD_W-1:0]) | cfg_wset[AJG_COORD_W-1:0] :
+      cfg_shadow_src_x_q;
+  wire [AJG_COORD_W-1:0] cfg_shadow_src_y_d = cfg_wr_src_y ?
+      (cfg_shadow_src_y_q & cfg_wkeep[AJG_COORD_W-1:0]) | cfg_wset[AJG_COORD_W-1:0] :
+      cfg_shadow_src_y_q;
+  wire [AJG_COORD_W-1:0] cfg_shadow_src_w_d = cfg_wr_src_w ?
+      (cfg_shadow_src_w_q & cfg_wkeep[AJG_COORD_W-1:0]) | cfg_wset[AJG_COORD_W-1:0] :
+      cfg_shadow_src_w_q;
+  wire [AJG_COORD_W-1:0] cfg_shadow_src_h_d = cfg_wr_src_h ?
+      (cfg_shadow_src_h_q & cfg_wkeep[AJG_COORD_W-1:0]) | cfg_wset[AJG_COORD_W-1:0] :
+      cfg_shadow_src_h_q;
+  wire [AJG_COORD_W-1:0] cfg_shadow_win_x_d = cfg_wr_win_x ?
+      (cfg_shadow_win_x_q & cfg_wkeep[AJG_COORD_W-1:0]) | cfg_wset[AJG_COORD_W-1:0] :
+      cfg_shadow_win_x_q;
+  wire [AJG_COORD_W-1:0] cfg_shadow_win_y_d = cfg_wr_win_y ?
+      (cfg_shadow_win_y_q & cfg_wkeep[AJG_COORD_W-1:0]) | cfg_wset[AJG_COORD_W-1:0] :
+      cfg_shadow_win_y_q;
+  wire [AJG_COORD_W-1:0] cfg_shadow_h_total_d = cfg_wr_h_total ?
+      (cfg_shadow_h_total_q & cfg_wkeep[AJG_COORD_W-1:0]) | cfg_wset[AJG_COORD_W-1:0] :
+      cfg_shadow_h_total_q;
+  wire [AJG_COORD_W-1:0] cfg_shadow_h_active_start_d = cfg_wr_h_active_start ?
+      (cfg_shadow_h_active_start_q & cfg_wkeep[AJG_COORD_W-1:0]) | cfg_wset[AJG_COORD_W-1:0] :
+      cfg_shadow_h_active_start_q;
+  wire [AJG_COORD_W-1:0] cfg_shadow_h_active_d = cfg_wr_h_active ?
+      (cfg_shadow_h_active_q & cfg_wkeep[AJG_COORD_W-1:0]) | cfg_wset[AJG_COORD_W-1:0] :
+      cfg_shadow_h_active_q;
+  wire [AJG_COORD_W-1:0] cfg_shadow_v_total_d = cfg_wr_v_total ?
+      (cfg_shadow_v_total_q & cfg_wkeep[AJG_COORD_W-1:0]) | cfg_wset[AJG_COORD_W-1:0] :
+      cfg_shadow_v_total_q;
+  wire [AJG_COORD_W-1:0] cfg_shadow_v_active_start_d = cfg_wr_v_active_start ?
+      (cfg_shadow_v_active_start_q & cfg_wkeep[AJG_COORD_W-1:0]) | cfg_wset[AJG_COORD_W-1:0] :
+      cfg_shadow_v_active_start_q;
+  wire [AJG_COORD_W-1:0] cfg_shadow_v_active_d = cfg_wr_v_active ?
+      (cfg_shadow_v_active_q & cfg_wkeep[AJG_COORD_W-1:0]) | cfg_wset[AJG_COORD_W-1:0] :
+      cfg_shadow_v_active_q;
+  wire [AJG_CAD_W-1:0] cfg_shadow_cadence_num_d = cfg_wr_cadence_num ?
+      (cfg_shadow_cadence_num_q & cfg_wkeep[AJG_CAD_W-1:0]) | cfg_wset[AJG_CAD_W-1:0] :
+      cfg_shadow_cadence_num_q;
+  wire [AJG_CAD_W-1:0] cfg_shadow_cadence_den_d = cfg_wr_cadence_den ?
+      (cfg_shadow_cadence_den_q & cfg_wkeep[AJG_CAD_W-1:0]) | cfg_wset[AJG_CAD_W-1:0] :
+      cfg_shadow_cadence_den_q;
+  wire [AJG_COORD_W-1:0] cfg_shadow_prefetch_line_d = cfg_wr_prefetch_line ?
+      (cfg_shadow_prefetch_line_q & cfg_wkeep[AJG_COORD_W-1:0]) | cfg_wset[AJG_COORD_W-1:0] :
+      cfg_shadow_prefetch_line_q;
+  wire [AJG_COORD_W-1:0] cfg_shadow_latch_line_d = cfg_wr_latch_line ?
+      (cfg_shadow_latch_line_q & cfg_wkeep[AJG_COORD_W-1:0]) | cfg_wset[AJG_COORD_W-1:0] :
+      cfg_shadow_latch_line_q;
+  wire [AJG_COLOR_W-1:0] cfg_shadow_bg_color_d = cfg_wr_bg_color ?
+      (cfg_shadow_bg_color_q & cfg_wkeep[AJG_COLOR_W-1:0]) | cfg_wset[AJG_COLOR_W-1:0] :
+      cfg_shadow_bg_color_q;
+  wire [AJG_COLOR_W-1:0] cfg_shadow_fill_color_d = cfg_wr_fill_color ?
+      (cfg_shadow_fill_color_q & cfg_wkeep[AJG_COLOR_W-1:0]) | cfg_wset[AJG_COLOR_W-1:0] :
+      cfg_shadow_fill_color_q;
+  wire [QOS_LEVEL_W-1:0] cfg_shadow_qos_level_d = cfg_wr_qos_level ?
+      (cfg_shadow_qos_level_q & cfg_wkeep[QOS_LEVEL_W-1:0]) | cfg_wset[QOS_LEVEL_W-1:0] :
+      cfg_shadow_qos_level_q;
+  wire [QOS_WM_W-1:0] cfg_shadow_qos_wm_d = cfg_wr_qos_wm ?
+      (cfg_shadow_qos_wm_q & cfg_wkeep[QOS_WM_W-1:0]) | cfg_wset[QOS_WM_W-1:0] :
+      cfg_shadow_qos_wm_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cfg_enable_q                <= 1'b0;
+      cfg_int_enable_q            <= {AJG_INTS{1'b0}};
+      cfg_shadow_buf_sel_q        <= 1'b0;
+      cfg_shadow_lock_mode_q      <= {LOCK_W{1'b0}};
+      cfg_shadow_src0_lo_q        <= {WORD_W{1'b0}};
+      cfg_shadow_src0_hi_q        <= {BASE_HI_W{1'b0}};
+      cfg_shadow_src1_lo_q        <= {WORD_W{1'b0}};
+      cfg_shadow_src1_hi_q        <= {BASE_HI_W{1'b0}};
+      cfg_shadow_plane1_offset_q  <= {AJG_OFFSET_W{1'b0}};
+      cfg_shadow_pitch_q          <= {AJG_PITCH_W{1'b0}};
+      cfg_shadow_fmt_q            <= {FMT_W{1'b0}};
+      cfg_shadow_layout_q         <= 1'b0;
+      cfg_shadow_rot_q            <= {ROT_W{1'b0}};
+      cfg_shadow_mirror_q         <= 1'b0;
+      cfg_shadow_csc_mode_q       <= {CSC_W{1'b0}};
+      cfg_shadow_src_x_q          <= {AJG_COORD_W{1'b0}};
+      cfg_shadow_src_y_q          <= {AJG_COORD_W{1'b0}};
+      cfg_shadow_src_w_q          <= {AJG_COORD_W{1'b0}};
+      cfg_shadow_src_h_q          <= {AJG_COORD_W{1'b0}};
+      cfg_shadow_win_x_q          <= {AJG_COORD_W{1'b0}};
+      cfg_shadow_win_y_q          <= {AJG_COORD_W{1'b0}};
+      cfg_shadow_h_total_q        <= {AJG_COORD_W{1'b0}};
+      cfg_shadow_h_active_start_q <= {AJG_COORD_W{1'b0}};
+      cfg_shadow_h_active_q       <= {AJG_COORD_W{1'b0}};
+      cfg_shadow_v_total_q        <= {AJG_COORD_W{1'b0}};
+      cfg_shadow_v_active_start_q <= {AJG_COORD_W{1'b0}};
+      cfg_shadow_v_active_q       <= {AJG_COORD_W{1'b0}};
+      cfg_shadow_cadence_num_q    <= {AJG_CAD_W{1'b0}};
+      cfg_shadow_cadence_den_q    <= {AJG_CAD_W{1'b0}};
+      cfg_shadow_prefetch_line_q  <= {AJG_COORD_W{1'b0}};
+      cfg_shadow_latch_line_q     <= {AJG_COORD_W{1'b0}};
+      cfg_shadow_bg_color_q       <= {AJG_COLOR_W{1'b0}};
+      cfg_shadow_fill_color_q     <= {AJG_COLOR_W{1'b0}};
+      cfg_shadow_qos_level_q      <= {QOS_LEVEL_W{1'b0}};
+      cfg_shadow_qos_wm_q         <= {QOS_WM_W{1'b0}};
+    end else begin
+      cfg_enable_q                <= cfg_enable_d;
+      cfg_int_enable_q            <= cfg_int_enable_d;
+      cfg_shadow_buf_sel_q        <= cfg_shadow_buf_sel_d;
+      cfg_shadow_lock_mode_q      <= cfg_shadow_lock_mode_d;
+      cfg_shadow_src0_lo_q        <= cfg_shadow_src0_lo_d;
+      cfg_shadow_src0_hi_q        <= cfg_shadow_src0_hi_d;
+      cfg_shadow_src1_lo_q        <= cfg_shadow_src1_lo_d;
+      cfg_shadow_src1_hi_q        <= cfg_shadow_src1_hi_d;
+      cfg_shadow_plane1_offset_q  <= cfg_shadow_plane1_offset_d;
+      cfg_shadow_pitch_q          <= cfg_shadow_pitch_d;
+      cfg_shadow_fmt_q            <= cfg_shadow_fmt_d;
+      cfg_shadow_layout_q         <= cfg_shadow_layout_d;
+      cfg_shadow_rot_q            <= cfg_shadow_rot_d;
+      cfg_shadow_mirror_q         <= cfg_shadow_mirror_d;
+      cfg_shadow_csc_mode_q       <= cfg_shadow_csc_mode_d;
+      cfg_shadow_src_x_q          <= cfg_shadow_src_x_d;
+      cfg_shadow_src_y_q          <= cfg_shadow_src_y_d;
+      cfg_shadow_src_w_q          <= cfg_shadow_src_w_d;
+      cfg_shadow_src_h_q          <= cfg_shadow_src_h_d;
+      cfg_shadow_win_x_q          <= cfg_shadow_win_x_d;
+      cfg_shadow_win_y_q          <= cfg_shadow_win_y_d;
+      cfg_shadow_h_total_q        <= cfg_shadow_h_total_d;
+      cfg_shadow_h_active_start_q <= cfg_shadow_h_active_start_d;
+      cfg_shadow_h_active_q       <= cfg_shadow_h_active_d;
+      cfg_shadow_v_total_q        <= cfg_shadow_v_total_d;
+      cfg_shadow_v_active_start_q <= cfg_shadow_v_active_start_d;
+      cfg_shadow_v_active_q       <= cfg_shadow_v_active_d;
+      cfg_shadow_cadence_num_q    <= cfg_shadow_cadence_num_d;
+      cfg_shadow_cadence_den_q    <= cfg_shadow_cadence_den_d;
+      cfg_shadow_prefetch_line_q  <= cfg_shadow_prefetch_line_d;
+      cfg_shadow_latch_line_q     <= cfg_shadow_latch_line_d;
+      cfg_shadow_bg_color_q       <= cfg_shadow_bg_color_d;
+      cfg_shadow_fill_color_q     <= cfg_shadow_fill_color_d;
+      cfg_shadow_qos_level_q      <= cfg_shadow_qos_level_d;
+      cfg_shadow_qos_wm_q         <= cfg_shadow_qos_wm_d;
+    end
+  end
+
+  // DERIVED VALUES
+  // The staged values are computed from the next shadow state, not the current one, so that a
+  // shadow write completing in the cycle before the latch is still taken by a plain transfer.
+  reg [AJG_ADDR_W-1:0] cfg_staged_base_q;
+  reg cfg_staged_transposed_q;
+  reg [AJG_COORD_W-1:0] cfg_staged_out_w_q;
+  reg [AJG_COORD_W-1:0] cfg_staged_out_h_q;
+  reg [SKIP_W-1:0] cfg_staged_band_skip_q;
+  reg [AJG_BAND_W-1:0] cfg_staged_band_last_q;
+
+  wire [AJG_ADDR_W-1:0] cfg_base_d = cfg_shadow_buf_sel_d ?
+      {cfg_shadow_src1_hi_d, cfg_shadow_src1_lo_d} : {cfg_shadow_src0_hi_d, cfg_shadow_src0_lo_d};
+  wire cfg_transposed_d = (cfg_shadow_rot_d == AJG_ROT_90) || (cfg_shadow_rot_d == AJG_ROT_270);
+  wire cfg_band_rising_d = (cfg_shadow_rot_d == AJG_ROT_0)
+      || ((cfg_shadow_rot_d == AJG_ROT_90) && !cfg_shadow_mirror_d)
+      || ((cfg_shadow_rot_d == AJG_ROT_270) && cfg_shadow_mirror_d);
+  wire [AJG_COORD_W-1:0] cfg_out_w_d = cfg_transposed_d ? cfg_shadow_src_h_d : cfg_shadow_src_w_d;
+  wire [AJG_COORD_W-1:0] cfg_out_h_d = cfg_transposed_d ? cfg_shadow_src_w_d : cfg_shadow_src_h_d;
+
+  // Only the low four bits of the band coordinate of window line 0 set the skip.
+  wire [SKIP_W-1:0] cfg_band_origin_d = cfg_transposed_d ?
+      cfg_shadow_src_x_d[SKIP_W-1:0] : cfg_shadow_src_y_d[SKIP_W-1:0];
+  wire [SKIP_W-1:0] cfg_band_size_d = cfg_transposed_d ?
+      cfg_shadow_src_w_d[SKIP_W-1:0] : cfg_shadow_src_h_d[SKIP_W-1:0];
+  wire [SKIP_W-1:0] cfg_band_far_d = cfg_band_origin_d + cfg_band_size_d - 1'b1;
+  wire [SKIP_W-1:0] cfg_band_skip_d = cfg_band_rising_d ? cfg_band_origin_d : ~cfg_band_far_d;
+
+  // Low bits are the line within the last band and are dropped.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [BAND_SUM_W-1:0] cfg_band_span_d = cfg_out_h_d[BAND_SUM_W-1:0]
+      + {{(BAND_SUM_W - SKIP_W) {1'b0}}, cfg_band_skip_d} - 1'b1;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cfg_staged_base_q       <= {AJG_ADDR_W{1'b0}};
+      cfg_staged_transposed_q <= 1'b0;
+      cfg_staged_out_w_q      <= {AJG_COORD_W{1'b0}};
+      cfg_staged_out_h_q      <= {AJG_COORD_W{1'b0}};
+      cfg_staged_band_skip_q  <= {SKIP_W{1'b0}};
+      cfg_staged_band_last_q  <= {AJG_BAND_W{1'b0}};
+    end else begin
+      cfg_staged_base_q       <= cfg_base_d;
+      cfg_staged_transposed_q <= cfg_transposed_d;
+      cfg_staged_out_w_q      <= cfg_out_w_d;
+      cfg_staged_out_h_q      <= cfg_out_h_d;
+      cfg_staged_band_skip_q  <= cfg_band_skip_d;
+      cfg_staged_band_last_q  <= cfg_band_span_d[BAND_SUM_W-1:SKIP_W];
+    end
+  end
+
+  // COMMIT CHECKS
+  wire [AJG_CHECKS-1:0] cfg_check_cause;
+
+  ajg_cfg_check #(
+      .MAX_LINE(MAX_LINE)
+  ) u_check (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .cfg_shadow_buf_sel       (cfg_shadow_buf_sel_q),
+      .cfg_shadow_lock_mode     (cfg_shadow_lock_mode_q),
+      .cfg_shadow_src0_low      (cfg_shadow_src0_lo_q[TILE_ALIGN_W-1:0]),
+      .cfg_shadow_src1_low      (cfg_shadow_src1_lo_q[TILE_ALIGN_W-1:0]),
+      .cfg_shadow_plane1_low    (cfg_shadow_plane1_offset_q[TILE_ALIGN_W-1:0]),
+      .cfg_shadow_pitch_low     (cfg_shadow_pitch_q[TILE_PITCH_W-1:0]),
+      .cfg_shadow_fmt           (cfg_shadow_fmt_q),
+      .cfg_shadow_layout        (cfg_shadow_layout_q),
+      .cfg_shadow_transposed    (cfg_staged_transposed_q),
+      .cfg_shadow_src_w         (cfg_shadow_src_w_q),
+      .cfg_shadow_src_h         (cfg_shadow_src_h_q),
+      .cfg_shadow_win_x         (cfg_shadow_win_x_q),
+      .cfg_shadow_win_y         (cfg_shadow_win_y_q),
+      .cfg_shadow_h_total       (cfg_shadow_h_total_q),
+      .cfg_shadow_h_active_start(cfg_shadow_h_active_start_q),
+      .cfg_shadow_h_active      (cfg_shadow_h_active_q),
+      .cfg_shadow_v_total       (cfg_shadow_v_total_q),
+      .cfg_shadow_v_active_start(cfg_shadow_v_active_start_q),
+      .cfg_shadow_v_active      (cfg_shadow_v_active_q),
+      .cfg_shadow_cadence_num   (cfg_shadow_cadence_num_q),
+      .cfg_shadow_cadence_den   (cfg_shadow_cadence_den_q),
+      .cfg_shadow_prefetch_line (cfg_shadow_prefetch_line_q),
+      .cfg_shadow_latch_line    (cfg_shadow_latch_line_q),
+      .cfg_check_cause          (cfg_check_cause)
+  );
+
+  // COMMIT AND APPLY
+  // The check result is one cycle behind the shadow registers. APB completes two writes at
+  // least two cycles apart, so in the COMMIT cycle it always reflects the current shadow copy.
+  reg cfg_pending_q;
+  reg cfg_rejected_q;
+  reg [AJG_CHECKS-1:0] cfg_reject_cause_q;
+  reg cfg_valid_q;
+  reg [ACTIVE_W-1:0] cfg_active_q;
+
+  wire cfg_commit = cfg_wr_commit && cfg_wset[0];
+  wire cfg_commit_accept = cfg_commit && (cfg_check_cause == {AJG_CHECKS{1'b0}});
+  wire cfg_commit_reject = cfg_commit && (cfg_check_cause != {AJG_CHECKS{1'b0}});
+  wire cfg_apply = cfg_pending_q && (tgen_latch || !tgen_running);
+
+  wire [ACTIVE_W-1:0] cfg_active_d = {
+    cfg_shadow_lock_mode_q,
+    cfg_shadow_buf_sel_q,
+    cfg_staged_base_q,
+    cfg_shadow_plane1_offset_q,
+    cfg_shadow_pitch_q,
+    cfg_shadow_fmt_q,
+    cfg_shadow_layout_q,
+    cfg_shadow_rot_q,
+    cfg_shadow_mirror_q,
+    cfg_staged_transposed_q,
+    cfg_shadow_csc_mode_q,
+    cfg_shadow_src_x_q,
+    cfg_shadow_src_y_q,
+    cfg_shadow_src_w_q,
+    cfg_shadow_src_h_q,
+    cfg_shadow_win_x_q,
+    cfg_shadow_win_y_q,
+    cfg_staged_out_w_q,
+    cfg_staged_out_h_q,
+    cfg_staged_band_skip_q,
+    cfg_staged_band_last_q,
+    cfg_shadow_h_total_q,
+    cfg_shadow_h_active_start_q,
+    cfg_shadow_h_active_q,
+    cfg_shadow_v_total_q,
+    cfg_shadow_v_active_start_q,
+    cfg_shadow_v_active_q,
+    cfg_shadow_cadence_num_q,
+    cfg_shadow_cadence_den_q,
+    cfg_shadow_prefetch_line_q,
+    cfg_shadow_latch_line_q,
+    cfg_shadow_bg_color_q,
+    cfg_shadow_fill_color_q,
+    cfg_shadow_qos_level_q,
+    cfg_shadow_qos_wm_q
+  };
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cfg_pending_q      <= 1'b0;
+      cfg_rejected_q     <= 1'b0;
+      cfg_reject_cause_q <= {AJG_CHECKS{1'b0}};
+      cfg_valid_q        <= 1'b0;
+      cfg_active_q       <= {ACTIVE_W{1'b0}};
+    end else begin
+      cfg_pending_q <= cfg_commit_accept || (cfg_pending_q && !cfg_apply);
+      if (cfg_commit_reject) begin
+        cfg_rejected_q     <= 1'b1;
+        cfg_reject_cause_q <= cfg_check_cause;
+      end else if (cfg_commit_accept) begin
+        cfg_rejected_q     <= 1'b0;
+        cfg_reject_cause_q <= {AJG_CHECKS{1'b0}};
+      end
+      if (cfg_apply) begin
+        cfg_valid_q  <= 1'b1;
+        cfg_active_q <= cfg_active_d;
+      end
+    end
+  end
+
+  // ACTIVE OUTPUTS
+  wire cfg_active_buf_sel;
+
+  assign {
+    cfg_lock_mode,
+    cfg_active_buf_sel,
+    cfg_base,
+    cfg_plane1_offset,
+    cfg_pitch,
+    cfg_fmt,
+    cfg_layout,
+    cfg_rot,
+    cfg_mirror,
+    cfg_transposed,
+    cfg_csc_mode,
+    cfg_src_x,
+    cfg_src_y,
+    cfg_src_w,
+    cfg_src_h,
+    cfg_win_x,
+    cfg_win_y,
+    cfg_out_w,
+    cfg_out_h,
+    cfg_band_skip,
+    cfg_band_last,
+    cfg_h_total,
+    cfg_h_active_start,
+    cfg_h_active,
+    cfg_v_total,
+    cfg_v_active_start,
+    cfg_v_active,
+    cfg_cadence_num,
+    cfg_cadence_den,
+    cfg_prefetch_line,
+    cfg_latch_line,
+    cfg_bg_color,
+    cfg_fill_color,
+    cfg_qos_level2,
+    cfg_qos_level1,
+    cfg_qos_level0,
+    cfg_qos_wm2,
+    cfg_qos_wm1
+  } = cfg_active_q;
+
+  assign cfg_enable = cfg_enable_q;
+  assign cfg_valid = cfg_valid_q;
+
+  // FRAME RESULTS AND INTERRUPTS
+  wire cfg_idle;
+  wire cfg_frame_failed;
+  wire [AJG_SLACK_W-1:0] cfg_min_slack;
+  wire [AJG_SLACK_W-1:0] cfg_first_slack;
+  wire [WORD_W-1:0] cfg_frame_count;
+  wire [WORD_W-1:0] cfg_frame_crc;
+  wire [UNDERFLOW_W-1:0] cfg_underflow_count;
+  wire cfg_err_valid;
+  wire [RESP_W-1:0] cfg_err_resp;
+  wire [AJG_BAND_W-1:0] cfg_err_band;
+  wire [AJG_ADDR_W-1:0] cfg_err_addr;
+  wire [AJG_INTS-1:0] cfg_int_status;
+
+  wire [AJG_INTS-1:0] cfg_int_clear = cfg_wr_int_status ? cfg_wset[AJG_INTS-1:0] : {AJG_INTS{1'b0}};
+  wire cfg_err_clear = cfg_wr_err_info && cfg_wset[AJG_ERR_VALID];
+
+  ajg_cfg_status u_status (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .cfg_apply          (cfg_apply),
+      .cfg_commit_reject  (cfg_commit_reject),
+      .cfg_int_clear      (cfg_int_clear),
+      .cfg_int_enable_d   (cfg_int_enable_d),
+      .cfg_err_clear      (cfg_err_clear),
+      .cfg_count_clear    (cfg_wr_underflow_count),
+      .tgen_running       (tgen_running),
+      .tgen_lock_lost     (tgen_lock_lost),
+      .walk_idle          (walk_idle),
+      .axr_idle           (axr_idle),
+      .axr_err_valid      (axr_err_valid),
+      .axr_err_addr       (axr_err_addr),
+      .axr_err_resp       (axr_err_resp),
+      .axr_err_band       (axr_err_band),
+      .out_crc_valid      (out_crc_valid),
+      .out_crc            (out_crc),
+      .mon_frame_done     (mon_frame_done),
+      .mon_frame_failed   (mon_frame_failed),
+      .mon_underflow      (mon_underflow),
+      .mon_min_slack      (mon_min_slack),
+      .mon_first_slack    (mon_first_slack),
+      .cfg_idle           (cfg_idle),
+      .cfg_frame_failed   (cfg_frame_failed),
+      .cfg_min_slack      (cfg_min_slack),
+      .cfg_first_slack    (cfg_first_slack),
+      .cfg_frame_count    (cfg_frame_count),
+      .cfg_frame_crc      (cfg_frame_crc),
+      .cfg_underflow_count(cfg_underflow_count),
+      .cfg_err_valid      (cfg_err_valid),
+      .cfg_err_resp       (cfg_err_resp),
+      .cfg_err_band       (cfg_err_band),
+      .cfg_err_addr       (cfg_err_addr),
+      .cfg_int_status     (cfg_int_status),
+      .irq                (irq)
+  );
+
+  // READ WORDS
+  reg [WORD_W-1:0] cfg_ctrl_word;
+  reg [WORD_W-1:0] cfg_status_word;
+  reg [WORD_W-1:0] cfg_err_info_word;
+  reg [WORD_W-1:0] cfg_rot_word;
+
+  always @(*) begin
+    cfg_ctrl_word = {WORD_W{1'b0}};
+    cfg_ctrl_word[AJG_CTRL_ENABLE] = cfg_enable_q;
+    cfg_ctrl_word[AJG_CTRL_BUF_SEL] = cfg_shadow_buf_sel_q;
+    cfg_ctrl_word[AJG_CTRL_LOCK_MSB:AJG_CTRL_LOCK_LSB] = cfg_shadow_lock_mode_q;
+
+    cfg_status_word = {WORD_W{1'b0}};
+    cfg_status_word[AJG_STATUS_ACTIVE_BUF] = cfg_active_buf_sel;
+    cfg_status_word[AJG_STATUS_COMMIT_PENDING] = cfg_pending_q;
+    cfg_status_word[AJG_STATUS_COMMIT_REJECT] = cfg_rejected_q;
+    cfg_status_word[AJG_STATUS_IDLE] = cfg_idle;
+    cfg_status_word[AJG_STATUS_LOCKED] = tgen_locked;
+    cfg_status_word[AJG_STATUS_FRAME_FAILED] = cfg_frame_failed;
+    cfg_status_word[AJG_STATUS_RUNNING] = tgen_running;
+    cfg_status_word[AJG_STATUS_CAUSE_MSB:AJG_STATUS_CAUSE_LSB] = cfg_reject_cause_q;
+
+    cfg_err_info_word = {WORD_W{1'b0}};
+    cfg_err_info_word[AJG_ERR_RESP_MSB:AJG_ERR_RESP_LSB] = cfg_err_resp;
+    cfg_err_info_word[AJG_ERR_BAND_MSB:AJG_ERR_BAND_LSB] = cfg_err_band;
+    cfg_err_info_word[AJG_ERR_VALID] = cfg_err_valid;
+
+    cfg_rot_word = {WORD_W{1'b0}};
+    cfg_rot_word[AJG_ROT_MSB:AJG_ROT_LSB] = cfg_shadow_rot_q;
+    cfg_rot_word[AJG_ROT_MIRROR] = cfg_shadow_mirror_q;
+  end
+
+  // READ MUX
+  reg [WORD_W-1:0] cfg_read_data;
+  reg cfg_mapped;
+
+  always @(*) begin
+    cfg_read_data = {WORD_W{1'b0}};
+    cfg_mapped = 1'b1;
+    case (cfg_addr)
+      AJG_REG_ID: cfg_read_data = {AJG_ID_MAGIC, AJG_ID_VERSION};
+      AJG_REG_CAPS: cfg_read_data[CAPS_W-1:0] = CAPS_MAX_LINE;
+      AJG_REG_CTRL: cfg_read_data = cfg_ctrl_word;
+      AJG_REG_COMMIT: cfg_read_data[0] = cfg_pending_q;
+      AJG_REG_STATUS: cfg_read_data = cfg_status_word;
+      AJG_REG_INT_STATUS: cfg_read_data[AJG_INTS-1:0] = cfg_int_status;
+      AJG_REG_INT_ENABLE: cfg_read_data[AJG_INTS-1:0] = cfg_int_enable_q;
+      AJG_REG_ERR_INFO: cfg_read_data = cfg_err_info_word;
+      AJG_REG_ERR_ADDR_LO: cfg_read_data = cfg_err_addr[WORD_W-1:0];
+      AJG_REG_ERR_ADDR_HI: cfg_read_data[BASE_HI_W-1:0] = cfg_err_addr[AJG_ADDR_W-1:WORD_W];
+      AJG_REG_FRAME_CRC: cfg_read_data = cfg_frame_crc;
+      AJG_REG_UNDERFLOW_COUNT: cfg_read_data[UNDERFLOW_W-1:0] = cfg_underflow_count;
+      AJG_REG_MIN_SLACK: cfg_read_data[AJG_SLACK_W-1:0] = cfg_min_slack;
+      AJG_REG_FIRST_SLACK: cfg_read_data[AJG_SLACK_W-1:0] = cfg_first_slack;
+      AJG_REG_FRAME_COUNT: cfg_read_data = cfg_frame_count;
+      AJG_REG_SRC0_BASE_LO: cfg_read_data = cfg_shadow_src0_lo_q;
+      AJG_REG_SRC0_BASE_HI: cfg_read_data[BASE_HI_W-1:0] = cfg_shadow_src0_hi_q;
+      AJG_REG_SRC1_BASE_LO: cfg_read_data = cfg_shadow_src1_lo_q;
+      AJG_REG_SRC1_BASE_HI: cfg_read_data[BASE_HI_W-1:0] = cfg_shadow_src1_hi_q;
+      AJG_REG_PLANE1_OFFSET: cfg_read_data[AJG_OFFSET_W-1:0] = cfg_shadow_plane1_offset_q;
+      AJG_REG_PITCH: cfg_read_data[AJG_PITCH_W-1:0] = cfg_shadow_pitch_q;
+      AJG_REG_FMT: cfg_read_data[FMT_W-1:0] = cfg_shadow_fmt_q;
+      AJG_REG_LAYOUT: cfg_read_data[0] = cfg_shadow_layout_q;
+      AJG_REG_ROT: cfg_read_data = cfg_rot_word;
+      AJG_REG_CSC_MODE: cfg_read_data[CSC_W-1:0] = cfg_shadow_csc_mode_q;
+      AJG_REG_SRC_X: cfg_read_data[AJG_COORD_W-1:0] = cfg_shadow_src_x_q;
+      AJG_REG_SRC_Y: cfg_read_data[AJG_COORD_W-1:0] = cfg_shadow_src_y_q;
+      AJG_REG_SRC_W: cfg_read_data[AJG_COORD_W-1:0] = cfg_shadow_src_w_q;
+      AJG_REG_SRC_H: cfg_read_data[AJG_COORD_W-1:0] = cfg_shadow_src_h_q;
+      AJG_REG_WIN_X: cfg_read_data[AJG_COORD_W-1:0] = cfg_shadow_win_x_q;
+      AJG_REG_WIN_Y: cfg_read_data[AJG_COORD_W-1:0] = cfg_shadow_win_y_q;
+      AJG_REG_H_TOTAL: cfg_read_data[AJG_COORD_W-1:0] = cfg_shadow_h_total_q;
+      AJG_REG_H_ACTIVE_START: cfg_read_data[AJG_COORD_W-1:0] = cfg_shadow_h_active_start_q;
+      AJG_REG_H_ACTIVE: cfg_read_data[AJG_COORD_W-1:0] = cfg_shadow_h_active_q;
+      AJG_REG_V_TOTAL: cfg_read_data[AJG_COORD_W-1:0] = cfg_shadow_v_total_q;
+      AJG_REG_V_ACTIVE_START: cfg_read_data[AJG_COORD_W-1:0] = cfg_shadow_v_active_start_q;
+      AJG_REG_V_ACTIVE: cfg_read_data[AJG_COORD_W-1:0] = cfg_shadow_v_active_q;
+      AJG_REG_CADENCE_NUM: cfg_read_data[AJG_CAD_W-1:0] = cfg_shadow_cadence_num_q;
+      AJG_REG_CADENCE_DEN: cfg_read_data[AJG_CAD_W-1:0] = cfg_shadow_cadence_den_q;
+      AJG_REG_PREFETCH_LINE: cfg_read_data[AJG_COORD_W-1:0] = cfg_shadow_prefetch_line_q;
+      AJG_REG_LATCH_LINE: cfg_read_data[AJG_COORD_W-1:0] = cfg_shadow_latch_line_q;
+      AJG_REG_BG_COLOR: cfg_read_data[AJG_COLOR_W-1:0] = cfg_shadow_bg_color_q;
+      AJG_REG_FILL_COLOR: cfg_read_data[AJG_COLOR_W-1:0] = cfg_shadow_fill_color_q;
+      AJG_REG_QOS_LEVEL: cfg_read_data[QOS_LEVEL_W-1:0] = cfg_shadow_qos_level_q;
+      AJG_REG_QOS_WM: cfg_read_data[QOS_WM_W-1:0] = cfg_shadow_qos_wm_q;
+      default: cfg_mapped = 1'b0;
+    endcase
+  end
+
+  // APB RESPONSE
+  // PREADY follows the synchronized reset itself, so that a transfer held in reset completes
+  // in the first cycle after the reset ends. A register would add a cycle.
+  assign apb_pready  = rst_n;
+  assign apb_prdata  = cfg_read_data;
+  assign apb_pslverr = apb_psel && apb_penable && apb_pready && !cfg_mapped;
 
 endmodule

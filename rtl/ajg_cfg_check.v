@@ -1,0 +1,148 @@
+// Commit checks on the shadow registers, one registered stage
+module ajg_cfg_check (
+    clk,
+    rst_n,
+    cfg_shadow_buf_sel,
+    cfg_shadow_lock_mode,
+    cfg_shadow_src0_low,
+    cfg_shadow_src1_low,
+    cfg_shadow_plane1_low,
+    cfg_shadow_pitch_low,
+    cfg_shadow_fmt,
+    cfg_shadow_layout,
+    cfg_shadow_transposed,
+    cfg_shadow_src_w,
+    cfg_shadow_src_h,
+    cfg_shadow_win_x,
+    cfg_shadow_win_y,
+    cfg_shadow_h_total,
+    cfg_shadow_h_active_start,
+    cfg_shadow_h_active,
+    cfg_shadow_v_total,
+    cfg_shadow_v_active_start,
+    cfg_shadow_v_active,
+    cfg_shadow_cadence_num,
+    cfg_shadow_cadence_den,
+    cfg_shadow_prefetch_line,
+    cfg_shadow_latch_line,
+    cfg_check_cause
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  // Shared constants, most of them unused here
+  `include "ajg_defs.vh"
+  `include "ajg_regmap.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  parameter MAX_LINE = 2160;
+
+  localparam TILE_ALIGN_W = 12;  // TILE32 bases on 4 KB
+  localparam LINEAR_ALIGN_W = 6;  // LINEAR bases and pitch on 64 bytes
+  localparam TILE_PITCH_W = 7;  // TILE32 pitch on 128 bytes
+  localparam SUM_W = AJG_COORD_W + 1;
+  localparam [AJG_COORD_W-1:0] MAX_OUT_W = MAX_LINE[AJG_COORD_W-1:0];
+  localparam [AJG_COORD_W-1:0] MIN_H_TOTAL = AJG_MIN_H_TOTAL;
+  localparam [AJG_COORD_W-1:0] MIN_H_ACTIVE = 2;
+  localparam [1:0] LOCK_RESERVED = 2'd3;
+
+  input clk;
+  input rst_n;
+  input cfg_shadow_buf_sel;
+  input [1:0] cfg_shadow_lock_mode;
+  input [TILE_ALIGN_W-1:0] cfg_shadow_src0_low;
+  input [TILE_ALIGN_W-1:0] cfg_shadow_src1_low;
+  input [TILE_ALIGN_W-1:0] cfg_shadow_plane1_low;
+  input [TILE_PITCH_W-1:0] cfg_shadow_pitch_low;
+  input [2:0] cfg_shadow_fmt;
+  input cfg_shadow_layout;
+  input cfg_shadow_transposed;
+  input [AJG_COORD_W-1:0] cfg_shadow_src_w;
+  input [AJG_COORD_W-1:0] cfg_shadow_src_h;
+  input [AJG_COORD_W-1:0] cfg_shadow_win_x;
+  input [AJG_COORD_W-1:0] cfg_shadow_win_y;
+  input [AJG_COORD_W-1:0] cfg_shadow_h_total;
+  input [AJG_COORD_W-1:0] cfg_shadow_h_active_start;
+  input [AJG_COORD_W-1:0] cfg_shadow_h_active;
+  input [AJG_COORD_W-1:0] cfg_shadow_v_total;
+  input [AJG_COORD_W-1:0] cfg_shadow_v_active_start;
+  input [AJG_COORD_W-1:0] cfg_shadow_v_active;
+  input [AJG_CAD_W-1:0] cfg_shadow_cadence_num;
+  input [AJG_CAD_W-1:0] cfg_shadow_cadence_den;
+  input [AJG_COORD_W-1:0] cfg_shadow_prefetch_line;
+  input [AJG_COORD_W-1:0] cfg_shadow_latch_line;
+  output [AJG_CHECKS-1:0] cfg_check_cause;
+
+  reg [AJG_CHECKS-1:0] cfg_check_cause_q;
+
+  // OUTPUT SIZE AND WINDOW
+  wire [AJG_COORD_W-1:0] cfg_check_out_w = cfg_shadow_transposed ? cfg_shadow_src_h : cfg_shadow_src_w;
+  wire [AJG_COORD_W-1:0] cfg_check_out_h = cfg_shadow_transposed ? cfg_shadow_src_w : cfg_shadow_src_h;
+  wire [SUM_W-1:0] cfg_check_win_right = {1'b0, cfg_shadow_win_x} + {1'b0, cfg_check_out_w};
+  wire [SUM_W-1:0] cfg_check_win_bottom = {1'b0, cfg_shadow_win_y} + {1'b0, cfg_check_out_h};
+  wire [SUM_W-1:0] cfg_check_first_line = {1'b0, cfg_shadow_v_active_start} + {1'b0, cfg_shadow_win_y};
+
+  // FRAME TIMING
+  wire [SUM_W-1:0] cfg_check_h_end = {1'b0, cfg_shadow_h_active_start} + {1'b0, cfg_shadow_h_active};
+  wire [SUM_W-1:0] cfg_check_v_end = {1'b0, cfg_shadow_v_active_start} + {1'b0, cfg_shadow_v_active};
+
+  // SURFACE ALIGNMENT
+  wire [TILE_ALIGN_W-1:0] cfg_check_base = cfg_shadow_buf_sel ? cfg_shadow_src1_low : cfg_shadow_src0_low;
+  wire [TILE_ALIGN_W-1:0] cfg_check_plane1 = cfg_check_base + cfg_shadow_plane1_low;
+  wire cfg_check_two_plane = (cfg_shadow_fmt == AJG_FMT_NV12) || (cfg_shadow_fmt == AJG_FMT_P010);
+  wire cfg_check_tile_bad = (cfg_check_base != {TILE_ALIGN_W{1'b0}})
+      || (cfg_check_two_plane && (cfg_check_plane1 != {TILE_ALIGN_W{1'b0}}))
+      || (cfg_shadow_pitch_low != {TILE_PITCH_W{1'b0}});
+  wire cfg_check_linear_bad = (cfg_check_base[LINEAR_ALIGN_W-1:0] != {LINEAR_ALIGN_W{1'b0}})
+      || (cfg_check_two_plane && (cfg_check_plane1[LINEAR_ALIGN_W-1:0] != {LINEAR_ALIGN_W{1'b0}}))
+      || (cfg_shadow_pitch_low[LINEAR_ALIGN_W-1:0] != {LINEAR_ALIGN_W{1'b0}});
+
+  // CHECKS
+  reg [AJG_CHECKS-1:0] cfg_check_cause_d;
+
+  always @(*) begin
+    cfg_check_cause_d = {AJG_CHECKS{1'b0}};
+
+    cfg_check_cause_d[AJG_CHECK_OUT_W] = cfg_check_out_w[0]
+        || (cfg_check_out_w == {AJG_COORD_W{1'b0}})
+        || (cfg_check_out_w > MAX_OUT_W);
+
+    cfg_check_cause_d[AJG_CHECK_OUT_H] = (cfg_check_out_h == {AJG_COORD_W{1'b0}});
+
+    cfg_check_cause_d[AJG_CHECK_WINDOW] = cfg_shadow_win_x[0]
+        || (cfg_check_win_right > {1'b0, cfg_shadow_h_active})
+        || (cfg_check_win_bottom > {1'b0, cfg_shadow_v_active});
+
+    cfg_check_cause_d[AJG_CHECK_LINES] = (cfg_shadow_latch_line == {AJG_COORD_W{1'b0}})
+        || (cfg_shadow_latch_line >= cfg_shadow_prefetch_line)
+        || ({1'b0, cfg_shadow_prefetch_line} >= cfg_check_first_line);
+
+    cfg_check_cause_d[AJG_CHECK_TIMING] = cfg_shadow_h_total[0]
+        || cfg_shadow_h_active_start[0]
+        || cfg_shadow_h_active[0]
+        || (cfg_shadow_h_total < MIN_H_TOTAL)
+        || (cfg_shadow_h_active < MIN_H_ACTIVE)
+        || (cfg_check_h_end > {1'b0, cfg_shadow_h_total})
+        || (cfg_shadow_v_active == {AJG_COORD_W{1'b0}})
+        || (cfg_check_v_end > {1'b0, cfg_shadow_v_total})
+        || (cfg_shadow_cadence_num == {AJG_CAD_W{1'b0}})
+        || (cfg_shadow_cadence_num > cfg_shadow_cadence_den);
+
+    cfg_check_cause_d[AJG_CHECK_CODES] = (cfg_shadow_fmt > AJG_FMT_P010);
+
+    cfg_check_cause_d[AJG_CHECK_ALIGN] = (cfg_shadow_layout == AJG_LAYOUT_TILE32) ?
+        cfg_check_tile_bad : cfg_check_linear_bad;
+
+    cfg_check_cause_d[AJG_CHECK_LOCK] = (cfg_shadow_lock_mode == LOCK_RESERVED);
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cfg_check_cause_q <= {AJG_CHECKS{1'b0}};
+    end else begin
+      cfg_check_cause_q <= cfg_check_cause_d;
+    end
+  end
+
+  assign cfg_check_cause = cfg_check_cause_q;
+
+endmodule

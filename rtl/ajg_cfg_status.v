@@ -1,0 +1,201 @@
+// Frame results, AXI error capture and interrupts of the register block
+module ajg_cfg_status (
+    clk,
+    rst_n,
+    cfg_apply,
+    cfg_commit_reject,
+    cfg_int_clear,
+    cfg_int_enable_d,
+    cfg_err_clear,
+    cfg_count_clear,
+    tgen_running,
+    tgen_lock_lost,
+    walk_idle,
+    axr_idle,
+    axr_err_valid,
+    axr_err_addr,
+    axr_err_resp,
+    axr_err_band,
+    out_crc_valid,
+    out_crc,
+    mon_frame_done,
+    mon_frame_failed,
+    mon_underflow,
+    mon_min_slack,
+    mon_first_slack,
+    cfg_idle,
+    cfg_frame_failed,
+    cfg_min_slack,
+    cfg_first_slack,
+    cfg_frame_count,
+    cfg_frame_crc,
+    cfg_underflow_count,
+    cfg_err_valid,
+    cfg_err_resp,
+    cfg_err_band,
+    cfg_err_addr,
+    cfg_int_status,
+    irq
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  // Shared constants, most of them unused here
+  `include "ajg_defs.vh"
+  `include "ajg_regmap.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam WORD_W = 32;
+  localparam RESP_W = 2;
+  localparam UNDERFLOW_W = 16;
+  localparam [UNDERFLOW_W-1:0] UNDERFLOW_MAX = {UNDERFLOW_W{1'b1}};
+  localparam [UNDERFLOW_W-1:0] UNDERFLOW_ONE = 1;
+  localparam [WORD_W-1:0] FRAME_COUNT_ONE = 1;
+
+  input clk;
+  input rst_n;
+  input cfg_apply;
+  input cfg_commit_reject;
+  input [AJG_INTS-1:0] cfg_int_clear;
+  input [AJG_INTS-1:0] cfg_int_enable_d;
+  input cfg_err_clear;
+  input cfg_count_clear;
+  input tgen_running;
+  input tgen_lock_lost;
+  input walk_idle;
+  input axr_idle;
+  input axr_err_valid;
+  input [AJG_ADDR_W-1:0] axr_err_addr;
+  input [RESP_W-1:0] axr_err_resp;
+  input [AJG_BAND_W-1:0] axr_err_band;
+  input out_crc_valid;
+  input [WORD_W-1:0] out_crc;
+  input mon_frame_done;
+  input mon_frame_failed;
+  input mon_underflow;
+  input [AJG_SLACK_W-1:0] mon_min_slack;
+  input [AJG_SLACK_W-1:0] mon_first_slack;
+  output cfg_idle;
+  output cfg_frame_failed;
+  output [AJG_SLACK_W-1:0] cfg_min_slack;
+  output [AJG_SLACK_W-1:0] cfg_first_slack;
+  output [WORD_W-1:0] cfg_frame_count;
+  output [WORD_W-1:0] cfg_frame_crc;
+  output [UNDERFLOW_W-1:0] cfg_underflow_count;
+  output cfg_err_valid;
+  output [RESP_W-1:0] cfg_err_resp;
+  output [AJG_BAND_W-1:0] cfg_err_band;
+  output [AJG_ADDR_W-1:0] cfg_err_addr;
+  output [AJG_INTS-1:0] cfg_int_status;
+  output irq;
+
+  // FRAME RESULTS
+  reg cfg_idle_q;
+  reg cfg_frame_failed_q;
+  reg [AJG_SLACK_W-1:0] cfg_min_slack_q;
+  reg [AJG_SLACK_W-1:0] cfg_first_slack_q;
+  reg [WORD_W-1:0] cfg_frame_count_q;
+  reg [WORD_W-1:0] cfg_frame_crc_q;
+  reg [UNDERFLOW_W-1:0] cfg_underflow_count_q;
+
+  wire cfg_idle_d = !tgen_running && walk_idle && axr_idle;
+  wire cfg_underflow_full = (cfg_underflow_count_q == UNDERFLOW_MAX);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cfg_idle_q            <= 1'b1;
+      cfg_frame_failed_q    <= 1'b0;
+      cfg_min_slack_q       <= {AJG_SLACK_W{1'b0}};
+      cfg_first_slack_q     <= {AJG_SLACK_W{1'b0}};
+      cfg_frame_count_q     <= {WORD_W{1'b0}};
+      cfg_frame_crc_q       <= {WORD_W{1'b0}};
+      cfg_underflow_count_q <= {UNDERFLOW_W{1'b0}};
+    end else begin
+      cfg_idle_q <= cfg_idle_d;
+      if (mon_frame_done) begin
+        cfg_frame_failed_q <= mon_frame_failed;
+        cfg_min_slack_q    <= mon_min_slack;
+        cfg_first_slack_q  <= mon_first_slack;
+        cfg_frame_count_q  <= cfg_frame_count_q + FRAME_COUNT_ONE;
+      end
+      if (out_crc_valid) begin
+        cfg_frame_crc_q <= out_crc;
+      end
+
+      // A count in the same cycle as the clearing write survives it.
+      if (cfg_count_clear) begin
+        cfg_underflow_count_q <= mon_underflow ? UNDERFLOW_ONE : {UNDERFLOW_W{1'b0}};
+      end else if (mon_underflow && !cfg_underflow_full) begin
+        cfg_underflow_count_q <= cfg_underflow_count_q + UNDERFLOW_ONE;
+      end
+    end
+  end
+
+  // AXI ERROR CAPTURE
+  reg cfg_err_valid_q;
+  reg [RESP_W-1:0] cfg_err_resp_q;
+  reg [AJG_BAND_W-1:0] cfg_err_band_q;
+  reg [AJG_ADDR_W-1:0] cfg_err_addr_q;
+
+  wire cfg_err_capture = axr_err_valid && !cfg_err_valid_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cfg_err_valid_q <= 1'b0;
+      cfg_err_resp_q  <= {RESP_W{1'b0}};
+      cfg_err_band_q  <= {AJG_BAND_W{1'b0}};
+      cfg_err_addr_q  <= {AJG_ADDR_W{1'b0}};
+    end else begin
+      cfg_err_valid_q <= cfg_err_capture || (cfg_err_valid_q && !cfg_err_clear);
+      if (cfg_err_capture) begin
+        cfg_err_resp_q <= axr_err_resp;
+        cfg_err_band_q <= axr_err_band;
+        cfg_err_addr_q <= axr_err_addr;
+      end
+    end
+  end
+
+  // INTERRUPTS
+  reg [AJG_INTS-1:0] cfg_int_status_q;
+  reg cfg_irq_q;
+  reg [AJG_INTS-1:0] cfg_int_set;
+
+  always @(*) begin
+    cfg_int_set = {AJG_INTS{1'b0}};
+    cfg_int_set[AJG_INT_FRAME_END] = out_crc_valid;
+    cfg_int_set[AJG_INT_LATCHED] = cfg_apply;
+    cfg_int_set[AJG_INT_COMMIT_REJECT] = cfg_commit_reject;
+    cfg_int_set[AJG_INT_UNDERFLOW] = mon_underflow;
+    cfg_int_set[AJG_INT_AXI_ERROR] = axr_err_valid;
+    cfg_int_set[AJG_INT_LOCK_LOST] = tgen_lock_lost;
+    cfg_int_set[AJG_INT_IDLE] = cfg_idle_d && !cfg_idle_q;
+  end
+
+  wire [AJG_INTS-1:0] cfg_int_status_d = (cfg_int_status_q & ~cfg_int_clear) | cfg_int_set;
+
+  // The interrupt is taken from next-state values so that it tracks the registers without lag.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cfg_int_status_q <= {AJG_INTS{1'b0}};
+      cfg_irq_q        <= 1'b0;
+    end else begin
+      cfg_int_status_q <= cfg_int_status_d;
+      cfg_irq_q        <= |(cfg_int_status_d & cfg_int_enable_d);
+    end
+  end
+
+  // RESULTS
+  assign cfg_idle            = cfg_idle_q;
+  assign cfg_frame_failed    = cfg_frame_failed_q;
+  assign cfg_min_slack       = cfg_min_slack_q;
+  assign cfg_first_slack     = cfg_first_slack_q;
+  assign cfg_frame_count     = cfg_frame_count_q;
+  assign cfg_frame_crc       = cfg_frame_crc_q;
+  assign cfg_underflow_count = cfg_underflow_count_q;
+  assign cfg_err_valid       = cfg_err_valid_q;
+  assign cfg_err_resp        = cfg_err_resp_q;
+  assign cfg_err_band        = cfg_err_band_q;
+  assign cfg_err_addr        = cfg_err_addr_q;
+  assign cfg_int_status      = cfg_int_status_q;
+  assign irq                 = cfg_irq_q;
+
+endmodule
