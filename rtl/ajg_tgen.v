@@ -27,7 +27,6 @@ module ajg_tgen (
     tgen_lock_lost,
     tgen_frame_start,
     tgen_frame_end,
-    tgen_line_start,
     tgen_line,
     tgen_latch,
     tgen_prefetch,
@@ -45,34 +44,33 @@ module ajg_tgen (
 
   `include "ajg_defs.vh"
 
-  input  clk;
-  input  rst_n;
-  input  cfg_enable;
-  input  cfg_valid;
-  input  [1:0] cfg_lock_mode;
-  input  [AJG_COORD_W-1:0] cfg_h_total;
-  input  [AJG_COORD_W-1:0] cfg_h_active_start;
-  input  [AJG_COORD_W-1:0] cfg_h_active;
-  input  [AJG_COORD_W-1:0] cfg_v_total;
-  input  [AJG_COORD_W-1:0] cfg_v_active_start;
-  input  [AJG_COORD_W-1:0] cfg_v_active;
-  input  [AJG_CAD_W-1:0] cfg_cadence_num;
-  input  [AJG_CAD_W-1:0] cfg_cadence_den;
-  input  [AJG_COORD_W-1:0] cfg_prefetch_line;
-  input  [AJG_COORD_W-1:0] cfg_latch_line;
-  input  [AJG_COORD_W-1:0] cfg_win_x;
-  input  [AJG_COORD_W-1:0] cfg_win_y;
-  input  [AJG_COORD_W-1:0] cfg_out_w;
-  input  [AJG_COORD_W-1:0] cfg_out_h;
-  input  [3:0] cfg_band_skip;
-  input  frame_lock_in;
+  input clk;
+  input rst_n;
+  input cfg_enable;
+  input cfg_valid;
+  input [1:0] cfg_lock_mode;
+  input [AJG_COORD_W-1:0] cfg_h_total;
+  input [AJG_COORD_W-1:0] cfg_h_active_start;
+  input [AJG_COORD_W-1:0] cfg_h_active;
+  input [AJG_COORD_W-1:0] cfg_v_total;
+  input [AJG_COORD_W-1:0] cfg_v_active_start;
+  input [AJG_COORD_W-1:0] cfg_v_active;
+  input [AJG_CAD_W-1:0] cfg_cadence_num;
+  input [AJG_CAD_W-1:0] cfg_cadence_den;
+  input [AJG_COORD_W-1:0] cfg_prefetch_line;
+  input [AJG_COORD_W-1:0] cfg_latch_line;
+  input [AJG_COORD_W-1:0] cfg_win_x;
+  input [AJG_COORD_W-1:0] cfg_win_y;
+  input [AJG_COORD_W-1:0] cfg_out_w;
+  input [AJG_COORD_W-1:0] cfg_out_h;
+  input [3:0] cfg_band_skip;
+  input frame_lock_in;
   output frame_lock_out;
   output tgen_running;
   output tgen_locked;
   output tgen_lock_lost;
   output tgen_frame_start;
   output tgen_frame_end;
-  output tgen_line_start;
   output [AJG_COORD_W-1:0] tgen_line;
   output tgen_latch;
   output tgen_prefetch;
@@ -86,5 +84,554 @@ module ajg_tgen (
   output tgen_de_frame_last;
   output tgen_de_band_first;
   output [AJG_BAND_W-1:0] tgen_de_band;
+
+  // SEQUENCER STATES
+  localparam TGEN_ST_W = 3;
+  localparam [TGEN_ST_W-1:0] TGEN_STOP = 3'd0;
+  localparam [TGEN_ST_W-1:0] TGEN_GAP = 3'd1;
+  localparam [TGEN_ST_W-1:0] TGEN_RUN = 3'd2;
+  localparam [TGEN_ST_W-1:0] TGEN_HOLD = 3'd3;
+  localparam [TGEN_ST_W-1:0] TGEN_DRAIN = 3'd4;
+
+  // WIDTHS AND LIMITS
+  localparam TGEN_GAP_W = 2;
+  localparam TGEN_GAP_LAST_I = AJG_LOCK_DELAY - 1;
+  localparam [TGEN_GAP_W-1:0] TGEN_GAP_LAST = TGEN_GAP_LAST_I[TGEN_GAP_W-1:0];
+  localparam [TGEN_GAP_W-1:0] TGEN_GAP_DECIDE = 2'd1;  // slave looks at the pulse of cycle E
+  localparam [TGEN_GAP_W-1:0] TGEN_GAP_PULSE = 2'd2;  // resume point after a pulse seen in hold
+  localparam TGEN_ACC_W = AJG_CAD_W + 3;  // signed cadence sums
+  localparam TGEN_CYC_W = 32;  // frame length in cycles, saturating
+  localparam [TGEN_CYC_W-1:0] TGEN_CYC_MAX = {TGEN_CYC_W{1'b1}};
+  localparam TGEN_SUM_W = AJG_COORD_W + 2;  // coordinate sums before halving
+  localparam TGEN_VPOS_W = AJG_BAND_W + 4;  // window line plus skip
+  localparam TGEN_DRAIN_W = 6;
+  localparam [TGEN_DRAIN_W-1:0] TGEN_DRAIN_LAST = AJG_L + AJG_D - 1;
+
+  // DE PIPELINE FIELDS
+  localparam TGEN_DE_W = 6;
+  localparam TGEN_DE_BIT = 0;
+  localparam TGEN_WIN_BIT = 1;
+  localparam TGEN_LINE_FIRST_BIT = 2;
+  localparam TGEN_FRAME_FIRST_BIT = 3;
+  localparam TGEN_FRAME_LAST_BIT = 4;
+  localparam TGEN_BAND_FIRST_BIT = 5;
+  localparam TGEN_PIPE_W = TGEN_DE_W * AJG_L;
+  localparam TGEN_OUT_LSB = TGEN_DE_W * (AJG_L - 1);
+  localparam TGEN_PRE_LSB = TGEN_DE_W * (AJG_L - 2);
+
+  // SEQUENCER AND LOCK
+  reg [TGEN_ST_W-1:0] tgen_state_q;
+  reg [TGEN_GAP_W-1:0] tgen_gap_q;
+  reg tgen_decide_q;  // gap follows a frame end in slave mode
+  reg tgen_lock_in_q;
+  reg tgen_lock_out_q;
+  reg tgen_locked_q;
+  reg tgen_lock_lost_q;
+  reg tgen_seen_q;  // pulse seen since the last decision
+  reg [TGEN_CYC_W-1:0] tgen_cyc_q;
+  reg [TGEN_CYC_W-1:0] tgen_hold_left_q;
+  reg tgen_hold_expired_q;
+  reg [TGEN_DRAIN_W-1:0] tgen_drain_q;
+
+  // CADENCE AND COUNTERS
+  reg [AJG_CAD_W-1:0] tgen_acc_q;
+  reg [AJG_COORD_W-1:0] tgen_slot_idx_q;
+  reg [AJG_COORD_W-1:0] tgen_line_q;
+  reg [AJG_COORD_W-1:0] tgen_line_next_q;
+
+  // FLAGS OF THE NEXT SLOT OF THE LINE
+  reg tgen_h_last_q;
+  reg tgen_h_act_q;
+  reg tgen_h_win_q;
+  reg tgen_h_u0_q;
+  reg tgen_h_first_q;
+  reg tgen_h_final_q;
+
+  // FLAGS OF THE CURRENT LINE
+  reg tgen_v_act_q;
+  reg tgen_v_first_q;
+  reg tgen_v_final_q;
+  reg tgen_v_win_q;
+  reg tgen_v_band_first_q;
+  reg tgen_v_last_q;
+  reg [TGEN_VPOS_W-1:0] tgen_vpos_q;
+
+  // FLAGS OF THE NEXT LINE
+  reg tgen_n_act_q;
+  reg tgen_n_first_q;
+  reg tgen_n_final_q;
+  reg tgen_n_win_q;
+  reg tgen_n_win_first_q;
+  reg tgen_n_last_q;
+  reg tgen_n_latch_q;
+  reg tgen_n_prefetch_q;
+  reg [TGEN_VPOS_W-1:0] tgen_n_vpos_q;
+
+  // FRAME EVENTS
+  reg tgen_latched_q;
+  reg tgen_prefetched_q;
+  reg tgen_frame_start_q;
+  reg tgen_frame_end_q;
+  reg tgen_latch_q;
+  reg tgen_prefetch_q;
+  reg tgen_band_due_q;
+  reg [AJG_BAND_W-1:0] tgen_band_due_band_q;
+  reg [AJG_COORD_W-1:0] tgen_band_due_line_q;
+
+  // DE TIMELINE
+  reg [TGEN_PIPE_W-1:0] tgen_de_pipe_q;
+  reg [AJG_BAND_W-1:0] tgen_de_band_q;
+  reg tgen_de_band_valid_q;
+
+  // HORIZONTAL AND VERTICAL LIMITS
+  reg [AJG_COORD_W-1:0] tgen_hs_m2_q;
+  reg [AJG_COORD_W-1:0] tgen_ha0_m1_q;
+  reg [AJG_COORD_W-1:0] tgen_ha1_m1_q;
+  reg [AJG_COORD_W-1:0] tgen_ha1_m2_q;
+  reg tgen_ha0_zero_q;
+  reg tgen_ha1_one_q;
+  reg [TGEN_SUM_W-1:0] tgen_hw0_q;
+  reg [AJG_COORD_W-1:0] tgen_w0_m1_q;
+  reg [AJG_COORD_W-1:0] tgen_w1_m1_q;
+  reg tgen_w0_zero_q;
+  reg [TGEN_SUM_W-1:0] tgen_v_end_q;
+  reg [TGEN_SUM_W-1:0] tgen_v_fin_q;
+  reg [TGEN_SUM_W-1:0] tgen_wv0_q;
+  reg [TGEN_SUM_W-1:0] tgen_wv1_q;
+  reg [AJG_COORD_W-1:0] tgen_vt_m1_q;
+
+  wire tgen_slave = (cfg_lock_mode == AJG_LOCK_SLAVE);
+  wire tgen_run = (tgen_state_q == TGEN_RUN);
+  wire tgen_start = (tgen_state_q == TGEN_STOP) && cfg_enable && cfg_valid;
+
+  // CADENCE
+  // The slot test and its look-ahead each use one three-input sum, so the
+  // live cadence applies from the cycle in which the active copy changes.
+  wire [TGEN_ACC_W-1:0] tgen_acc_ext = {3'b000, tgen_acc_q};
+  wire [TGEN_ACC_W-1:0] tgen_num_ext = {3'b000, cfg_cadence_num};
+  wire [TGEN_ACC_W-1:0] tgen_den_ext = {3'b000, cfg_cadence_den};
+  wire [TGEN_ACC_W-1:0] tgen_acc_over = tgen_acc_ext + tgen_num_ext - tgen_den_ext;
+  wire [AJG_CAD_W-1:0] tgen_acc_sum = tgen_acc_q + cfg_cadence_num;
+  wire [TGEN_ACC_W-1:0] tgen_ahead_idle = tgen_acc_ext + {tgen_num_ext[TGEN_ACC_W-2:0], 1'b0}
+      - tgen_den_ext;
+  wire [TGEN_ACC_W-1:0] tgen_ahead_slot = tgen_acc_ext + {tgen_num_ext[TGEN_ACC_W-2:0], 1'b0}
+      - {tgen_den_ext[TGEN_ACC_W-2:0], 1'b0};
+  wire tgen_slot = tgen_run && !tgen_acc_over[TGEN_ACC_W-1];
+  wire tgen_slot_ahead = tgen_slot ? !tgen_ahead_slot[TGEN_ACC_W-1]
+                                   : !tgen_ahead_idle[TGEN_ACC_W-1];
+
+  // LINE AND FRAME BOUNDARIES
+  wire tgen_line_end = tgen_slot && tgen_h_last_q;
+  wire tgen_frame_last = tgen_line_end && tgen_v_last_q;
+  wire tgen_next_line = tgen_line_end && !tgen_v_last_q;
+  wire tgen_begin = (tgen_state_q == TGEN_GAP) && (tgen_gap_q == TGEN_GAP_LAST);
+  wire tgen_load_line = tgen_begin || tgen_next_line;
+  wire tgen_prefetch_fire = tgen_next_line && tgen_latched_q && tgen_n_prefetch_q
+      && !tgen_prefetched_q;
+
+  // SLOT COMPARES FOR THE INDEX AFTER THIS ONE
+  wire tgen_eq_hs_m2 = (tgen_slot_idx_q == tgen_hs_m2_q);
+  wire tgen_eq_ha0_m1 = (tgen_slot_idx_q == tgen_ha0_m1_q);
+  wire tgen_eq_ha1_m1 = (tgen_slot_idx_q == tgen_ha1_m1_q);
+  wire tgen_eq_ha1_m2 = (tgen_slot_idx_q == tgen_ha1_m2_q);
+  wire tgen_eq_w0_m1 = (tgen_slot_idx_q == tgen_w0_m1_q);
+  wire tgen_eq_w1_m1 = (tgen_slot_idx_q == tgen_w1_m1_q);
+
+  // BAND DEADLINE LOOK-AHEAD
+  wire tgen_n_band_first = tgen_n_win_q && (tgen_n_win_first_q || (tgen_n_vpos_q[3:0] == 4'd0));
+  wire tgen_due_wrap = tgen_slot && tgen_h_last_q;
+  wire tgen_due_here = tgen_slot ? (!tgen_h_last_q && tgen_eq_w0_m1 && tgen_v_band_first_q)
+                                 : (tgen_h_u0_q && tgen_v_band_first_q);
+  wire tgen_due_next = tgen_due_wrap && !tgen_v_last_q && tgen_w0_zero_q && tgen_n_band_first;
+  wire tgen_due = tgen_run && tgen_slot_ahead && (tgen_due_here || tgen_due_next);
+
+  // EARLY DE FLAGS
+  wire [TGEN_DE_W-1:0] tgen_early_de;
+  assign tgen_early_de[TGEN_DE_BIT] = tgen_slot && tgen_h_act_q && tgen_v_act_q;
+  assign tgen_early_de[TGEN_WIN_BIT] = tgen_slot && tgen_h_win_q && tgen_v_win_q;
+  assign tgen_early_de[TGEN_LINE_FIRST_BIT] = tgen_slot && tgen_h_first_q && tgen_v_act_q;
+  assign tgen_early_de[TGEN_FRAME_FIRST_BIT] = tgen_slot && tgen_h_first_q && tgen_v_first_q;
+  assign tgen_early_de[TGEN_FRAME_LAST_BIT] = tgen_slot && tgen_h_final_q && tgen_v_final_q;
+  assign tgen_early_de[TGEN_BAND_FIRST_BIT] = tgen_slot && tgen_h_u0_q && tgen_v_band_first_q;
+
+  // LIMIT ARITHMETIC
+  wire [TGEN_SUM_W-1:0] tgen_h_total_ext = {2'b00, cfg_h_total};
+  wire [TGEN_SUM_W-1:0] tgen_h_start_ext = {2'b00, cfg_h_active_start};
+  wire [TGEN_SUM_W-1:0] tgen_h_active_ext = {2'b00, cfg_h_active};
+  wire [TGEN_SUM_W-1:0] tgen_win_x_ext = {2'b00, cfg_win_x};
+  wire [TGEN_SUM_W-1:0] tgen_out_w_ext = {2'b00, cfg_out_w};
+  // Bit 0 of a doubled limit is always zero and the top bit is only a borrow.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [TGEN_SUM_W-1:0] tgen_hs_m2 = tgen_h_total_ext - 15'd4;
+  wire [TGEN_SUM_W-1:0] tgen_ha0_m1 = tgen_h_start_ext - 15'd2;
+  wire [TGEN_SUM_W-1:0] tgen_ha1_m1 = tgen_h_start_ext + tgen_h_active_ext - 15'd2;
+  wire [TGEN_SUM_W-1:0] tgen_ha1_m2 = tgen_h_start_ext + tgen_h_active_ext - 15'd4;
+  wire [TGEN_SUM_W-1:0] tgen_w0_m1 = tgen_hw0_q - 15'd2;
+  wire [TGEN_SUM_W-1:0] tgen_w1_m1 = tgen_hw0_q + tgen_out_w_ext - 15'd2;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [TGEN_SUM_W-1:0] tgen_line_next_ext = {2'b00, tgen_line_next_q};
+
+  // LIMITS
+  // Halved limits are compared with the slot index; a limit below zero
+  // becomes all ones, which the index never reaches.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tgen_hs_m2_q <= {AJG_COORD_W{1'b0}};
+      tgen_ha0_m1_q <= {AJG_COORD_W{1'b0}};
+      tgen_ha1_m1_q <= {AJG_COORD_W{1'b0}};
+      tgen_ha1_m2_q <= {AJG_COORD_W{1'b0}};
+      tgen_ha0_zero_q <= 1'b0;
+      tgen_ha1_one_q <= 1'b0;
+      tgen_hw0_q <= {TGEN_SUM_W{1'b0}};
+      tgen_w0_m1_q <= {AJG_COORD_W{1'b0}};
+      tgen_w1_m1_q <= {AJG_COORD_W{1'b0}};
+      tgen_w0_zero_q <= 1'b0;
+      tgen_v_end_q <= {TGEN_SUM_W{1'b0}};
+      tgen_v_fin_q <= {TGEN_SUM_W{1'b0}};
+      tgen_wv0_q <= {TGEN_SUM_W{1'b0}};
+      tgen_wv1_q <= {TGEN_SUM_W{1'b0}};
+      tgen_vt_m1_q <= {AJG_COORD_W{1'b0}};
+    end else begin
+      tgen_hs_m2_q <= tgen_hs_m2[AJG_COORD_W:1];
+      tgen_ha0_m1_q <= tgen_ha0_m1[AJG_COORD_W:1];
+      tgen_ha1_m1_q <= tgen_ha1_m1[AJG_COORD_W:1];
+      tgen_ha1_m2_q <= tgen_ha1_m2[AJG_COORD_W:1];
+      tgen_ha0_zero_q <= (cfg_h_active_start[AJG_COORD_W-1:1] == {(AJG_COORD_W - 1) {1'b0}});
+      tgen_ha1_one_q <= (tgen_h_start_ext + tgen_h_active_ext == 15'd2);
+      tgen_hw0_q <= tgen_h_start_ext + tgen_win_x_ext;
+      tgen_w0_m1_q <= tgen_w0_m1[AJG_COORD_W:1];
+      tgen_w1_m1_q <= tgen_w1_m1[AJG_COORD_W:1];
+      tgen_w0_zero_q <= (tgen_hw0_q == {TGEN_SUM_W{1'b0}});
+      tgen_v_end_q <= {2'b00, cfg_v_active_start} + {2'b00, cfg_v_active};
+      tgen_v_fin_q <= tgen_v_end_q - 15'd1;
+      tgen_wv0_q <= {2'b00, cfg_v_active_start} + {2'b00, cfg_win_y};
+      tgen_wv1_q <= tgen_wv0_q + {2'b00, cfg_out_h};
+      tgen_vt_m1_q <= (cfg_v_total == {AJG_COORD_W{1'b0}}) ? {AJG_COORD_W{1'b0}}
+          : cfg_v_total - 13'd1;
+    end
+  end
+
+  // NEXT LINE FLAGS
+  // Recomputed every cycle from the live copy, so a line that starts after
+  // the latch line sees the new values.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tgen_n_act_q <= 1'b0;
+      tgen_n_first_q <= 1'b0;
+      tgen_n_final_q <= 1'b0;
+      tgen_n_win_q <= 1'b0;
+      tgen_n_win_first_q <= 1'b0;
+      tgen_n_last_q <= 1'b0;
+      tgen_n_latch_q <= 1'b0;
+      tgen_n_prefetch_q <= 1'b0;
+      tgen_n_vpos_q <= {TGEN_VPOS_W{1'b0}};
+    end else begin
+      tgen_n_act_q <= (tgen_line_next_q >= cfg_v_active_start)
+          && (tgen_line_next_ext < tgen_v_end_q);
+      tgen_n_first_q <= (tgen_line_next_q == cfg_v_active_start);
+      tgen_n_final_q <= (tgen_line_next_ext == tgen_v_fin_q);
+      tgen_n_win_q <= (tgen_line_next_ext >= tgen_wv0_q) && (tgen_line_next_ext < tgen_wv1_q);
+      tgen_n_win_first_q <= (tgen_line_next_ext == tgen_wv0_q);
+      tgen_n_last_q <= (tgen_line_next_q >= tgen_vt_m1_q);
+      tgen_n_latch_q <= (tgen_line_next_q == cfg_latch_line);
+      tgen_n_prefetch_q <= (tgen_line_next_q >= cfg_prefetch_line);
+      tgen_n_vpos_q <= tgen_n_win_first_q ? {{(TGEN_VPOS_W - 4) {1'b0}}, cfg_band_skip}
+          : tgen_vpos_q + {{(TGEN_VPOS_W - 1) {1'b0}}, 1'b1};
+    end
+  end
+
+  // SEQUENCER
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tgen_state_q <= TGEN_STOP;
+      tgen_gap_q <= {TGEN_GAP_W{1'b0}};
+      tgen_decide_q <= 1'b0;
+      tgen_lock_out_q <= 1'b0;
+      tgen_locked_q <= 1'b0;
+      tgen_lock_lost_q <= 1'b0;
+      tgen_seen_q <= 1'b0;
+      tgen_cyc_q <= {TGEN_CYC_W{1'b0}};
+      tgen_drain_q <= {TGEN_DRAIN_W{1'b0}};
+    end else begin
+      tgen_lock_out_q <= 1'b0;
+      tgen_lock_lost_q <= 1'b0;
+      tgen_decide_q <= 1'b0;
+      tgen_gap_q <= tgen_gap_q + {{(TGEN_GAP_W - 1) {1'b0}}, 1'b1};
+      tgen_drain_q <= tgen_drain_q - {{(TGEN_DRAIN_W - 1) {1'b0}}, 1'b1};
+      if (tgen_cyc_q != TGEN_CYC_MAX) begin
+        tgen_cyc_q <= tgen_cyc_q + {{(TGEN_CYC_W - 1) {1'b0}}, 1'b1};
+      end
+      if (tgen_slave) begin
+        tgen_seen_q <= tgen_seen_q || tgen_lock_in_q;
+      end else begin
+        tgen_seen_q   <= 1'b0;
+        tgen_locked_q <= 1'b0;
+      end
+
+      case (tgen_state_q)
+        TGEN_STOP: begin
+          tgen_locked_q <= 1'b0;
+          tgen_seen_q   <= 1'b0;
+          if (tgen_start) begin
+            tgen_state_q <= TGEN_GAP;
+            tgen_gap_q <= {TGEN_GAP_W{1'b0}};
+            tgen_cyc_q <= {TGEN_CYC_W{1'b0}};
+            tgen_lock_out_q <= !tgen_slave;
+          end
+        end
+
+        TGEN_GAP: begin
+          if (tgen_begin) begin
+            tgen_state_q <= TGEN_RUN;
+          end
+          // Slave decision one cycle after E, from the registered pulse
+          tgen_decide_q <= tgen_decide_q && (tgen_gap_q != TGEN_GAP_DECIDE);
+          if (tgen_decide_q && (tgen_gap_q == TGEN_GAP_DECIDE)) begin
+            tgen_seen_q <= 1'b0;
+            if (tgen_locked_q) begin
+              tgen_locked_q <= tgen_lock_in_q;
+              tgen_lock_lost_q <= !tgen_lock_in_q;
+            end else if (tgen_lock_in_q) begin
+              tgen_locked_q <= 1'b1;
+            end else if (tgen_seen_q) begin
+              tgen_state_q <= TGEN_HOLD;
+            end
+          end
+        end
+
+        TGEN_RUN: begin
+          if (tgen_frame_last) begin
+            tgen_gap_q <= {TGEN_GAP_W{1'b0}};
+            tgen_cyc_q <= {TGEN_CYC_W{1'b0}};
+            if (cfg_enable) begin
+              tgen_state_q <= TGEN_GAP;
+              tgen_lock_out_q <= !tgen_slave;
+              tgen_decide_q <= tgen_slave;
+            end else begin
+              tgen_state_q  <= TGEN_DRAIN;
+              tgen_drain_q  <= TGEN_DRAIN_LAST;
+              tgen_locked_q <= 1'b0;
+            end
+          end
+        end
+
+        TGEN_HOLD: begin
+          tgen_seen_q <= 1'b0;
+          if (!cfg_enable) begin
+            tgen_state_q <= TGEN_DRAIN;
+            tgen_drain_q <= TGEN_DRAIN_LAST;
+          end else if (tgen_lock_in_q) begin
+            tgen_state_q <= TGEN_GAP;
+            tgen_gap_q <= TGEN_GAP_PULSE;
+            tgen_cyc_q <= {{(TGEN_CYC_W - TGEN_GAP_W) {1'b0}}, TGEN_GAP_PULSE};
+            tgen_locked_q <= 1'b1;
+          end else if (tgen_hold_expired_q) begin
+            tgen_state_q <= TGEN_GAP;
+            tgen_gap_q   <= TGEN_GAP_DECIDE;
+            tgen_cyc_q   <= {{(TGEN_CYC_W - TGEN_GAP_W) {1'b0}}, TGEN_GAP_DECIDE};
+          end
+        end
+
+        TGEN_DRAIN: begin
+          if (tgen_drain_q == {TGEN_DRAIN_W{1'b0}}) begin
+            tgen_state_q <= TGEN_STOP;
+          end
+        end
+
+        default: begin
+          tgen_state_q <= TGEN_STOP;
+        end
+      endcase
+    end
+  end
+
+  // LOCK INPUT AND HOLD LIMIT
+  // The hold budget is the length of the frame that just ended, counted
+  // from the cycle that played the part of its E.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tgen_lock_in_q <= 1'b0;
+      tgen_hold_left_q <= {TGEN_CYC_W{1'b0}};
+      tgen_hold_expired_q <= 1'b0;
+    end else begin
+      tgen_lock_in_q <= frame_lock_in;
+      tgen_hold_expired_q <= (tgen_hold_left_q == {TGEN_CYC_W{1'b0}});
+      if (tgen_frame_last) begin
+        tgen_hold_left_q <= tgen_cyc_q;
+      end else if (tgen_hold_left_q != {TGEN_CYC_W{1'b0}}) begin
+        tgen_hold_left_q <= tgen_hold_left_q - {{(TGEN_CYC_W - 1) {1'b0}}, 1'b1};
+      end
+    end
+  end
+
+  // ACCUMULATOR AND SLOT INDEX
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tgen_acc_q <= {AJG_CAD_W{1'b0}};
+      tgen_slot_idx_q <= {AJG_COORD_W{1'b0}};
+      tgen_h_last_q <= 1'b0;
+      tgen_h_act_q <= 1'b0;
+      tgen_h_win_q <= 1'b0;
+      tgen_h_u0_q <= 1'b0;
+      tgen_h_first_q <= 1'b0;
+      tgen_h_final_q <= 1'b0;
+    end else begin
+      if (!tgen_run || tgen_frame_last) begin
+        tgen_acc_q <= {AJG_CAD_W{1'b0}};
+      end else if (tgen_slot) begin
+        tgen_acc_q <= tgen_acc_over[AJG_CAD_W-1:0];
+      end else begin
+        tgen_acc_q <= tgen_acc_sum;
+      end
+
+      if (tgen_begin || tgen_line_end) begin
+        tgen_slot_idx_q <= {AJG_COORD_W{1'b0}};
+        tgen_h_last_q <= 1'b0;
+        tgen_h_act_q <= tgen_ha0_zero_q;
+        tgen_h_win_q <= tgen_w0_zero_q;
+        tgen_h_u0_q <= tgen_w0_zero_q;
+        tgen_h_first_q <= tgen_ha0_zero_q;
+        tgen_h_final_q <= tgen_ha1_one_q;
+      end else if (tgen_slot) begin
+        tgen_slot_idx_q <= tgen_slot_idx_q + {{(AJG_COORD_W - 1) {1'b0}}, 1'b1};
+        tgen_h_last_q <= tgen_eq_hs_m2;
+        tgen_h_act_q <= tgen_eq_ha0_m1 || (tgen_h_act_q && !tgen_eq_ha1_m1);
+        tgen_h_win_q <= tgen_eq_w0_m1 || (tgen_h_win_q && !tgen_eq_w1_m1);
+        tgen_h_u0_q <= tgen_eq_w0_m1;
+        tgen_h_first_q <= tgen_eq_ha0_m1;
+        tgen_h_final_q <= tgen_eq_ha1_m2;
+      end
+    end
+  end
+
+  // LINE COUNTER AND LINE FLAGS
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tgen_line_q <= {AJG_COORD_W{1'b0}};
+      tgen_line_next_q <= {AJG_COORD_W{1'b0}};
+      tgen_v_act_q <= 1'b0;
+      tgen_v_first_q <= 1'b0;
+      tgen_v_final_q <= 1'b0;
+      tgen_v_win_q <= 1'b0;
+      tgen_v_band_first_q <= 1'b0;
+      tgen_v_last_q <= 1'b0;
+      tgen_vpos_q <= {TGEN_VPOS_W{1'b0}};
+    end else begin
+      if (!tgen_run && !tgen_begin) begin
+        tgen_line_q <= {AJG_COORD_W{1'b0}};
+        tgen_line_next_q <= {AJG_COORD_W{1'b0}};
+      end else if (tgen_frame_last) begin
+        tgen_line_q <= {AJG_COORD_W{1'b0}};
+        tgen_line_next_q <= {AJG_COORD_W{1'b0}};
+      end else if (tgen_load_line) begin
+        tgen_line_q <= tgen_line_next_q;
+        tgen_line_next_q <= tgen_line_next_q + {{(AJG_COORD_W - 1) {1'b0}}, 1'b1};
+      end
+
+      if (tgen_load_line) begin
+        tgen_v_act_q <= tgen_n_act_q;
+        tgen_v_first_q <= tgen_n_first_q;
+        tgen_v_final_q <= tgen_n_final_q;
+        tgen_v_win_q <= tgen_n_win_q;
+        tgen_v_band_first_q <= tgen_n_band_first;
+        tgen_v_last_q <= tgen_n_last_q;
+        if (tgen_n_win_q) begin
+          tgen_vpos_q <= tgen_n_vpos_q;
+        end
+      end else if (tgen_frame_last) begin
+        tgen_v_act_q <= 1'b0;
+        tgen_v_first_q <= 1'b0;
+        tgen_v_final_q <= 1'b0;
+        tgen_v_win_q <= 1'b0;
+        tgen_v_band_first_q <= 1'b0;
+        tgen_v_last_q <= 1'b0;
+      end
+    end
+  end
+
+  // EARLY TIMELINE EVENTS
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tgen_latched_q <= 1'b0;
+      tgen_prefetched_q <= 1'b0;
+      tgen_frame_start_q <= 1'b0;
+      tgen_frame_end_q <= 1'b0;
+      tgen_latch_q <= 1'b0;
+      tgen_prefetch_q <= 1'b0;
+      tgen_band_due_q <= 1'b0;
+      tgen_band_due_band_q <= {AJG_BAND_W{1'b0}};
+      tgen_band_due_line_q <= {AJG_COORD_W{1'b0}};
+    end else begin
+      tgen_frame_start_q <= tgen_begin;
+      tgen_frame_end_q <= tgen_frame_last;
+      tgen_latch_q <= tgen_load_line && tgen_n_latch_q;
+      tgen_prefetch_q <= tgen_prefetch_fire;
+      if (tgen_begin) begin
+        tgen_latched_q <= tgen_n_latch_q;
+        tgen_prefetched_q <= 1'b0;
+      end else begin
+        tgen_latched_q <= tgen_latched_q || (tgen_next_line && tgen_n_latch_q);
+        tgen_prefetched_q <= tgen_prefetched_q || tgen_prefetch_fire;
+      end
+
+      tgen_band_due_q <= tgen_due;
+      if (tgen_due) begin
+        if (tgen_due_wrap) begin
+          tgen_band_due_band_q <= tgen_n_vpos_q[TGEN_VPOS_W-1:4];
+          tgen_band_due_line_q <= tgen_line_next_q;
+        end else begin
+          tgen_band_due_band_q <= tgen_vpos_q[TGEN_VPOS_W-1:4];
+          tgen_band_due_line_q <= tgen_line_q;
+        end
+      end
+    end
+  end
+
+  // DE TIMELINE
+  // Flags travel AJG_L cycles; the band index is rebuilt from the band's
+  // first slot one stage before the end instead of being carried along.
+  wire tgen_pre_band_first = tgen_de_pipe_q[TGEN_PRE_LSB+TGEN_BAND_FIRST_BIT];
+  wire tgen_pre_frame_first = tgen_de_pipe_q[TGEN_PRE_LSB+TGEN_FRAME_FIRST_BIT];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tgen_de_pipe_q <= {TGEN_PIPE_W{1'b0}};
+      tgen_de_band_q <= {AJG_BAND_W{1'b0}};
+      tgen_de_band_valid_q <= 1'b0;
+    end else begin
+      tgen_de_pipe_q <= {tgen_de_pipe_q[TGEN_PIPE_W-TGEN_DE_W-1:0], tgen_early_de};
+      if (tgen_pre_band_first) begin
+        tgen_de_band_valid_q <= 1'b1;
+        if (tgen_de_band_valid_q && !tgen_pre_frame_first) begin
+          tgen_de_band_q <= tgen_de_band_q + {{(AJG_BAND_W - 1) {1'b0}}, 1'b1};
+        end else begin
+          tgen_de_band_q <= {AJG_BAND_W{1'b0}};
+        end
+      end else if (tgen_pre_frame_first) begin
+        tgen_de_band_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  // OUTPUTS
+  assign frame_lock_out = tgen_lock_out_q;
+  assign tgen_running = (tgen_state_q != TGEN_STOP);
+  assign tgen_locked = tgen_locked_q;
+  assign tgen_lock_lost = tgen_lock_lost_q;
+  assign tgen_frame_start = tgen_frame_start_q;
+  assign tgen_frame_end = tgen_frame_end_q;
+  assign tgen_line = tgen_line_q;
+  assign tgen_latch = tgen_latch_q;
+  assign tgen_prefetch = tgen_prefetch_q;
+  assign tgen_band_due = tgen_band_due_q;
+  assign tgen_band_due_band = tgen_band_due_band_q;
+  assign tgen_band_due_line = tgen_band_due_line_q;
+  assign tgen_de = tgen_de_pipe_q[TGEN_OUT_LSB+TGEN_DE_BIT];
+  assign tgen_de_win = tgen_de_pipe_q[TGEN_OUT_LSB+TGEN_WIN_BIT];
+  assign tgen_de_line_first = tgen_de_pipe_q[TGEN_OUT_LSB+TGEN_LINE_FIRST_BIT];
+  assign tgen_de_frame_first = tgen_de_pipe_q[TGEN_OUT_LSB+TGEN_FRAME_FIRST_BIT];
+  assign tgen_de_frame_last = tgen_de_pipe_q[TGEN_OUT_LSB+TGEN_FRAME_LAST_BIT];
+  assign tgen_de_band_first = tgen_de_pipe_q[TGEN_OUT_LSB+TGEN_BAND_FIRST_BIT];
+  assign tgen_de_band = tgen_de_band_q;
 
 endmodule

@@ -1,0 +1,113 @@
+// Assertions on the deadline monitor
+module ajg_mon_chk (
+    input logic        clk,
+    input logic        rst_n,
+    input logic [12:0] cfg_v_active_start,
+    input logic [12:0] cfg_win_y,
+    input logic [ 3:0] cfg_band_skip,
+    input logic [ 7:0] cfg_band_last,
+    input logic [ 3:0] cfg_qos_level0,
+    input logic [ 3:0] cfg_qos_level1,
+    input logic [ 3:0] cfg_qos_level2,
+    input logic        tgen_frame_start,
+    input logic        tgen_frame_end,
+    input logic        tgen_band_due,
+    input logic [ 7:0] tgen_band_due_band,
+    input logic [12:0] tgen_band_due_line,
+    input logic        tgen_de,
+    input logic        tgen_de_band_first,
+    input logic [ 7:0] tgen_de_band,
+    input logic        tbuf_band_done,
+    input logic [ 7:0] tbuf_band_done_band,
+    input logic [ 3:0] mon_qos,
+    input logic        mon_abort,
+    input logic        mon_fill,
+    input logic        mon_frame_done,
+    input logic        mon_underflow,
+    input logic        mon_dis_q,
+    input logic        mon_fail_q,
+    input logic        mon_fill_q,
+    input logic        mon_arm_q,
+    input logic        mon_de_start,
+    input logic        mon_first_fail,
+    input logic        mon_first_underflow,
+    input logic [ 8:0] mon_next_band_q
+);
+
+  // The QoS register loads its first level one cycle after reset.
+  logic warm_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) warm_q <= 1'b0;
+    else warm_q <= 1'b1;
+  end
+
+  // BANDS DONE
+  a_done_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tbuf_band_done |-> ({1'b0, tbuf_band_done_band} == mon_next_band_q));
+
+  a_done_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tbuf_band_done |-> ({1'b0, tbuf_band_done_band} >= mon_next_band_q));
+
+  a_done_in_frame :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tbuf_band_done |-> (tbuf_band_done_band <= cfg_band_last));
+
+  a_next_band_limit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mon_next_band_q <= {1'b0, cfg_band_last} + 9'd1);
+
+  // DEADLINES
+  a_due_line :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tgen_band_due |-> ({1'b0, tgen_band_due_line} == {1'b0, cfg_v_active_start} + {1'b0, cfg_win_y}
+      + ((tgen_band_due_band == 8'd0) ? 14'd0 : {2'b00, tgen_band_due_band, 4'd0} - {10'd0, cfg_band_skip})));
+
+  a_done_at_display :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tgen_de_band_first |-> ((mon_next_band_q > {1'b0, tgen_de_band}) || mon_fail_q));
+
+  // FAILURE AND FILL
+  a_abort_clears :
+  assert property (@(posedge clk) disable iff (!rst_n) tgen_frame_start |=> (mon_abort == $past(
+      mon_dis_q
+  )));
+
+  a_fill_clears :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mon_de_start |=> (!mon_fill_q && !mon_arm_q));
+
+  a_fill_on_de :
+  assert property (@(posedge clk) disable iff (!rst_n) mon_fill |-> tgen_de);
+
+  a_first_fail_once :
+  assert property (@(posedge clk) disable iff (!rst_n) mon_first_fail |=> mon_fail_q);
+
+  a_underflow_once :
+  assert property (@(posedge clk) disable iff (!rst_n) mon_underflow |-> $past(
+      mon_first_underflow
+  ));
+
+  a_fail_aborts :
+  assert property (@(posedge clk) disable iff (!rst_n) mon_fail_q |-> mon_abort);
+
+  // RESULTS AND QOS
+  a_frame_done :
+  assert property (@(posedge clk) disable iff (!rst_n) mon_frame_done |-> $past(tgen_frame_end));
+
+  a_qos_level :
+  assert property (@(posedge clk) disable iff (!rst_n) warm_q |-> ((mon_qos == $past(
+      cfg_qos_level0
+  )) || (mon_qos == $past(
+      cfg_qos_level1
+  )) || (mon_qos == $past(
+      cfg_qos_level2
+  ))));
+
+  c_underflow :
+  cover property (@(posedge clk) disable iff (!rst_n) mon_underflow);
+  c_fill :
+  cover property (@(posedge clk) disable iff (!rst_n) mon_fill);
+
+endmodule

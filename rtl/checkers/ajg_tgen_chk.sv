@@ -1,0 +1,155 @@
+// Assertions on the timing generator
+module ajg_tgen_chk (
+    input logic        clk,
+    input logic        rst_n,
+    input logic [ 1:0] cfg_lock_mode,
+    input logic [12:0] cfg_h_total,
+    input logic [12:0] cfg_v_total,
+    input logic        frame_lock_out,
+    input logic        tgen_running,
+    input logic        tgen_locked,
+    input logic        tgen_lock_lost,
+    input logic        tgen_frame_start,
+    input logic        tgen_frame_end,
+    input logic        tgen_load_line,
+    input logic        tgen_latch,
+    input logic        tgen_prefetch,
+    input logic        tgen_band_due,
+    input logic [ 7:0] tgen_band_due_band,
+    input logic        tgen_de,
+    input logic        tgen_de_win,
+    input logic        tgen_de_line_first,
+    input logic        tgen_de_frame_first,
+    input logic        tgen_de_band_first,
+    input logic [ 7:0] tgen_de_band,
+    input logic [ 2:0] tgen_state_q,
+    input logic [ 1:0] tgen_gap_q,
+    input logic        tgen_slot,
+    input logic        tgen_frame_last,
+    input logic [12:0] tgen_slot_idx_q,
+    input logic [12:0] tgen_line_q,
+    input logic [ 5:0] tgen_early_de,
+    input logic        tgen_latched_q,
+    input logic        tgen_hold_expired_q,
+    input logic        tgen_seen_q,
+    input logic        tgen_decide_q
+);
+
+  `include "ajg_defs.vh"
+
+  localparam logic [2:0] STOP = 3'd0;
+  localparam logic [2:0] GAP = 3'd1;
+  localparam logic [2:0] RUN = 3'd2;
+  localparam logic [2:0] HOLD = 3'd3;
+  localparam logic [2:0] DRAIN = 3'd4;
+
+  // LINE START
+  logic tgen_line_start;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) tgen_line_start <= 1'b0;
+    else tgen_line_start <= tgen_load_line;
+  end
+
+  // Delayed compares wait until the DE pipeline holds only values from after reset.
+  logic [4:0] warm_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) warm_q <= '0;
+    else if (warm_q != 5'd31) warm_q <= warm_q + 5'd1;
+  end
+  wire warm = (warm_q > AJG_L);
+
+  // STATES AND COUNTERS
+  a_state_legal :
+  assert property (@(posedge clk) disable iff (!rst_n) tgen_state_q <= DRAIN);
+
+  a_slot_idx_limit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tgen_slot |-> ({tgen_slot_idx_q, 1'b0} < {1'b0, cfg_h_total}));
+
+  a_line_limit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (tgen_state_q == RUN) |-> (tgen_line_q < cfg_v_total));
+
+  a_slot_only_running :
+  assert property (@(posedge clk) disable iff (!rst_n) tgen_slot |-> (tgen_state_q == RUN));
+
+  // FRAME EVENTS
+  a_start_after_gap :
+  assert property (@(posedge clk) disable iff (!rst_n) tgen_frame_start |-> $past(
+      tgen_state_q == GAP && tgen_gap_q == 2'd3
+  ));
+
+  a_end_after_last_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) tgen_frame_end |-> $past(tgen_frame_last));
+
+  a_start_is_line_start :
+  assert property (@(posedge clk) disable iff (!rst_n) tgen_frame_start |-> tgen_line_start);
+
+  a_latch_on_line_start :
+  assert property (@(posedge clk) disable iff (!rst_n) tgen_latch |-> tgen_line_start);
+
+  a_prefetch_after_latch :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tgen_prefetch |-> (tgen_line_start && tgen_latched_q && !tgen_latch));
+
+  a_running_with_frame :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (tgen_frame_start || tgen_line_start) |-> tgen_running);
+
+  // DE TIMELINE
+  a_de_delay :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      warm |-> {tgen_de_band_first, tgen_de_frame_first, tgen_de_line_first, tgen_de_win, tgen_de}
+      == $past(
+      {tgen_early_de[5], tgen_early_de[3:0]}, AJG_L
+  ));
+
+  a_due_lead :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (warm && tgen_band_due) |-> ##AJG_L (tgen_de_band_first && (tgen_de_band == $past(
+      tgen_band_due_band, AJG_L
+  ))));
+
+  a_win_is_active :
+  assert property (@(posedge clk) disable iff (!rst_n) tgen_de_win |-> tgen_de);
+
+  // FRAME LOCK
+  a_lock_out_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      frame_lock_out |-> ##AJG_LOCK_DELAY tgen_frame_start);
+
+  a_lock_out_not_slave :
+  assert property (@(posedge clk) disable iff (!rst_n) frame_lock_out |-> ($past(
+      cfg_lock_mode
+  ) != AJG_LOCK_SLAVE));
+
+  a_locked_only_slave :
+  assert property (@(posedge clk) disable iff (!rst_n) tgen_locked |-> ($past(
+      cfg_lock_mode
+  ) == AJG_LOCK_SLAVE));
+
+  a_lost_from_locked :
+  assert property (@(posedge clk) disable iff (!rst_n) tgen_lock_lost |-> ($past(
+      tgen_locked
+  ) && !tgen_locked));
+
+  a_hold_needs_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) ($past(
+      tgen_state_q
+  ) == GAP && tgen_state_q == HOLD) |-> $past(
+      tgen_seen_q && tgen_decide_q
+  ));
+
+  a_hold_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (tgen_state_q == HOLD && tgen_hold_expired_q) |=> (tgen_state_q != HOLD));
+
+  // COVERAGE
+  c_hold :
+  cover property (@(posedge clk) disable iff (!rst_n) tgen_state_q == HOLD);
+  c_lock_lost :
+  cover property (@(posedge clk) disable iff (!rst_n) tgen_lock_lost);
+  c_drain :
+  cover property (@(posedge clk) disable iff (!rst_n) tgen_state_q == DRAIN);
+
+endmodule
