@@ -130,6 +130,26 @@ module ajg_cfg_status (
     end
   end
 
+  // FRAME END
+  // The CRC and the frame results can arrive in either order, so the
+  // interrupt waits for both.
+  reg  cfg_crc_seen_q;
+  reg  cfg_stats_seen_q;
+
+  wire cfg_crc_seen = cfg_crc_seen_q || out_crc_valid;
+  wire cfg_stats_seen = cfg_stats_seen_q || mon_frame_done;
+  wire cfg_frame_end = cfg_crc_seen && cfg_stats_seen;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cfg_crc_seen_q   <= 1'b0;
+      cfg_stats_seen_q <= 1'b0;
+    end else begin
+      cfg_crc_seen_q   <= cfg_crc_seen && !cfg_frame_end;
+      cfg_stats_seen_q <= cfg_stats_seen && !cfg_frame_end;
+    end
+  end
+
   // AXI ERROR CAPTURE
   reg cfg_err_valid_q;
   reg [RESP_W-1:0] cfg_err_resp_q;
@@ -161,7 +181,7 @@ module ajg_cfg_status (
 
   always @(*) begin
     cfg_int_set = {AJG_INTS{1'b0}};
-    cfg_int_set[AJG_INT_FRAME_END] = out_crc_valid;
+    cfg_int_set[AJG_INT_FRAME_END] = cfg_frame_end;
     cfg_int_set[AJG_INT_LATCHED] = cfg_apply;
     cfg_int_set[AJG_INT_COMMIT_REJECT] = cfg_commit_reject;
     cfg_int_set[AJG_INT_UNDERFLOW] = mon_underflow;
