@@ -412,9 +412,12 @@ have active-area coordinates ``x = 2s - H_ACTIVE_START`` and
 ``WIN_X <= x < WIN_X + OUT_W`` and ``WIN_Y <= y < WIN_Y + OUT_H``.
 Inside the window, ``u = x - WIN_X`` and ``v = y - WIN_Y``.
 
-The data enable (DE) of an active slot is internal. Its pair leaves on
-``pix_valid`` exactly ``D = 16`` cycles after the DE, in every format,
-orientation and state of the block. ``pix_line_start`` marks the first
+The cycle given above is the slot's cycle on the timing generator's
+cadence. The generator asserts the slot's data enable (DE) ``L = 16`` cycles
+later, and the pair leaves on ``pix_valid`` exactly ``D = 16`` cycles after
+its DE, in every format, orientation and state of the block. A pair
+therefore leaves 32 cycles after its slot cycle. The lead ``L`` lets the
+band deadline fall before the DE of the slot that needs the band. ``pix_line_start`` marks the first
 active pair of each line and ``pix_frame_start`` the first active pair of
 the frame. An active slot always produces a pair, and no other cycle does.
 
@@ -427,8 +430,9 @@ next frame starts at ``F = E + 4``. A frame is therefore
 the second cycle after the ENABLE write completes, or the second cycle
 after the first commit is applied, whichever is later.
 
-A testbench finds the DE of any slot from the ``frame_lock_out`` pulse and
-the cadence, and so measures D on every line.
+A testbench finds the slot cycle, and so the DE, of any slot from the
+``frame_lock_out`` pulse and the cadence, and so measures the delay on
+every line.
 
 Latch and prefetch
 ------------------
@@ -512,8 +516,9 @@ made of 4 x 4-element micro-tiles stored row-major. The chroma plane of a
 two-plane format holds chroma element ``(i, j)`` for the luma samples in
 columns ``2i, 2i + 1`` and rows ``2j, 2j + 1``.
 
-Every read lies in a 32-byte block (LINEAR) or micro-tile (TILE32) that
-holds an element the frame needs. A block can be read more than once.
+Every read lies in a 32-byte block that holds an element the frame needs
+(LINEAR) or overlaps a micro-tile that holds one (TILE32). A block can be
+read more than once.
 
 Orientation and window
 ----------------------
@@ -580,9 +585,10 @@ is ``first % 16`` when the band coordinate rises with ``v`` and
 line 0. It rises for ROT 0, for ROT 90 without mirror and for ROT 270 with
 mirror.
 
-The deadline of band ``b`` is ``L = 16`` cycles before the DE of its first
-window slot (the slot at ``u = 0`` of its first window line). The band's
-data must be complete in the buffer by then.
+The deadline of band ``b`` is the slot cycle of its first window slot (the
+slot at ``u = 0`` of its first window line), which is ``L = 16`` cycles
+before that slot's DE. The band's data must be complete in the buffer by
+then. A band that completes in its deadline cycle is on time.
 
 Conversion
 ----------
@@ -670,10 +676,11 @@ FRAME_CRC is the CRC-32 of IEEE 802.3 (reflected, polynomial 0x04C11DB7,
 initial value and final XOR 0xFFFFFFFF) over every active pixel of the
 frame in output order, pixel 0 before pixel 1 of each pair. Each pixel is
 taken as the 4 bytes of the little-endian word ``{2'b00, R, G, B}``.
-FRAME_CRC takes the value after the frame's last active pixel has left,
-and INT_STATUS.FRAME_END is set in the same cycle. MIN_SLACK, FIRST_SLACK,
-STATUS.FRAME_FAILED and FRAME_COUNT take the frame's values at or before
-that cycle.
+FRAME_CRC takes the value when the frame's last active pixel leaves.
+MIN_SLACK, FIRST_SLACK, STATUS.FRAME_FAILED and FRAME_COUNT take the
+frame's values in the second cycle after the frame end ``E``.
+INT_STATUS.FRAME_END is set once both have happened, so all five hold the
+frame's values when it rises.
 
 Band slack
 ----------
@@ -682,7 +689,7 @@ The slack of band ``b`` is the frame line of its first window line minus
 the frame line in which its data became complete. A band that misses its
 deadline has slack -1. MIN_SLACK is the smallest slack of the bands of the
 last frame and FIRST_SLACK the slack of its band 0. Bands after a failure
-are not counted.
+are not counted, and a frame with no band counted reads 0x7FFF.
 
 Quality of service
 ------------------
@@ -733,9 +740,12 @@ frame failed for any reason.
 Clearing CTRL.ENABLE in a write that completes in cycle ``W`` stops new
 reads, lets the outstanding ones complete, and shows FILL_COLOR on every
 active pair whose DE is in cycle ``W + 2`` or later, that is every pair on
-``pix_valid`` from cycle ``W + 18`` to the end of the frame. The generator
-stops at the end of that frame. Setting ENABLE again, during that frame or
-later, starts the next frame from line 0. STATUS.IDLE is set when the
+``pix_valid`` from cycle ``W + 18`` to the end of the frame. A disable in
+the four cycles between two frames applies to the frame that follows. The
+generator stops at the end of that frame, and STATUS.RUNNING falls 32
+cycles after the frame end, when the frame's last pair has left. Setting
+ENABLE again, during that frame or later, starts the next frame from line
+0. STATUS.IDLE is set when the
 generator is stopped, no read is held or outstanding, and the walker is
 idle, and INT_STATUS.IDLE is set when STATUS.IDLE rises.
 

@@ -1,5 +1,8 @@
 // Ajuga-DPU shared constants, included inside module bodies
 
+// Each unit uses only some of these constants.
+/* verilator lint_off UNUSEDPARAM */
+
 // FIELD WIDTHS
 localparam AJG_ADDR_W    = 40;   // AXI byte address
 localparam AJG_COORD_W   = 13;   // pixel and line coordinates
@@ -72,3 +75,4 @@ localparam [1:0] AJG_BANK_FREE = 2'd0;
 localparam [1:0] AJG_BANK_FILL = 2'd1;
 localparam [1:0] AJG_BANK_FULL = 2'd2;
 localparam [1:0] AJG_BANK_READ = 2'd3;
+/* verilator lint_on UNUSEDPARAM */

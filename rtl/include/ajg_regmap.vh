@@ -1,5 +1,8 @@
 // Ajuga-DPU register offsets and fields, included inside module bodies
 
+// Each unit uses only some of these constants.
+/* verilator lint_off UNUSEDPARAM */
+
 // REGISTER OFFSETS
 localparam [11:0] AJG_REG_ID              = 12'h000;
 localparam [11:0] AJG_REG_CAPS            = 12'h004;
@@ -107,3 +110,4 @@ localparam AJG_QOS_LEVEL1_LSB = 4;
 localparam AJG_QOS_LEVEL2_LSB = 8;
 localparam AJG_QOS_WM1_LSB    = 0;
 localparam AJG_QOS_WM2_LSB    = 8;
+/* verilator lint_on UNUSEDPARAM */
