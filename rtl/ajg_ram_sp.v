@@ -1,4 +1,7 @@
 // Single-port RAM wrapper, one cycle read latency, no write mask
+//
+// Define AJG_SYNTH_MACROS for synthesis: arrays over 4,096 bits are then
+// tiled from fakeram7_2048x39 macros, and smaller ones stay inferred.
 module ajg_ram_sp (
     clk,
     ce,
@@ -13,11 +16,105 @@ module ajg_ram_sp (
 
   localparam AW = $clog2(DEPTH);
 
+  // MACRO TILING
+  localparam MACRO_DEPTH = 2048;
+  localparam MACRO_WIDTH = 39;
+  localparam MACRO_AW = 11;
+  localparam ROWS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
+  localparam COLS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
+  localparam ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+  localparam PAD_W = COLS * MACRO_WIDTH - WIDTH;
+`ifdef AJG_SYNTH_MACROS
+  localparam MACRO_MAX_BITS = 4096;
+  localparam USE_MACROS = (DEPTH * WIDTH > MACRO_MAX_BITS);
+`else
+  localparam USE_MACROS = 0;
+`endif
+
   input clk;
   input ce;
   input we;
   input [AW-1:0] addr;
   input [WIDTH-1:0] wdata;
   output [WIDTH-1:0] rdata;
+
+  generate
+    if (USE_MACROS) begin : g_macro
+      wire [ROW_W-1:0] row;
+      wire [MACRO_AW-1:0] row_addr;
+      wire [COLS*MACRO_WIDTH-1:0] wdata_pad;
+      wire [COLS*MACRO_WIDTH-1:0] row_rdata[0:(1<<ROW_W)-1];  // padded to a power of two
+      reg [ROW_W-1:0] row_q;
+
+      // ADDRESS SPLIT
+      if (ROWS > 1) begin : g_rows
+        assign row = addr[AW-1:MACRO_AW];
+        assign row_addr = addr[MACRO_AW-1:0];
+      end else begin : g_one_row
+        assign row = 1'b0;
+        assign row_addr = {{(MACRO_AW - AW) {1'b0}}, addr};
+      end
+
+      if (PAD_W > 0) begin : g_pad
+        assign wdata_pad = {{PAD_W{1'b0}}, wdata};
+      end else begin : g_no_pad
+        assign wdata_pad = wdata;
+      end
+
+      // MACRO ARRAY
+      genvar r;
+      genvar c;
+      for (r = 0; r < ROWS; r = r + 1) begin : g_row
+        localparam [ROW_W-1:0] ROW_INDEX = r;
+        wire row_ce = ce && (row == ROW_INDEX);
+        for (c = 0; c < COLS; c = c + 1) begin : g_col
+`ifdef AJG_SYNTH_MACROS
+          fakeram7_2048x39 u_macro (
+              .clk    (clk),
+              .ce_in  (row_ce),
+              .we_in  (we),
+              .addr_in(row_addr),
+              .wd_in  (wdata_pad[c*MACRO_WIDTH+:MACRO_WIDTH]),
+              .rd_out (row_rdata[r][c*MACRO_WIDTH+:MACRO_WIDTH])
+          );
+`endif
+        end
+      end
+
+      for (r = ROWS; r < (1 << ROW_W); r = r + 1) begin : g_unused_row
+        assign row_rdata[r] = {(COLS * MACRO_WIDTH) {1'b0}};
+      end
+
+      // READ ROW SELECT
+      // The select follows reads only, so rdata holds across write cycles
+      // as the inferred array does.
+      always @(posedge clk) begin
+        if (ce && !we) begin
+          row_q <= row;
+        end
+      end
+
+      /* verilator lint_off UNUSEDSIGNAL */
+      // Pad bits of the last macro column are written as zero and never read.
+      wire [COLS*MACRO_WIDTH-1:0] rdata_pad = row_rdata[row_q];
+      /* verilator lint_on UNUSEDSIGNAL */
+      assign rdata = rdata_pad[WIDTH-1:0];
+    end else begin : g_array
+      reg [WIDTH-1:0] mem[0:DEPTH-1];
+      reg [WIDTH-1:0] rdata_q;
+
+      always @(posedge clk) begin
+        if (ce) begin
+          if (we) begin
+            mem[addr] <= wdata;
+          end else begin
+            rdata_q <= mem[addr];
+          end
+        end
+      end
+
+      assign rdata = rdata_q;
+    end
+  endgenerate
 
 endmodule

@@ -35,34 +35,218 @@ module ajg_tbuf (
   parameter MAX_LINE = 2160;
 
   localparam SB_AW = $clog2(2 * MAX_LINE);
+  localparam SB_DEPTH = 2 * MAX_LINE;
+  localparam BANKS = 2;
+  localparam [AJG_CNT_W-1:0] CNT_ZERO = {AJG_CNT_W{1'b0}};
 
-  input  clk;
-  input  rst_n;
-  input  walk_band_start;
-  input  walk_band_bank;
-  input  [AJG_BAND_W-1:0] walk_band_band;
-  input  walk_req_valid;
-  input  axr_req_ready;
-  input  walk_req_bank;
-  input  [AJG_LEN_W-1:0] walk_req_len;
-  input  walk_req_last;
-  input  mon_abort;
-  input  tbw_wr_bank;
-  input  [AJG_SUBBANKS-1:0] tbw_wr_en;
-  input  [AJG_SUBBANKS*SB_AW-1:0] tbw_wr_addr;
-  input  [AJG_SUBBANKS*AJG_WORD_W-1:0] tbw_wr_data;
-  input  tbw_beat_done;
-  input  tbw_beat_bank;
-  input  trd_rd_bank;
-  input  [AJG_SUBBANKS-1:0] trd_rd_en;
-  input  [AJG_SUBBANKS*SB_AW-1:0] trd_rd_addr;
+  input clk;
+  input rst_n;
+  input walk_band_start;
+  input walk_band_bank;
+  input [AJG_BAND_W-1:0] walk_band_band;
+  input walk_req_valid;
+  input axr_req_ready;
+  input walk_req_bank;
+  input [AJG_LEN_W-1:0] walk_req_len;
+  input walk_req_last;
+  input mon_abort;
+  input tbw_wr_bank;
+  input [AJG_SUBBANKS-1:0] tbw_wr_en;
+  input [AJG_SUBBANKS*SB_AW-1:0] tbw_wr_addr;
+  input [AJG_SUBBANKS*AJG_WORD_W-1:0] tbw_wr_data;
+  input tbw_beat_done;
+  input tbw_beat_bank;
+  input trd_rd_bank;
+  input [AJG_SUBBANKS-1:0] trd_rd_en;
+  input [AJG_SUBBANKS*SB_AW-1:0] trd_rd_addr;
   output [AJG_SUBBANKS*AJG_WORD_W-1:0] tbuf_rd_data;
-  input  trd_bank_take;
-  input  trd_bank_release;
-  input  trd_bank;
+  input trd_bank_take;
+  input trd_bank_release;
+  input trd_bank;
   output [1:0] tbuf_bank_free;
   output [1:0] tbuf_bank_full;
   output tbuf_band_done;
   output [AJG_BAND_W-1:0] tbuf_band_done_band;
+
+  // BANK STATE
+  reg [1:0] tbuf_state_q[0:BANKS-1];
+  reg [AJG_CNT_W-1:0] tbuf_count_q[0:BANKS-1];
+  reg [BANKS-1:0] tbuf_issued_q;
+  reg [BANKS-1:0] tbuf_drain_q;
+  reg [AJG_BAND_W-1:0] tbuf_band_q[0:BANKS-1];
+  reg tbuf_band_done_q;
+  reg [AJG_BAND_W-1:0] tbuf_band_done_band_q;
+
+  // RAM STAGE
+  reg tbuf_wr_bank_s1;
+  reg [AJG_SUBBANKS-1:0] tbuf_wr_en_s1;
+  reg [AJG_SUBBANKS*SB_AW-1:0] tbuf_wr_addr_s1;
+  reg [AJG_SUBBANKS*AJG_WORD_W-1:0] tbuf_wr_data_s1;
+  reg tbuf_rd_bank_s1;
+  reg [AJG_SUBBANKS-1:0] tbuf_rd_en_s1;
+  reg [AJG_SUBBANKS*SB_AW-1:0] tbuf_rd_addr_s1;
+  reg tbuf_rd_bank_s2;
+
+  wire tbuf_req_take = walk_req_valid && axr_req_ready;
+  wire [AJG_CNT_W-1:0] tbuf_req_beats = {{(AJG_CNT_W - AJG_LEN_W) {1'b0}}, walk_req_len} + 1'b1;
+
+  wire [AJG_SUBBANKS*AJG_WORD_W-1:0] tbuf_ram_rdata[0:BANKS-1];
+
+  // BANK CONTROL
+  genvar b;
+  generate
+    for (b = 0; b < BANKS; b = b + 1) begin : g_bank
+      wire start_hit = walk_band_start && (walk_band_bank == b);
+      wire req_hit = tbuf_req_take && (walk_req_bank == b);
+      wire done_hit = tbw_beat_done && (tbw_beat_bank == b);
+      wire take_hit = trd_bank_take && (trd_bank == b);
+      wire release_hit = trd_bank_release && (trd_bank == b);
+      wire count_zero = (tbuf_count_q[b] == CNT_ZERO);
+      wire draining = tbuf_drain_q[b] || mon_abort;
+
+      wire [AJG_CNT_W-1:0] count_base = start_hit ? CNT_ZERO : tbuf_count_q[b];
+      wire [AJG_CNT_W-1:0] count_up = req_hit ? tbuf_req_beats : CNT_ZERO;
+      wire [AJG_CNT_W-1:0] count_next = count_base + count_up - {{(AJG_CNT_W - 1) {1'b0}}, done_hit};
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          tbuf_count_q[b] <= CNT_ZERO;
+        end else begin
+          tbuf_count_q[b] <= count_next;
+        end
+      end
+
+      // A band started while mon_abort is high is marked draining at once,
+      // so it falls back to FREE instead of waiting for requests that the
+      // walker no longer issues.
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          tbuf_state_q[b]  <= AJG_BANK_FREE;
+          tbuf_issued_q[b] <= 1'b0;
+          tbuf_drain_q[b]  <= 1'b0;
+          tbuf_band_q[b]   <= {AJG_BAND_W{1'b0}};
+        end else begin
+          case (tbuf_state_q[b])
+            AJG_BANK_FREE: begin
+              if (start_hit) begin
+                tbuf_state_q[b]  <= AJG_BANK_FILL;
+                tbuf_issued_q[b] <= req_hit && walk_req_last;
+                tbuf_drain_q[b]  <= mon_abort;
+                tbuf_band_q[b]   <= walk_band_band;
+              end
+            end
+            AJG_BANK_FILL: begin
+              if (req_hit && walk_req_last) begin
+                tbuf_issued_q[b] <= 1'b1;
+              end
+              if (draining) begin
+                if (count_zero && !req_hit) begin
+                  tbuf_state_q[b] <= AJG_BANK_FREE;
+                  tbuf_drain_q[b] <= 1'b0;
+                end else begin
+                  tbuf_drain_q[b] <= 1'b1;
+                end
+              end else if (tbuf_issued_q[b] && count_zero) begin
+                tbuf_state_q[b] <= AJG_BANK_FULL;
+              end
+            end
+            AJG_BANK_FULL: begin
+              if (mon_abort) begin
+                tbuf_state_q[b] <= AJG_BANK_FREE;
+              end else if (take_hit) begin
+                tbuf_state_q[b] <= AJG_BANK_READ;
+              end
+            end
+            default: begin
+              if (mon_abort || release_hit) begin
+                tbuf_state_q[b] <= AJG_BANK_FREE;
+              end
+            end
+          endcase
+        end
+      end
+
+      assign tbuf_bank_free[b] = (tbuf_state_q[b] == AJG_BANK_FREE);
+      assign tbuf_bank_full[b] = (tbuf_state_q[b] == AJG_BANK_FULL);
+    end
+  endgenerate
+
+  // BAND COMPLETION
+  wire tbuf_fill_done0 = (tbuf_state_q[0] == AJG_BANK_FILL) && tbuf_issued_q[0] &&
+      (tbuf_count_q[0] == CNT_ZERO) && !tbuf_drain_q[0] && !mon_abort;
+  wire tbuf_fill_done1 = (tbuf_state_q[1] == AJG_BANK_FILL) && tbuf_issued_q[1] &&
+      (tbuf_count_q[1] == CNT_ZERO) && !tbuf_drain_q[1] && !mon_abort;
+
+  // tbw retires one beat a cycle, so at most one bank completes a cycle
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tbuf_band_done_q      <= 1'b0;
+      tbuf_band_done_band_q <= {AJG_BAND_W{1'b0}};
+    end else begin
+      tbuf_band_done_q <= tbuf_fill_done0 || tbuf_fill_done1;
+      if (tbuf_fill_done0 || tbuf_fill_done1) begin
+        tbuf_band_done_band_q <= tbuf_fill_done0 ? tbuf_band_q[0] : tbuf_band_q[1];
+      end
+    end
+  end
+
+  assign tbuf_band_done = tbuf_band_done_q;
+  assign tbuf_band_done_band = tbuf_band_done_band_q;
+
+  // PORT REGISTERS
+  // Ownership is applied here: a write reaches only a FILL bank and a read
+  // only a READ bank, judged in the cycle the request is presented.
+  wire tbuf_wr_owned = (tbuf_state_q[tbw_wr_bank] == AJG_BANK_FILL);
+  wire tbuf_rd_owned = (tbuf_state_q[trd_rd_bank] == AJG_BANK_READ);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tbuf_wr_en_s1   <= {AJG_SUBBANKS{1'b0}};
+      tbuf_wr_bank_s1 <= 1'b0;
+      tbuf_rd_en_s1   <= {AJG_SUBBANKS{1'b0}};
+      tbuf_rd_bank_s1 <= 1'b0;
+      tbuf_rd_bank_s2 <= 1'b0;
+    end else begin
+      tbuf_wr_en_s1   <= tbw_wr_en & {AJG_SUBBANKS{tbuf_wr_owned}};
+      tbuf_wr_bank_s1 <= tbw_wr_bank;
+      tbuf_rd_en_s1   <= trd_rd_en & {AJG_SUBBANKS{tbuf_rd_owned}};
+      tbuf_rd_bank_s1 <= trd_rd_bank;
+      tbuf_rd_bank_s2 <= tbuf_rd_bank_s1;
+    end
+  end
+
+  always @(posedge clk) begin
+    tbuf_wr_addr_s1 <= tbw_wr_addr;
+    tbuf_wr_data_s1 <= tbw_wr_data;
+    tbuf_rd_addr_s1 <= trd_rd_addr;
+  end
+
+  // SUB-BANK RAMS
+  genvar s;
+  generate
+    for (b = 0; b < BANKS; b = b + 1) begin : g_ram_bank
+      for (s = 0; s < AJG_SUBBANKS; s = s + 1) begin : g_sub
+        wire wr_hit = tbuf_wr_en_s1[s] && (tbuf_wr_bank_s1 == b);
+        wire rd_hit = tbuf_rd_en_s1[s] && (tbuf_rd_bank_s1 == b);
+        wire [SB_AW-1:0] ram_addr = wr_hit ? tbuf_wr_addr_s1[s*SB_AW+:SB_AW] :
+            tbuf_rd_addr_s1[s*SB_AW+:SB_AW];
+
+        ajg_ram_sp #(
+            .DEPTH(SB_DEPTH),
+            .WIDTH(AJG_WORD_W)
+        ) u_ram (
+            .clk  (clk),
+            .ce   (wr_hit || rd_hit),
+            .we   (wr_hit),
+            .addr (ram_addr),
+            .wdata(tbuf_wr_data_s1[s*AJG_WORD_W+:AJG_WORD_W]),
+            .rdata(tbuf_ram_rdata[b][s*AJG_WORD_W+:AJG_WORD_W])
+        );
+      end
+    end
+  endgenerate
+
+  // READ DATA
+  assign tbuf_rd_data = tbuf_rd_bank_s2 ? tbuf_ram_rdata[1] : tbuf_ram_rdata[0];
 
 endmodule

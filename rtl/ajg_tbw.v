@@ -35,32 +35,348 @@ module ajg_tbw (
 
   localparam SB_AW = $clog2(2 * MAX_LINE);
 
-  input  clk;
-  input  rst_n;
-  input  [2:0] cfg_fmt;
-  input  cfg_layout;
-  input  [1:0] cfg_rot;
-  input  cfg_mirror;
-  input  cfg_transposed;
-  input  [AJG_COORD_W-1:0] cfg_src_x;
-  input  [AJG_COORD_W-1:0] cfg_src_y;
-  input  [AJG_COORD_W-1:0] cfg_src_w;
-  input  [AJG_COORD_W-1:0] cfg_src_h;
-  input  axr_beat_valid;
+  localparam LANES = AJG_SUBBANKS;  // words written per scatter cycle
+  localparam POS_W = AJG_COORD_W + 1;  // element position, beat origin plus offset
+  localparam REL_W = AJG_COORD_W + 2;  // signed position relative to the crop
+  localparam U_W = $clog2(MAX_LINE);
+  localparam WORD_ADDR_W = $clog2(AJG_BANK_LINES * MAX_LINE);
+  localparam HALF_W = 16;  // RGB565 element
+  localparam OFFSET_X_W = 7;
+  localparam OFFSET_Y_W = 2;
+
+  input clk;
+  input rst_n;
+  input [2:0] cfg_fmt;
+  input cfg_layout;
+  input [1:0] cfg_rot;
+  input cfg_mirror;
+  input cfg_transposed;
+  input [AJG_COORD_W-1:0] cfg_src_x;
+  input [AJG_COORD_W-1:0] cfg_src_y;
+  input [AJG_COORD_W-1:0] cfg_src_w;
+  input [AJG_COORD_W-1:0] cfg_src_h;
+  input axr_beat_valid;
   output tbw_beat_ready;
-  input  [AJG_BEAT_W-1:0] axr_beat_data;
-  input  [1:0] axr_beat_resp;
-  input  [AJG_LEN_W-1:0] axr_beat_index;
-  input  axr_beat_bank;
-  input  axr_beat_plane;
-  input  [AJG_COORD_W-1:0] axr_beat_x;
-  input  [AJG_COORD_W-1:0] axr_beat_y;
-  input  [AJG_GROUP_W-1:0] axr_beat_group;
+  input [AJG_BEAT_W-1:0] axr_beat_data;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Error beats are scattered and counted like any other.
+  input [1:0] axr_beat_resp;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input [AJG_LEN_W-1:0] axr_beat_index;
+  input axr_beat_bank;
+  input axr_beat_plane;
+  input [AJG_COORD_W-1:0] axr_beat_x;
+  input [AJG_COORD_W-1:0] axr_beat_y;
+  input [AJG_GROUP_W-1:0] axr_beat_group;
   output tbw_wr_bank;
   output [AJG_SUBBANKS-1:0] tbw_wr_en;
   output [AJG_SUBBANKS*SB_AW-1:0] tbw_wr_addr;
   output [AJG_SUBBANKS*AJG_WORD_W-1:0] tbw_wr_data;
   output tbw_beat_done;
   output tbw_beat_bank;
+
+  // DERIVED CONFIGURATION
+  reg tbw_cfg_two_cycle_q;  // RGB565, 16 elements a beat
+  reg tbw_cfg_rgb_q;
+  reg tbw_cfg_down_q;  // u falls as the source position rises
+  reg [2:0] tbw_cfg_skew_q;
+  reg [AJG_COORD_W-1:0] tbw_cfg_u_first_q;
+  reg [POS_W-1:0] tbw_cfg_u_last_q;
+
+  wire [AJG_COORD_W-1:0] tbw_u_first = cfg_transposed ? cfg_src_y : cfg_src_x;
+  wire [AJG_COORD_W-1:0] tbw_u_extent = cfg_transposed ? cfg_src_h : cfg_src_w;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tbw_cfg_two_cycle_q <= 1'b0;
+      tbw_cfg_rgb_q       <= 1'b0;
+      tbw_cfg_down_q      <= 1'b0;
+      tbw_cfg_skew_q      <= 3'd0;
+      tbw_cfg_u_first_q   <= {AJG_COORD_W{1'b0}};
+      tbw_cfg_u_last_q    <= {POS_W{1'b0}};
+    end else begin
+      tbw_cfg_two_cycle_q <= (cfg_fmt == AJG_FMT_RGB565);
+      tbw_cfg_rgb_q <= (cfg_fmt == AJG_FMT_RGB565) || (cfg_fmt == AJG_FMT_ARGB8888) ||
+          (cfg_fmt == AJG_FMT_ARGB2101010);
+      case (cfg_rot)
+        AJG_ROT_0: tbw_cfg_down_q <= cfg_mirror;
+        AJG_ROT_90: tbw_cfg_down_q <= 1'b1;
+        AJG_ROT_180: tbw_cfg_down_q <= !cfg_mirror;
+        default: tbw_cfg_down_q <= 1'b0;
+      endcase
+      case ({
+        cfg_layout, cfg_transposed
+      })
+        {AJG_LAYOUT_LINEAR, 1'b1} : tbw_cfg_skew_q <= 3'd1;
+        {AJG_LAYOUT_TILE32, 1'b1} : tbw_cfg_skew_q <= 3'd2;
+        {AJG_LAYOUT_TILE32, 1'b0} : tbw_cfg_skew_q <= 3'd4;
+        default: tbw_cfg_skew_q <= 3'd0;
+      endcase
+      tbw_cfg_u_first_q <= tbw_u_first;
+      tbw_cfg_u_last_q  <= {1'b0, tbw_u_first} + {1'b0, tbw_u_extent} - 1'b1;
+    end
+  end
+
+  // BEAT HANDSHAKE
+  reg  tbw_run_q;
+  reg  tbw_half_q;  // second scatter cycle of an RGB565 beat
+
+  wire tbw_take_s0 = axr_beat_valid && tbw_run_q;
+  wire tbw_last_s0 = !tbw_cfg_two_cycle_q || tbw_half_q;
+
+  assign tbw_beat_ready = tbw_run_q && tbw_last_s0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tbw_run_q  <= 1'b0;
+      tbw_half_q <= 1'b0;
+    end else begin
+      tbw_run_q <= 1'b1;
+      if (tbw_take_s0) begin
+        tbw_half_q <= tbw_cfg_two_cycle_q && !tbw_half_q;
+      end
+    end
+  end
+
+  // STAGE 1: ELEMENT POSITIONS
+  reg tbw_valid_s1;
+  reg tbw_last_s1;
+  reg tbw_bank_s1;
+  reg tbw_write_s1;
+  reg [AJG_GROUP_W-1:0] tbw_group_s1;
+  reg [POS_W-1:0] tbw_x_s1[0:LANES-1];
+  reg [POS_W-1:0] tbw_y_s1[0:LANES-1];
+  reg [AJG_WORD_W-1:0] tbw_data_s1[0:LANES-1];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tbw_valid_s1 <= 1'b0;
+      tbw_last_s1  <= 1'b0;
+      tbw_bank_s1  <= 1'b0;
+      tbw_write_s1 <= 1'b0;
+    end else begin
+      tbw_valid_s1 <= tbw_take_s0;
+      tbw_last_s1  <= tbw_last_s0;
+      tbw_bank_s1  <= axr_beat_bank;
+      tbw_write_s1 <= tbw_cfg_rgb_q && !axr_beat_plane;
+    end
+  end
+
+  always @(posedge clk) begin
+    tbw_group_s1 <= axr_beat_group;
+  end
+
+  genvar j;
+  generate
+    for (j = 0; j < LANES; j = j + 1) begin : g_lane_s1
+      localparam [2:0] LANE = j;
+      reg [OFFSET_X_W-1:0] offset_x;
+      reg [OFFSET_Y_W-1:0] offset_y;
+
+      // Lane offsets are bit fields of the beat index, lane and half, so no
+      // adder is needed before the position add.
+      always @(*) begin
+        case ({
+          cfg_layout, tbw_cfg_two_cycle_q
+        })
+          {
+            AJG_LAYOUT_LINEAR, 1'b0
+          } : begin
+            offset_x = {1'b0, axr_beat_index, LANE};
+            offset_y = 2'd0;
+          end
+          {
+            AJG_LAYOUT_LINEAR, 1'b1
+          } : begin
+            offset_x = {axr_beat_index, tbw_half_q, LANE};
+            offset_y = 2'd0;
+          end
+          {
+            AJG_LAYOUT_TILE32, 1'b0
+          } : begin
+            offset_x = {3'd0, axr_beat_index[2:1], LANE[1:0]};
+            offset_y = {axr_beat_index[0], LANE[2]};
+          end
+          default: begin
+            offset_x = {2'd0, axr_beat_index, LANE[1:0]};
+            offset_y = {tbw_half_q, LANE[2]};
+          end
+        endcase
+      end
+
+      always @(posedge clk) begin
+        tbw_x_s1[j] <= {1'b0, axr_beat_x} + {{(POS_W - OFFSET_X_W) {1'b0}}, offset_x};
+        tbw_y_s1[j] <= {1'b0, axr_beat_y} + {{(POS_W - OFFSET_Y_W) {1'b0}}, offset_y};
+        if (tbw_cfg_two_cycle_q) begin
+          tbw_data_s1[j] <= {
+            {(AJG_WORD_W - HALF_W) {1'b0}}, axr_beat_data[(LANES*tbw_half_q+j)*HALF_W+:HALF_W]
+          };
+        end else begin
+          tbw_data_s1[j] <= axr_beat_data[j*AJG_WORD_W+:AJG_WORD_W];
+        end
+      end
+    end
+  endgenerate
+
+  // STAGE 2: CROP OFFSETS, LINE AND U
+  reg tbw_valid_s2;
+  reg tbw_last_s2;
+  reg tbw_bank_s2;
+  reg tbw_write_s2;
+  reg [REL_W-1:0] tbw_rel_x_s2[0:LANES-1];
+  reg [REL_W-1:0] tbw_rel_y_s2[0:LANES-1];
+  reg [REL_W-1:0] tbw_u_s2[0:LANES-1];
+  reg [2:0] tbw_line_s2[0:LANES-1];  // band line mod 8, for the skew
+  reg [LANES-1:0] tbw_group_hit_s2;
+  reg [WORD_ADDR_W-1:0] tbw_line_base_s2[0:LANES-1];
+  reg [AJG_WORD_W-1:0] tbw_data_s2[0:LANES-1];
+
+  // l * MAX_LINE as a constant table
+  wire [WORD_ADDR_W-1:0] tbw_line_base[0:AJG_BANK_LINES-1];
+  genvar n;
+  generate
+    for (n = 0; n < AJG_BANK_LINES; n = n + 1) begin : g_line_base
+      assign tbw_line_base[n] = n * MAX_LINE;
+    end
+  endgenerate
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tbw_valid_s2 <= 1'b0;
+      tbw_last_s2  <= 1'b0;
+      tbw_bank_s2  <= 1'b0;
+      tbw_write_s2 <= 1'b0;
+    end else begin
+      tbw_valid_s2 <= tbw_valid_s1;
+      tbw_last_s2  <= tbw_last_s1;
+      tbw_bank_s2  <= tbw_bank_s1;
+      tbw_write_s2 <= tbw_write_s1;
+    end
+  end
+
+  generate
+    for (j = 0; j < LANES; j = j + 1) begin : g_lane_s2
+      wire [POS_W-1:0] position = cfg_transposed ? tbw_y_s1[j] : tbw_x_s1[j];
+      wire [POS_W-1:0] band_coord = cfg_transposed ? tbw_x_s1[j] : tbw_y_s1[j];
+      wire [REL_W-1:0] minuend = tbw_cfg_down_q ? {1'b0, tbw_cfg_u_last_q} : {1'b0, position};
+      wire [REL_W-1:0] subtrahend = tbw_cfg_down_q ? {1'b0, position} : {2'b00, tbw_cfg_u_first_q};
+
+      always @(posedge clk) begin
+        tbw_rel_x_s2[j] <= {1'b0, tbw_x_s1[j]} - {2'b00, cfg_src_x};
+        tbw_rel_y_s2[j] <= {1'b0, tbw_y_s1[j]} - {2'b00, cfg_src_y};
+        tbw_u_s2[j] <= minuend - subtrahend;
+        tbw_line_s2[j] <= band_coord[2:0];
+        tbw_group_hit_s2[j] <= (band_coord[POS_W-1:4] == {1'b0, tbw_group_s1});
+        tbw_line_base_s2[j] <= tbw_line_base[band_coord[3:0]];
+        tbw_data_s2[j] <= tbw_data_s1[j];
+      end
+    end
+  endgenerate
+
+  // STAGE 3: MASK, SUB-BANK AND ADDRESS
+  reg tbw_valid_s3;
+  reg tbw_last_s3;
+  reg tbw_bank_s3;
+  reg [AJG_SUBBANKS-1:0] tbw_select_s3[0:LANES-1];  // one-hot sub-bank of a kept lane
+  reg [SB_AW-1:0] tbw_addr_s3[0:LANES-1];
+  reg [AJG_WORD_W-1:0] tbw_data_s3[0:LANES-1];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tbw_valid_s3 <= 1'b0;
+      tbw_last_s3  <= 1'b0;
+      tbw_bank_s3  <= 1'b0;
+    end else begin
+      tbw_valid_s3 <= tbw_valid_s2;
+      tbw_last_s3  <= tbw_last_s2;
+      tbw_bank_s3  <= tbw_bank_s2;
+    end
+  end
+
+  generate
+    for (j = 0; j < LANES; j = j + 1) begin : g_lane_s3
+      wire [REL_W-1:0] rel_x = tbw_rel_x_s2[j];
+      wire [REL_W-1:0] rel_y = tbw_rel_y_s2[j];
+      wire in_x = !rel_x[REL_W-1] && (rel_x[REL_W-2:0] < {1'b0, cfg_src_w});
+      wire in_y = !rel_y[REL_W-1] && (rel_y[REL_W-2:0] < {1'b0, cfg_src_h});
+      wire keep = tbw_valid_s2 && tbw_write_s2 && in_x && in_y && tbw_group_hit_s2[j];
+      wire [2:0] line = tbw_line_s2[j];
+      wire [2:0] skew = ({3{tbw_cfg_skew_q[0]}} & line[2:0]) |
+          ({3{tbw_cfg_skew_q[1]}} & {line[1:0], 1'b0}) | ({3{tbw_cfg_skew_q[2]}} & {line[0], 2'b00});
+      wire [2:0] sub_bank = tbw_u_s2[j][2:0] + skew;
+      /* verilator lint_off UNUSEDSIGNAL */
+      // The low three bits select the sub-bank, not the word.
+      wire [WORD_ADDR_W-1:0] word_addr = tbw_line_base_s2[j] +
+          {{(WORD_ADDR_W - U_W) {1'b0}}, tbw_u_s2[j][U_W-1:0]};
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          tbw_select_s3[j] <= {AJG_SUBBANKS{1'b0}};
+        end else begin
+          tbw_select_s3[j] <= {{(AJG_SUBBANKS - 1) {1'b0}}, keep} << sub_bank;
+        end
+      end
+
+      always @(posedge clk) begin
+        tbw_addr_s3[j] <= word_addr[WORD_ADDR_W-1:3];
+        tbw_data_s3[j] <= tbw_data_s2[j];
+      end
+    end
+  endgenerate
+
+  // STAGE 4: SUB-BANK CROSSBAR
+  reg tbw_beat_done_s4;
+  reg tbw_bank_s4;
+  reg [AJG_SUBBANKS-1:0] tbw_wr_en_s4;
+  reg [AJG_SUBBANKS*SB_AW-1:0] tbw_wr_addr_s4;
+  reg [AJG_SUBBANKS*AJG_WORD_W-1:0] tbw_wr_data_s4;
+
+  reg [AJG_SUBBANKS-1:0] tbw_wr_en_c;
+  reg [AJG_SUBBANKS*SB_AW-1:0] tbw_wr_addr_c;
+  reg [AJG_SUBBANKS*AJG_WORD_W-1:0] tbw_wr_data_c;
+  integer sb;
+  integer lane;
+
+  // The mapping puts the kept lanes of a cycle on distinct sub-banks, so
+  // the crossbar is a plain AND-OR of one-hot selects.
+  always @(*) begin
+    tbw_wr_en_c   = {AJG_SUBBANKS{1'b0}};
+    tbw_wr_addr_c = {(AJG_SUBBANKS * SB_AW) {1'b0}};
+    tbw_wr_data_c = {(AJG_SUBBANKS * AJG_WORD_W) {1'b0}};
+    for (sb = 0; sb < AJG_SUBBANKS; sb = sb + 1) begin
+      for (lane = 0; lane < LANES; lane = lane + 1) begin
+        tbw_wr_en_c[sb] = tbw_wr_en_c[sb] | tbw_select_s3[lane][sb];
+        tbw_wr_addr_c[sb*SB_AW+:SB_AW] = tbw_wr_addr_c[sb*SB_AW+:SB_AW] |
+            ({SB_AW{tbw_select_s3[lane][sb]}} & tbw_addr_s3[lane]);
+        tbw_wr_data_c[sb*AJG_WORD_W+:AJG_WORD_W] = tbw_wr_data_c[sb*AJG_WORD_W+:AJG_WORD_W] |
+            ({AJG_WORD_W{tbw_select_s3[lane][sb]}} & tbw_data_s3[lane]);
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tbw_beat_done_s4 <= 1'b0;
+      tbw_bank_s4      <= 1'b0;
+      tbw_wr_en_s4     <= {AJG_SUBBANKS{1'b0}};
+    end else begin
+      tbw_beat_done_s4 <= tbw_valid_s3 && tbw_last_s3;
+      tbw_bank_s4      <= tbw_bank_s3;
+      tbw_wr_en_s4     <= tbw_wr_en_c;
+    end
+  end
+
+  always @(posedge clk) begin
+    tbw_wr_addr_s4 <= tbw_wr_addr_c;
+    tbw_wr_data_s4 <= tbw_wr_data_c;
+  end
+
+  assign tbw_wr_bank = tbw_bank_s4;
+  assign tbw_wr_en = tbw_wr_en_s4;
+  assign tbw_wr_addr = tbw_wr_addr_s4;
+  assign tbw_wr_data = tbw_wr_data_s4;
+  assign tbw_beat_done = tbw_beat_done_s4;
+  assign tbw_beat_bank = tbw_bank_s4;
 
 endmodule

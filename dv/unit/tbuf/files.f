@@ -1,0 +1,9 @@
++incdir+../../../rtl/include
+../../../rtl/ajg_ram_sp.v
+../../../rtl/ajg_tbw.v
+../../../rtl/ajg_tbuf.v
+../../../rtl/checkers/ajg_tbw_chk.sv
+../../../rtl/checkers/ajg_tbw_bind.sv
+../../../rtl/checkers/ajg_tbuf_chk.sv
+../../../rtl/checkers/ajg_tbuf_bind.sv
+tb_tbuf.sv

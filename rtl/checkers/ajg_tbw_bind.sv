@@ -1,0 +1,34 @@
+// Bind of the tbw checker
+bind ajg_tbw ajg_tbw_chk #(
+    .MAX_LINE(MAX_LINE)
+) u_tbw_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .axr_beat_valid(axr_beat_valid),
+    .tbw_beat_ready(tbw_beat_ready),
+    .axr_beat_data(axr_beat_data),
+    .axr_beat_index(axr_beat_index),
+    .axr_beat_bank(axr_beat_bank),
+    .axr_beat_plane(axr_beat_plane),
+    .axr_beat_x(axr_beat_x),
+    .axr_beat_y(axr_beat_y),
+    .axr_beat_group(axr_beat_group),
+    .tbw_wr_en(tbw_wr_en),
+    .tbw_wr_addr(tbw_wr_addr),
+    .tbw_beat_done(tbw_beat_done),
+    .tbw_beat_bank(tbw_beat_bank),
+    .run(tbw_run_q),
+    .half(tbw_half_q),
+    .two_cycle(tbw_cfg_two_cycle_q),
+    .select_valid(tbw_valid_s3),
+    .select_flat({
+      tbw_select_s3[7],
+      tbw_select_s3[6],
+      tbw_select_s3[5],
+      tbw_select_s3[4],
+      tbw_select_s3[3],
+      tbw_select_s3[2],
+      tbw_select_s3[1],
+      tbw_select_s3[0]
+    })
+);

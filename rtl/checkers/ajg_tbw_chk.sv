@@ -1,0 +1,127 @@
+// Handshake, pipeline and conflict checks for ajg_tbw
+module ajg_tbw_chk (
+    clk,
+    rst_n,
+    axr_beat_valid,
+    tbw_beat_ready,
+    axr_beat_data,
+    axr_beat_index,
+    axr_beat_bank,
+    axr_beat_plane,
+    axr_beat_x,
+    axr_beat_y,
+    axr_beat_group,
+    tbw_wr_en,
+    tbw_wr_addr,
+    tbw_beat_done,
+    tbw_beat_bank,
+    run,
+    half,
+    two_cycle,
+    select_valid,
+    select_flat
+);
+
+  `include "ajg_defs.vh"
+
+  parameter MAX_LINE = 2160;
+
+  localparam SB_AW = $clog2(2 * MAX_LINE);
+  localparam LANES = AJG_SUBBANKS;
+  localparam LATENCY = 4;  // accepted beat to tbw_beat_done
+
+  input logic clk;
+  input logic rst_n;
+  input logic axr_beat_valid;
+  input logic tbw_beat_ready;
+  input logic [AJG_BEAT_W-1:0] axr_beat_data;
+  input logic [AJG_LEN_W-1:0] axr_beat_index;
+  input logic axr_beat_bank;
+  input logic axr_beat_plane;
+  input logic [AJG_COORD_W-1:0] axr_beat_x;
+  input logic [AJG_COORD_W-1:0] axr_beat_y;
+  input logic [AJG_GROUP_W-1:0] axr_beat_group;
+  input logic [AJG_SUBBANKS-1:0] tbw_wr_en;
+  input logic [AJG_SUBBANKS*SB_AW-1:0] tbw_wr_addr;
+  input logic tbw_beat_done;
+  input logic tbw_beat_bank;
+  input logic run;
+  input logic half;
+  input logic two_cycle;
+  input logic select_valid;
+  input logic [LANES*AJG_SUBBANKS-1:0] select_flat;
+
+  wire beat_take = axr_beat_valid && tbw_beat_ready;
+
+  // BEAT HANDSHAKE
+  a_beat_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      axr_beat_valid && !tbw_beat_ready
+  ) |-> axr_beat_valid && $stable(
+      axr_beat_data
+  ) && $stable(
+      axr_beat_index
+  ) && $stable(
+      axr_beat_bank
+  ) && $stable(
+      axr_beat_plane
+  ) && $stable(
+      axr_beat_x
+  ) && $stable(
+      axr_beat_y
+  ) && $stable(
+      axr_beat_group
+  ));
+
+  a_ready_reason :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !tbw_beat_ready |-> !run || (two_cycle && !half));
+
+  a_second_half :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      axr_beat_valid && run && two_cycle && !half |=> half && tbw_beat_ready);
+
+  // ONE DONE PER BEAT
+  // Cycles since reset, so that $past never looks back across a reset
+  logic [2:0] settle_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) settle_q <= '0;
+    else if (settle_q != LATENCY) settle_q <= settle_q + 1'b1;
+  end
+
+  a_done_follows :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      settle_q == LATENCY |-> tbw_beat_done == $past(
+      axr_beat_valid && tbw_beat_ready, LATENCY
+  ));
+
+  a_done_bank :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      settle_q == LATENCY && tbw_beat_done |-> tbw_beat_bank == $past(
+      axr_beat_bank, LATENCY
+  ));
+
+  // SCATTER CONFLICTS
+  genvar s;
+  for (s = 0; s < AJG_SUBBANKS; s++) begin : g_sub
+    wire [LANES-1:0] lanes_on_sub;
+    genvar j;
+    for (j = 0; j < LANES; j++) begin : g_lane
+      assign lanes_on_sub[j] = select_flat[j*AJG_SUBBANKS+s];
+    end
+
+    a_one_lane :
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(lanes_on_sub));
+
+    a_addr_range :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        tbw_wr_en[s] |-> tbw_wr_addr[s*SB_AW+:SB_AW] < 2 * MAX_LINE);
+  end
+
+  a_select_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) (|select_flat) |-> select_valid);
+
+  c_two_cycle_beat :
+  cover property (@(posedge clk) disable iff (!rst_n) beat_take && two_cycle);
+
+endmodule
