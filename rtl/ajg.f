@@ -3,13 +3,18 @@ ajg_rst_sync.v
 ajg_fifo.v
 ajg_ram_sp.v
 ajg_cfg.v
+ajg_cfg_check.v
+ajg_cfg_status.v
 ajg_tgen.v
 ajg_walk.v
+ajg_walk_plane.v
 ajg_axr.v
 ajg_tbw.v
 ajg_tbuf.v
 ajg_trd.v
+ajg_cvt_csc.v
 ajg_cvt.v
+ajg_out_crc.v
 ajg_out.v
 ajg_mon.v
 ajg_top.v

@@ -93,9 +93,11 @@ module ajg_out (
   // PIXEL SELECT
   reg  [PAIR_W-1:0] out_pair_next;
   always @(*) begin
-    if (!out_flags_s0[FLAG_WIN]) begin
+    if (out_flags_s0[FLAG_FILL]) begin
+      out_pair_next = {cfg_fill_color, cfg_fill_color};
+    end else if (!out_flags_s0[FLAG_WIN]) begin
       out_pair_next = {cfg_bg_color, cfg_bg_color};
-    end else if (out_flags_s0[FLAG_FILL] || cvt_pix_empty) begin
+    end else if (cvt_pix_empty) begin
       out_pair_next = {cfg_fill_color, cfg_fill_color};
     end else begin
       out_pair_next = {cvt_pix1, cvt_pix0};

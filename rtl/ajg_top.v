@@ -104,7 +104,6 @@ module ajg_top #(
   wire                      tgen_lock_lost;
   wire                      tgen_frame_start;
   wire                      tgen_frame_end;
-  wire                      tgen_line_start;
   wire [AJG_COORD_W-1:0]    tgen_line;
   wire                      tgen_latch;
   wire                      tgen_prefetch;
@@ -307,7 +306,6 @@ module ajg_top #(
       .tgen_lock_lost      (tgen_lock_lost),
       .tgen_frame_start    (tgen_frame_start),
       .tgen_frame_end      (tgen_frame_end),
-      .tgen_line_start     (tgen_line_start),
       .tgen_line           (tgen_line),
       .tgen_latch          (tgen_latch),
       .tgen_prefetch       (tgen_prefetch),
@@ -479,6 +477,7 @@ module ajg_top #(
       .clk                 (clk),
       .rst_n               (rst_sync_n),
       .cfg_fmt             (cfg_fmt),
+      .cfg_layout          (cfg_layout),
       .cfg_rot             (cfg_rot),
       .cfg_mirror          (cfg_mirror),
       .cfg_transposed      (cfg_transposed),
@@ -565,10 +564,12 @@ module ajg_top #(
       .tgen_frame_start    (tgen_frame_start),
       .tgen_frame_end      (tgen_frame_end),
       .tgen_line           (tgen_line),
+      .tgen_prefetch       (tgen_prefetch),
       .tgen_band_due       (tgen_band_due),
       .tgen_band_due_band  (tgen_band_due_band),
       .tgen_band_due_line  (tgen_band_due_line),
       .tgen_de             (tgen_de),
+      .tgen_de_win         (tgen_de_win),
       .tgen_de_band_first  (tgen_de_band_first),
       .tgen_de_band        (tgen_de_band),
       .tbuf_band_done      (tbuf_band_done),

@@ -233,10 +233,12 @@ module ajg_axr_chk (
       count == 32'd0)
   else $error("idle with work in hand");
 
-  // Reset holds the channels shut, so this check is not disabled by it.
+  // Reset holds the channels shut, so this check is not disabled by it. It
+  // starts one edge into reset, because a simulation that draws random start
+  // values may hold the reset low from time 0 without the edge that applies it.
   a_reset_quiet :
   assert property (@(posedge clk)
-    !rst_n |-> !axi_arvalid && !axi_rready && !axr_req_ready && !axr_beat_valid && axr_idle)
+    !rst_n ##1 !rst_n |-> !axi_arvalid && !axi_rready && !axr_req_ready && !axr_beat_valid && axr_idle)
   else $error("AXI channel open in reset");
 
   // COVER

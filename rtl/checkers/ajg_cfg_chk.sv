@@ -53,9 +53,26 @@ module ajg_cfg_chk #(
   assign write_int_status = access && apb_pwrite && {apb_paddr[11:2], 2'b00} == AJG_REG_INT_STATUS;
   assign int_clear = write_int_status ? apb_pwdata[6:0] & {7{apb_pstrb[0]}} : '0;
 
+  // Frame end waits for both the CRC and the frame results.
+  logic crc_seen_q;
+  logic stats_seen_q;
+  logic frame_end;
+
+  assign frame_end = (crc_seen_q || out_crc_valid) && (stats_seen_q || mon_frame_done);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      crc_seen_q   <= 1'b0;
+      stats_seen_q <= 1'b0;
+    end else begin
+      crc_seen_q   <= (crc_seen_q || out_crc_valid) && !frame_end;
+      stats_seen_q <= (stats_seen_q || mon_frame_done) && !frame_end;
+    end
+  end
+
   always_comb begin
     int_set = '0;
-    int_set[AJG_INT_FRAME_END] = out_crc_valid;
+    int_set[AJG_INT_FRAME_END] = frame_end;
     int_set[AJG_INT_LATCHED] = apply;
     int_set[AJG_INT_COMMIT_REJECT] = commit_reject;
     int_set[AJG_INT_UNDERFLOW] = mon_underflow;
@@ -139,7 +156,7 @@ module ajg_cfg_chk #(
 
   a_set_frame_end :
   assert property (@(posedge clk) disable iff (!rst_n)
-      out_crc_valid |=> int_status[AJG_INT_FRAME_END]);
+      frame_end |=> int_status[AJG_INT_FRAME_END]);
 
   a_set_underflow :
   assert property (@(posedge clk) disable iff (!rst_n)
