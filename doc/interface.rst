@@ -349,7 +349,7 @@ active copy.
 
 While the timing generator is stopped (STATUS.RUNNING low), an accepted
 COMMIT is applied in cycle ``W + 1`` and a pending one is applied in the
-cycle after the generator stops. The first frame after ENABLE therefore
+cycle after RUNNING falls. The first frame after ENABLE therefore
 runs with the committed settings throughout. The generator starts only once
 a commit has been applied since reset.
 
@@ -423,7 +423,8 @@ the frame. An active slot always produces a pair, and no other cycle does.
 
 The frame ends in the cycle after its last slot, call it ``E``. In LOCK_MODE
 off and master, ``frame_lock_out`` is high for the one cycle ``E``, and the
-next frame starts at ``F = E + 4``. A frame is therefore
+next frame starts at ``F = E + 4``. The pulse announces the next frame, so
+a generator that stops at ``E`` sends none. A frame is therefore
 ``ceil(V_TOTAL * H_TOTAL / 2 * DEN / NUM) + 4`` cycles long. The eye panel
 (2,200 x 2,250 total, cadence 33/50) gives 3,750,004 cycles, 120.0 Hz at
 450 MHz. When the generator starts from the stopped state, cycle ``E`` is
@@ -588,7 +589,9 @@ mirror.
 The deadline of band ``b`` is the slot cycle of its first window slot (the
 slot at ``u = 0`` of its first window line), which is ``L = 16`` cycles
 before that slot's DE. The band's data must be complete in the buffer by
-then. A band that completes in its deadline cycle is on time.
+then. A band's data is complete 10 cycles after the R handshake of its last
+beat, when neither the R path nor the scatter behind it is backed up, and a
+band that completes in its deadline cycle is on time.
 
 Conversion
 ----------

@@ -31,6 +31,7 @@ module ajg_mon (
     axr_err_band,
     mon_qos,
     mon_abort,
+    mon_flush,
     mon_fill,
     mon_frame_done,
     mon_frame_failed,
@@ -79,6 +80,7 @@ module ajg_mon (
   input [AJG_BAND_W-1:0] axr_err_band;
   output [AJG_QOS_W-1:0] mon_qos;
   output mon_abort;
+  output mon_flush;
   output mon_fill;
   output mon_frame_done;
   output mon_frame_failed;
@@ -110,6 +112,8 @@ module ajg_mon (
   reg [AJG_BAND_W-1:0] mon_arm_band_q;
   reg mon_fill_q;
   reg mon_dis_fill_q;
+  reg [AJG_TRD_LAT-2:0] mon_flush_pipe_q;  // fill level on its way to the pop stage
+  reg mon_flush_q;
 
   // SLACK PIPELINE
   reg [MON_LINE_W-1:0] mon_base_q;  // frame line of window line 0
@@ -201,6 +205,20 @@ module ajg_mon (
         mon_fill_q <= mon_fill_q || mon_pop_empty || (mon_arm_hit && tgen_de);
         mon_dis_fill_q <= mon_dis_fill_q || mon_dis_q;
       end
+    end
+  end
+
+  // BUFFER FLUSH
+  // The flush reaches the reader once the first filled slot has been popped,
+  // so no pair ahead of the fill is lost. The pulse at the pop-stage frame
+  // start clears any bank still left from the previous frame.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mon_flush_pipe_q <= {(AJG_TRD_LAT - 1) {1'b0}};
+      mon_flush_q <= 1'b0;
+    end else begin
+      mon_flush_pipe_q <= {mon_flush_pipe_q[AJG_TRD_LAT-3:0], mon_fill_q || mon_dis_fill_q};
+      mon_flush_q <= mon_flush_pipe_q[AJG_TRD_LAT-2] || mon_pop_start;
     end
   end
 
@@ -368,6 +386,7 @@ module ajg_mon (
   // OUTPUTS
   assign mon_qos = mon_qos_q;
   assign mon_abort = mon_fail_q;
+  assign mon_flush = mon_flush_q;
   assign mon_fill = tgen_de && mon_fill_now;
   assign mon_frame_done = mon_frame_done_q;
   assign mon_frame_failed = mon_frame_failed_q;

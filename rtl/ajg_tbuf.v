@@ -11,6 +11,7 @@ module ajg_tbuf (
     walk_req_len,
     walk_req_last,
     mon_abort,
+    mon_flush,
     tbw_wr_bank,
     tbw_wr_en,
     tbw_wr_addr,
@@ -50,6 +51,7 @@ module ajg_tbuf (
   input [AJG_LEN_W-1:0] walk_req_len;
   input walk_req_last;
   input mon_abort;
+  input mon_flush;
   input tbw_wr_bank;
   input [AJG_SUBBANKS-1:0] tbw_wr_en;
   input [AJG_SUBBANKS*SB_AW-1:0] tbw_wr_addr;
@@ -102,7 +104,7 @@ module ajg_tbuf (
       wire take_hit = trd_bank_take && (trd_bank == b);
       wire release_hit = trd_bank_release && (trd_bank == b);
       wire count_zero = (tbuf_count_q[b] == CNT_ZERO);
-      wire draining = tbuf_drain_q[b] || mon_abort;
+      wire draining = tbuf_drain_q[b] || mon_flush || (mon_abort && !tbuf_issued_q[b]);
 
       wire [AJG_CNT_W-1:0] count_base = start_hit ? CNT_ZERO : tbuf_count_q[b];
       wire [AJG_CNT_W-1:0] count_up = req_hit ? tbuf_req_beats : CNT_ZERO;
@@ -116,9 +118,11 @@ module ajg_tbuf (
         end
       end
 
-      // A band started while mon_abort is high is marked draining at once,
-      // so it falls back to FREE instead of waiting for requests that the
-      // walker no longer issues.
+      // After a failure the walker issues no more requests, so a band not
+      // fully issued drains back to FREE. A fully issued band still
+      // completes, because the bands ahead of the failing one must reach
+      // the display. The flush, which starts once the fill is on screen,
+      // drains every band left and frees the banks of complete ones.
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           tbuf_state_q[b]  <= AJG_BANK_FREE;
@@ -131,7 +135,7 @@ module ajg_tbuf (
               if (start_hit) begin
                 tbuf_state_q[b]  <= AJG_BANK_FILL;
                 tbuf_issued_q[b] <= req_hit && walk_req_last;
-                tbuf_drain_q[b]  <= mon_abort;
+                tbuf_drain_q[b]  <= mon_abort || mon_flush;
                 tbuf_band_q[b]   <= walk_band_band;
               end
             end
@@ -151,14 +155,14 @@ module ajg_tbuf (
               end
             end
             AJG_BANK_FULL: begin
-              if (mon_abort) begin
+              if (mon_flush) begin
                 tbuf_state_q[b] <= AJG_BANK_FREE;
               end else if (take_hit) begin
                 tbuf_state_q[b] <= AJG_BANK_READ;
               end
             end
             default: begin
-              if (mon_abort || release_hit) begin
+              if (mon_flush || release_hit) begin
                 tbuf_state_q[b] <= AJG_BANK_FREE;
               end
             end
@@ -173,9 +177,9 @@ module ajg_tbuf (
 
   // BAND COMPLETION
   wire tbuf_fill_done0 = (tbuf_state_q[0] == AJG_BANK_FILL) && tbuf_issued_q[0] &&
-      (tbuf_count_q[0] == CNT_ZERO) && !tbuf_drain_q[0] && !mon_abort;
+      (tbuf_count_q[0] == CNT_ZERO) && !tbuf_drain_q[0] && !mon_flush;
   wire tbuf_fill_done1 = (tbuf_state_q[1] == AJG_BANK_FILL) && tbuf_issued_q[1] &&
-      (tbuf_count_q[1] == CNT_ZERO) && !tbuf_drain_q[1] && !mon_abort;
+      (tbuf_count_q[1] == CNT_ZERO) && !tbuf_drain_q[1] && !mon_flush;
 
   // tbw retires one beat a cycle, so at most one bank completes a cycle
   always @(posedge clk or negedge rst_n) begin

@@ -236,7 +236,8 @@ module ajg_tbw (
   genvar n;
   generate
     for (n = 0; n < AJG_BANK_LINES; n = n + 1) begin : g_line_base
-      assign tbw_line_base[n] = n * MAX_LINE;
+      localparam integer LINE_BASE = n * MAX_LINE;
+      assign tbw_line_base[n] = LINE_BASE[WORD_ADDR_W-1:0];
     end
   endgenerate
 

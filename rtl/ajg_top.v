@@ -2,52 +2,52 @@
 module ajg_top #(
     parameter MAX_LINE = 2160
 ) (
-    input  wire         clk,
-    input  wire         rst_n,
+    input wire clk,
+    input wire rst_n,
 
     // APB4 slave
-    input  wire         apb_psel,
-    input  wire         apb_penable,
-    input  wire         apb_pwrite,
-    input  wire [11:0]  apb_paddr,
-    input  wire [31:0]  apb_pwdata,
-    input  wire [3:0]   apb_pstrb,
-    input  wire [2:0]   apb_pprot,
-    output wire         apb_pready,
-    output wire [31:0]  apb_prdata,
-    output wire         apb_pslverr,
+    input  wire        apb_psel,
+    input  wire        apb_penable,
+    input  wire        apb_pwrite,
+    input  wire [11:0] apb_paddr,
+    input  wire [31:0] apb_pwdata,
+    input  wire [ 3:0] apb_pstrb,
+    input  wire [ 2:0] apb_pprot,
+    output wire        apb_pready,
+    output wire [31:0] apb_prdata,
+    output wire        apb_pslverr,
 
     // AXI4 read address
-    output wire         axi_arvalid,
-    input  wire         axi_arready,
-    output wire [39:0]  axi_araddr,
-    output wire [2:0]   axi_arid,
-    output wire [7:0]   axi_arlen,
-    output wire [2:0]   axi_arsize,
-    output wire [1:0]   axi_arburst,
-    output wire         axi_arlock,
-    output wire [3:0]   axi_arcache,
-    output wire [2:0]   axi_arprot,
-    output wire [3:0]   axi_arqos,
+    output wire        axi_arvalid,
+    input  wire        axi_arready,
+    output wire [39:0] axi_araddr,
+    output wire [ 2:0] axi_arid,
+    output wire [ 7:0] axi_arlen,
+    output wire [ 2:0] axi_arsize,
+    output wire [ 1:0] axi_arburst,
+    output wire        axi_arlock,
+    output wire [ 3:0] axi_arcache,
+    output wire [ 2:0] axi_arprot,
+    output wire [ 3:0] axi_arqos,
 
     // AXI4 read data
     input  wire         axi_rvalid,
     output wire         axi_rready,
-    input  wire [2:0]   axi_rid,
+    input  wire [  2:0] axi_rid,
     input  wire [255:0] axi_rdata,
-    input  wire [1:0]   axi_rresp,
+    input  wire [  1:0] axi_rresp,
     input  wire         axi_rlast,
 
     // pixel stream
-    output wire         pix_valid,
-    output wire [59:0]  pix_data,
-    output wire         pix_line_start,
-    output wire         pix_frame_start,
+    output wire        pix_valid,
+    output wire [59:0] pix_data,
+    output wire        pix_line_start,
+    output wire        pix_frame_start,
 
     // frame lock and interrupt
-    input  wire         frame_lock_in,
-    output wire         frame_lock_out,
-    output wire         irq
+    input  wire frame_lock_in,
+    output wire frame_lock_out,
+    output wire irq
 );
 
   `include "ajg_defs.vh"
@@ -55,537 +55,540 @@ module ajg_top #(
   localparam SB_AW = $clog2(2 * MAX_LINE);
 
   // RESET
-  wire rst_sync_n;
+  wire                               rst_sync_n;
 
   // ACTIVE CONFIGURATION
-  wire                      cfg_enable;
-  wire                      cfg_valid;
-  wire [1:0]                cfg_lock_mode;
-  wire [AJG_ADDR_W-1:0]     cfg_base;
-  wire [AJG_OFFSET_W-1:0]   cfg_plane1_offset;
-  wire [AJG_PITCH_W-1:0]    cfg_pitch;
-  wire [2:0]                cfg_fmt;
-  wire                      cfg_layout;
-  wire [1:0]                cfg_rot;
-  wire                      cfg_mirror;
-  wire                      cfg_transposed;
-  wire [1:0]                cfg_csc_mode;
-  wire [AJG_COORD_W-1:0]    cfg_src_x;
-  wire [AJG_COORD_W-1:0]    cfg_src_y;
-  wire [AJG_COORD_W-1:0]    cfg_src_w;
-  wire [AJG_COORD_W-1:0]    cfg_src_h;
-  wire [AJG_COORD_W-1:0]    cfg_win_x;
-  wire [AJG_COORD_W-1:0]    cfg_win_y;
-  wire [AJG_COORD_W-1:0]    cfg_out_w;
-  wire [AJG_COORD_W-1:0]    cfg_out_h;
-  wire [3:0]                cfg_band_skip;
-  wire [AJG_BAND_W-1:0]     cfg_band_last;
-  wire [AJG_COORD_W-1:0]    cfg_h_total;
-  wire [AJG_COORD_W-1:0]    cfg_h_active_start;
-  wire [AJG_COORD_W-1:0]    cfg_h_active;
-  wire [AJG_COORD_W-1:0]    cfg_v_total;
-  wire [AJG_COORD_W-1:0]    cfg_v_active_start;
-  wire [AJG_COORD_W-1:0]    cfg_v_active;
-  wire [AJG_CAD_W-1:0]      cfg_cadence_num;
-  wire [AJG_CAD_W-1:0]      cfg_cadence_den;
-  wire [AJG_COORD_W-1:0]    cfg_prefetch_line;
-  wire [AJG_COORD_W-1:0]    cfg_latch_line;
-  wire [AJG_COLOR_W-1:0]    cfg_bg_color;
-  wire [AJG_COLOR_W-1:0]    cfg_fill_color;
-  wire [AJG_QOS_W-1:0]      cfg_qos_level0;
-  wire [AJG_QOS_W-1:0]      cfg_qos_level1;
-  wire [AJG_QOS_W-1:0]      cfg_qos_level2;
-  wire [AJG_WM_W-1:0]       cfg_qos_wm1;
-  wire [AJG_WM_W-1:0]       cfg_qos_wm2;
+  wire                               cfg_enable;
+  wire                               cfg_valid;
+  wire [                        1:0] cfg_lock_mode;
+  wire [             AJG_ADDR_W-1:0] cfg_base;
+  wire [           AJG_OFFSET_W-1:0] cfg_plane1_offset;
+  wire [            AJG_PITCH_W-1:0] cfg_pitch;
+  wire [                        2:0] cfg_fmt;
+  wire                               cfg_layout;
+  wire [                        1:0] cfg_rot;
+  wire                               cfg_mirror;
+  wire                               cfg_transposed;
+  wire [                        1:0] cfg_csc_mode;
+  wire [            AJG_COORD_W-1:0] cfg_src_x;
+  wire [            AJG_COORD_W-1:0] cfg_src_y;
+  wire [            AJG_COORD_W-1:0] cfg_src_w;
+  wire [            AJG_COORD_W-1:0] cfg_src_h;
+  wire [            AJG_COORD_W-1:0] cfg_win_x;
+  wire [            AJG_COORD_W-1:0] cfg_win_y;
+  wire [            AJG_COORD_W-1:0] cfg_out_w;
+  wire [            AJG_COORD_W-1:0] cfg_out_h;
+  wire [                        3:0] cfg_band_skip;
+  wire [             AJG_BAND_W-1:0] cfg_band_last;
+  wire [            AJG_COORD_W-1:0] cfg_h_total;
+  wire [            AJG_COORD_W-1:0] cfg_h_active_start;
+  wire [            AJG_COORD_W-1:0] cfg_h_active;
+  wire [            AJG_COORD_W-1:0] cfg_v_total;
+  wire [            AJG_COORD_W-1:0] cfg_v_active_start;
+  wire [            AJG_COORD_W-1:0] cfg_v_active;
+  wire [              AJG_CAD_W-1:0] cfg_cadence_num;
+  wire [              AJG_CAD_W-1:0] cfg_cadence_den;
+  wire [            AJG_COORD_W-1:0] cfg_prefetch_line;
+  wire [            AJG_COORD_W-1:0] cfg_latch_line;
+  wire [            AJG_COLOR_W-1:0] cfg_bg_color;
+  wire [            AJG_COLOR_W-1:0] cfg_fill_color;
+  wire [              AJG_QOS_W-1:0] cfg_qos_level0;
+  wire [              AJG_QOS_W-1:0] cfg_qos_level1;
+  wire [              AJG_QOS_W-1:0] cfg_qos_level2;
+  wire [               AJG_WM_W-1:0] cfg_qos_wm1;
+  wire [               AJG_WM_W-1:0] cfg_qos_wm2;
 
   // TIMING EVENTS
-  wire                      tgen_running;
-  wire                      tgen_locked;
-  wire                      tgen_lock_lost;
-  wire                      tgen_frame_start;
-  wire                      tgen_frame_end;
-  wire [AJG_COORD_W-1:0]    tgen_line;
-  wire                      tgen_latch;
-  wire                      tgen_prefetch;
-  wire                      tgen_band_due;
-  wire [AJG_BAND_W-1:0]     tgen_band_due_band;
-  wire [AJG_COORD_W-1:0]    tgen_band_due_line;
-  wire                      tgen_de;
-  wire                      tgen_de_win;
-  wire                      tgen_de_line_first;
-  wire                      tgen_de_frame_first;
-  wire                      tgen_de_frame_last;
-  wire                      tgen_de_band_first;
-  wire [AJG_BAND_W-1:0]     tgen_de_band;
+  wire                               tgen_running;
+  wire                               tgen_locked;
+  wire                               tgen_lock_lost;
+  wire                               tgen_frame_start;
+  wire                               tgen_frame_end;
+  wire [            AJG_COORD_W-1:0] tgen_line;
+  wire                               tgen_latch;
+  wire                               tgen_prefetch;
+  wire                               tgen_band_due;
+  wire [             AJG_BAND_W-1:0] tgen_band_due_band;
+  wire [            AJG_COORD_W-1:0] tgen_band_due_line;
+  wire                               tgen_de;
+  wire                               tgen_de_win;
+  wire                               tgen_de_line_first;
+  wire                               tgen_de_frame_first;
+  wire                               tgen_de_frame_last;
+  wire                               tgen_de_band_first;
+  wire [             AJG_BAND_W-1:0] tgen_de_band;
 
   // FETCH REQUESTS
-  wire                      walk_req_valid;
-  wire                      axr_req_ready;
-  wire [AJG_ADDR_W-1:0]     walk_req_addr;
-  wire [AJG_LEN_W-1:0]      walk_req_len;
-  wire                      walk_req_bank;
-  wire                      walk_req_plane;
-  wire [AJG_COORD_W-1:0]    walk_req_x;
-  wire [AJG_COORD_W-1:0]    walk_req_y;
-  wire [AJG_GROUP_W-1:0]    walk_req_group;
-  wire [AJG_BAND_W-1:0]     walk_req_band;
-  wire                      walk_req_last;
-  wire                      walk_band_start;
-  wire                      walk_band_bank;
-  wire [AJG_BAND_W-1:0]     walk_band_band;
-  wire                      walk_idle;
+  wire                               walk_req_valid;
+  wire                               axr_req_ready;
+  wire [             AJG_ADDR_W-1:0] walk_req_addr;
+  wire [              AJG_LEN_W-1:0] walk_req_len;
+  wire                               walk_req_bank;
+  wire                               walk_req_plane;
+  wire [            AJG_COORD_W-1:0] walk_req_x;
+  wire [            AJG_COORD_W-1:0] walk_req_y;
+  wire [            AJG_GROUP_W-1:0] walk_req_group;
+  wire [             AJG_BAND_W-1:0] walk_req_band;
+  wire                               walk_req_last;
+  wire                               walk_band_start;
+  wire                               walk_band_bank;
+  wire [             AJG_BAND_W-1:0] walk_band_band;
+  wire                               walk_idle;
 
   // RETURNED BEATS
-  wire                      axr_beat_valid;
-  wire                      tbw_beat_ready;
-  wire [AJG_BEAT_W-1:0]     axr_beat_data;
-  wire [1:0]                axr_beat_resp;
-  wire [AJG_LEN_W-1:0]      axr_beat_index;
-  wire                      axr_beat_bank;
-  wire                      axr_beat_plane;
-  wire [AJG_COORD_W-1:0]    axr_beat_x;
-  wire [AJG_COORD_W-1:0]    axr_beat_y;
-  wire [AJG_GROUP_W-1:0]    axr_beat_group;
-  wire                      axr_err_valid;
-  wire [AJG_ADDR_W-1:0]     axr_err_addr;
-  wire [1:0]                axr_err_resp;
-  wire [AJG_BAND_W-1:0]     axr_err_band;
-  wire                      axr_idle;
+  wire                               axr_beat_valid;
+  wire                               tbw_beat_ready;
+  wire [             AJG_BEAT_W-1:0] axr_beat_data;
+  wire [                        1:0] axr_beat_resp;
+  wire [              AJG_LEN_W-1:0] axr_beat_index;
+  wire                               axr_beat_bank;
+  wire                               axr_beat_plane;
+  wire [            AJG_COORD_W-1:0] axr_beat_x;
+  wire [            AJG_COORD_W-1:0] axr_beat_y;
+  wire [            AJG_GROUP_W-1:0] axr_beat_group;
+  wire                               axr_err_valid;
+  wire [             AJG_ADDR_W-1:0] axr_err_addr;
+  wire [                        1:0] axr_err_resp;
+  wire [             AJG_BAND_W-1:0] axr_err_band;
+  wire                               axr_idle;
 
   // TRANSPOSE BUFFER WRITE
-  wire                          tbw_wr_bank;
-  wire [AJG_SUBBANKS-1:0]       tbw_wr_en;
-  wire [AJG_SUBBANKS*SB_AW-1:0] tbw_wr_addr;
+  wire                               tbw_wr_bank;
+  wire [           AJG_SUBBANKS-1:0] tbw_wr_en;
+  wire [     AJG_SUBBANKS*SB_AW-1:0] tbw_wr_addr;
   wire [AJG_SUBBANKS*AJG_WORD_W-1:0] tbw_wr_data;
-  wire                          tbw_beat_done;
-  wire                          tbw_beat_bank;
+  wire                               tbw_beat_done;
+  wire                               tbw_beat_bank;
 
   // TRANSPOSE BUFFER READ AND OWNERSHIP
-  wire                          trd_rd_bank;
-  wire [AJG_SUBBANKS-1:0]       trd_rd_en;
-  wire [AJG_SUBBANKS*SB_AW-1:0] trd_rd_addr;
+  wire                               trd_rd_bank;
+  wire [           AJG_SUBBANKS-1:0] trd_rd_en;
+  wire [     AJG_SUBBANKS*SB_AW-1:0] trd_rd_addr;
   wire [AJG_SUBBANKS*AJG_WORD_W-1:0] tbuf_rd_data;
-  wire                          trd_bank_take;
-  wire                          trd_bank_release;
-  wire                          trd_bank;
-  wire [1:0]                    tbuf_bank_free;
-  wire [1:0]                    tbuf_bank_full;
-  wire                          tbuf_band_done;
-  wire [AJG_BAND_W-1:0]         tbuf_band_done_band;
+  wire                               trd_bank_take;
+  wire                               trd_bank_release;
+  wire                               trd_bank;
+  wire [                        1:0] tbuf_bank_free;
+  wire [                        1:0] tbuf_bank_full;
+  wire                               tbuf_band_done;
+  wire [             AJG_BAND_W-1:0] tbuf_band_done_band;
 
   // PIXEL PATH
-  wire                      trd_pix_valid;
-  wire                      trd_pix_empty;
-  wire [AJG_WORD_W-1:0]     trd_pix_word0;
-  wire [AJG_WORD_W-1:0]     trd_pix_word1;
-  wire [4*AJG_WORD_W-1:0]   trd_pix_chroma0;
-  wire [4*AJG_WORD_W-1:0]   trd_pix_chroma1;
-  wire                      cvt_pix_valid;
-  wire                      cvt_pix_empty;
-  wire [AJG_COLOR_W-1:0]    cvt_pix0;
-  wire [AJG_COLOR_W-1:0]    cvt_pix1;
-  wire                      out_crc_valid;
-  wire [31:0]               out_crc;
+  wire                               trd_pix_valid;
+  wire                               trd_pix_empty;
+  wire [             AJG_WORD_W-1:0] trd_pix_word0;
+  wire [             AJG_WORD_W-1:0] trd_pix_word1;
+  wire [           4*AJG_WORD_W-1:0] trd_pix_chroma0;
+  wire [           4*AJG_WORD_W-1:0] trd_pix_chroma1;
+  wire                               cvt_pix_valid;
+  wire                               cvt_pix_empty;
+  wire [            AJG_COLOR_W-1:0] cvt_pix0;
+  wire [            AJG_COLOR_W-1:0] cvt_pix1;
+  wire                               out_crc_valid;
+  wire [                       31:0] out_crc;
 
   // MONITOR
-  wire [AJG_QOS_W-1:0]      mon_qos;
-  wire                      mon_abort;
-  wire                      mon_fill;
-  wire                      mon_frame_done;
-  wire                      mon_frame_failed;
-  wire                      mon_underflow;
-  wire [AJG_SLACK_W-1:0]    mon_min_slack;
-  wire [AJG_SLACK_W-1:0]    mon_first_slack;
+  wire [              AJG_QOS_W-1:0] mon_qos;
+  wire                               mon_abort;
+  wire                               mon_flush;
+  wire                               mon_fill;
+  wire                               mon_frame_done;
+  wire                               mon_frame_failed;
+  wire                               mon_underflow;
+  wire [            AJG_SLACK_W-1:0] mon_min_slack;
+  wire [            AJG_SLACK_W-1:0] mon_first_slack;
 
   ajg_rst_sync u_rst_sync (
-      .clk       (clk),
-      .rst_n_in  (rst_n),
-      .rst_n_out (rst_sync_n)
+      .clk      (clk),
+      .rst_n_in (rst_n),
+      .rst_n_out(rst_sync_n)
   );
 
   ajg_cfg #(
-      .MAX_LINE (MAX_LINE)
+      .MAX_LINE(MAX_LINE)
   ) u_cfg (
-      .clk                 (clk),
-      .rst_n               (rst_sync_n),
-      .apb_psel            (apb_psel),
-      .apb_penable         (apb_penable),
-      .apb_pwrite          (apb_pwrite),
-      .apb_paddr           (apb_paddr),
-      .apb_pwdata          (apb_pwdata),
-      .apb_pstrb           (apb_pstrb),
-      .apb_pprot           (apb_pprot),
-      .apb_pready          (apb_pready),
-      .apb_prdata          (apb_prdata),
-      .apb_pslverr         (apb_pslverr),
-      .tgen_running        (tgen_running),
-      .tgen_latch          (tgen_latch),
-      .tgen_frame_end      (tgen_frame_end),
-      .tgen_locked         (tgen_locked),
-      .tgen_lock_lost      (tgen_lock_lost),
-      .walk_idle           (walk_idle),
-      .axr_idle            (axr_idle),
-      .axr_err_valid       (axr_err_valid),
-      .axr_err_addr        (axr_err_addr),
-      .axr_err_resp        (axr_err_resp),
-      .axr_err_band        (axr_err_band),
-      .out_crc_valid       (out_crc_valid),
-      .out_crc             (out_crc),
-      .mon_frame_done      (mon_frame_done),
-      .mon_frame_failed    (mon_frame_failed),
-      .mon_underflow       (mon_underflow),
-      .mon_min_slack       (mon_min_slack),
-      .mon_first_slack     (mon_first_slack),
-      .cfg_enable          (cfg_enable),
-      .cfg_valid           (cfg_valid),
-      .cfg_lock_mode       (cfg_lock_mode),
-      .cfg_base            (cfg_base),
-      .cfg_plane1_offset   (cfg_plane1_offset),
-      .cfg_pitch           (cfg_pitch),
-      .cfg_fmt             (cfg_fmt),
-      .cfg_layout          (cfg_layout),
-      .cfg_rot             (cfg_rot),
-      .cfg_mirror          (cfg_mirror),
-      .cfg_transposed      (cfg_transposed),
-      .cfg_csc_mode        (cfg_csc_mode),
-      .cfg_src_x           (cfg_src_x),
-      .cfg_src_y           (cfg_src_y),
-      .cfg_src_w           (cfg_src_w),
-      .cfg_src_h           (cfg_src_h),
-      .cfg_win_x           (cfg_win_x),
-      .cfg_win_y           (cfg_win_y),
-      .cfg_out_w           (cfg_out_w),
-      .cfg_out_h           (cfg_out_h),
-      .cfg_band_skip       (cfg_band_skip),
-      .cfg_band_last       (cfg_band_last),
-      .cfg_h_total         (cfg_h_total),
-      .cfg_h_active_start  (cfg_h_active_start),
-      .cfg_h_active        (cfg_h_active),
-      .cfg_v_total         (cfg_v_total),
-      .cfg_v_active_start  (cfg_v_active_start),
-      .cfg_v_active        (cfg_v_active),
-      .cfg_cadence_num     (cfg_cadence_num),
-      .cfg_cadence_den     (cfg_cadence_den),
-      .cfg_prefetch_line   (cfg_prefetch_line),
-      .cfg_latch_line      (cfg_latch_line),
-      .cfg_bg_color        (cfg_bg_color),
-      .cfg_fill_color      (cfg_fill_color),
-      .cfg_qos_level0      (cfg_qos_level0),
-      .cfg_qos_level1      (cfg_qos_level1),
-      .cfg_qos_level2      (cfg_qos_level2),
-      .cfg_qos_wm1         (cfg_qos_wm1),
-      .cfg_qos_wm2         (cfg_qos_wm2),
-      .irq                 (irq)
+      .clk               (clk),
+      .rst_n             (rst_sync_n),
+      .apb_psel          (apb_psel),
+      .apb_penable       (apb_penable),
+      .apb_pwrite        (apb_pwrite),
+      .apb_paddr         (apb_paddr),
+      .apb_pwdata        (apb_pwdata),
+      .apb_pstrb         (apb_pstrb),
+      .apb_pprot         (apb_pprot),
+      .apb_pready        (apb_pready),
+      .apb_prdata        (apb_prdata),
+      .apb_pslverr       (apb_pslverr),
+      .tgen_running      (tgen_running),
+      .tgen_latch        (tgen_latch),
+      .tgen_frame_end    (tgen_frame_end),
+      .tgen_locked       (tgen_locked),
+      .tgen_lock_lost    (tgen_lock_lost),
+      .walk_idle         (walk_idle),
+      .axr_idle          (axr_idle),
+      .axr_err_valid     (axr_err_valid),
+      .axr_err_addr      (axr_err_addr),
+      .axr_err_resp      (axr_err_resp),
+      .axr_err_band      (axr_err_band),
+      .out_crc_valid     (out_crc_valid),
+      .out_crc           (out_crc),
+      .mon_frame_done    (mon_frame_done),
+      .mon_frame_failed  (mon_frame_failed),
+      .mon_underflow     (mon_underflow),
+      .mon_min_slack     (mon_min_slack),
+      .mon_first_slack   (mon_first_slack),
+      .cfg_enable        (cfg_enable),
+      .cfg_valid         (cfg_valid),
+      .cfg_lock_mode     (cfg_lock_mode),
+      .cfg_base          (cfg_base),
+      .cfg_plane1_offset (cfg_plane1_offset),
+      .cfg_pitch         (cfg_pitch),
+      .cfg_fmt           (cfg_fmt),
+      .cfg_layout        (cfg_layout),
+      .cfg_rot           (cfg_rot),
+      .cfg_mirror        (cfg_mirror),
+      .cfg_transposed    (cfg_transposed),
+      .cfg_csc_mode      (cfg_csc_mode),
+      .cfg_src_x         (cfg_src_x),
+      .cfg_src_y         (cfg_src_y),
+      .cfg_src_w         (cfg_src_w),
+      .cfg_src_h         (cfg_src_h),
+      .cfg_win_x         (cfg_win_x),
+      .cfg_win_y         (cfg_win_y),
+      .cfg_out_w         (cfg_out_w),
+      .cfg_out_h         (cfg_out_h),
+      .cfg_band_skip     (cfg_band_skip),
+      .cfg_band_last     (cfg_band_last),
+      .cfg_h_total       (cfg_h_total),
+      .cfg_h_active_start(cfg_h_active_start),
+      .cfg_h_active      (cfg_h_active),
+      .cfg_v_total       (cfg_v_total),
+      .cfg_v_active_start(cfg_v_active_start),
+      .cfg_v_active      (cfg_v_active),
+      .cfg_cadence_num   (cfg_cadence_num),
+      .cfg_cadence_den   (cfg_cadence_den),
+      .cfg_prefetch_line (cfg_prefetch_line),
+      .cfg_latch_line    (cfg_latch_line),
+      .cfg_bg_color      (cfg_bg_color),
+      .cfg_fill_color    (cfg_fill_color),
+      .cfg_qos_level0    (cfg_qos_level0),
+      .cfg_qos_level1    (cfg_qos_level1),
+      .cfg_qos_level2    (cfg_qos_level2),
+      .cfg_qos_wm1       (cfg_qos_wm1),
+      .cfg_qos_wm2       (cfg_qos_wm2),
+      .irq               (irq)
   );
 
   ajg_tgen u_tgen (
-      .clk                 (clk),
-      .rst_n               (rst_sync_n),
-      .cfg_enable          (cfg_enable),
-      .cfg_valid           (cfg_valid),
-      .cfg_lock_mode       (cfg_lock_mode),
-      .cfg_h_total         (cfg_h_total),
-      .cfg_h_active_start  (cfg_h_active_start),
-      .cfg_h_active        (cfg_h_active),
-      .cfg_v_total         (cfg_v_total),
-      .cfg_v_active_start  (cfg_v_active_start),
-      .cfg_v_active        (cfg_v_active),
-      .cfg_cadence_num     (cfg_cadence_num),
-      .cfg_cadence_den     (cfg_cadence_den),
-      .cfg_prefetch_line   (cfg_prefetch_line),
-      .cfg_latch_line      (cfg_latch_line),
-      .cfg_win_x           (cfg_win_x),
-      .cfg_win_y           (cfg_win_y),
-      .cfg_out_w           (cfg_out_w),
-      .cfg_out_h           (cfg_out_h),
-      .cfg_band_skip       (cfg_band_skip),
-      .frame_lock_in       (frame_lock_in),
-      .frame_lock_out      (frame_lock_out),
-      .tgen_running        (tgen_running),
-      .tgen_locked         (tgen_locked),
-      .tgen_lock_lost      (tgen_lock_lost),
-      .tgen_frame_start    (tgen_frame_start),
-      .tgen_frame_end      (tgen_frame_end),
-      .tgen_line           (tgen_line),
-      .tgen_latch          (tgen_latch),
-      .tgen_prefetch       (tgen_prefetch),
-      .tgen_band_due       (tgen_band_due),
-      .tgen_band_due_band  (tgen_band_due_band),
-      .tgen_band_due_line  (tgen_band_due_line),
-      .tgen_de             (tgen_de),
-      .tgen_de_win         (tgen_de_win),
-      .tgen_de_line_first  (tgen_de_line_first),
-      .tgen_de_frame_first (tgen_de_frame_first),
-      .tgen_de_frame_last  (tgen_de_frame_last),
-      .tgen_de_band_first  (tgen_de_band_first),
-      .tgen_de_band        (tgen_de_band)
+      .clk                (clk),
+      .rst_n              (rst_sync_n),
+      .cfg_enable         (cfg_enable),
+      .cfg_valid          (cfg_valid),
+      .cfg_lock_mode      (cfg_lock_mode),
+      .cfg_h_total        (cfg_h_total),
+      .cfg_h_active_start (cfg_h_active_start),
+      .cfg_h_active       (cfg_h_active),
+      .cfg_v_total        (cfg_v_total),
+      .cfg_v_active_start (cfg_v_active_start),
+      .cfg_v_active       (cfg_v_active),
+      .cfg_cadence_num    (cfg_cadence_num),
+      .cfg_cadence_den    (cfg_cadence_den),
+      .cfg_prefetch_line  (cfg_prefetch_line),
+      .cfg_latch_line     (cfg_latch_line),
+      .cfg_win_x          (cfg_win_x),
+      .cfg_win_y          (cfg_win_y),
+      .cfg_out_w          (cfg_out_w),
+      .cfg_out_h          (cfg_out_h),
+      .cfg_band_skip      (cfg_band_skip),
+      .frame_lock_in      (frame_lock_in),
+      .frame_lock_out     (frame_lock_out),
+      .tgen_running       (tgen_running),
+      .tgen_locked        (tgen_locked),
+      .tgen_lock_lost     (tgen_lock_lost),
+      .tgen_frame_start   (tgen_frame_start),
+      .tgen_frame_end     (tgen_frame_end),
+      .tgen_line          (tgen_line),
+      .tgen_latch         (tgen_latch),
+      .tgen_prefetch      (tgen_prefetch),
+      .tgen_band_due      (tgen_band_due),
+      .tgen_band_due_band (tgen_band_due_band),
+      .tgen_band_due_line (tgen_band_due_line),
+      .tgen_de            (tgen_de),
+      .tgen_de_win        (tgen_de_win),
+      .tgen_de_line_first (tgen_de_line_first),
+      .tgen_de_frame_first(tgen_de_frame_first),
+      .tgen_de_frame_last (tgen_de_frame_last),
+      .tgen_de_band_first (tgen_de_band_first),
+      .tgen_de_band       (tgen_de_band)
   );
 
   ajg_walk u_walk (
-      .clk                 (clk),
-      .rst_n               (rst_sync_n),
-      .cfg_base            (cfg_base),
-      .cfg_plane1_offset   (cfg_plane1_offset),
-      .cfg_pitch           (cfg_pitch),
-      .cfg_fmt             (cfg_fmt),
-      .cfg_layout          (cfg_layout),
-      .cfg_rot             (cfg_rot),
-      .cfg_mirror          (cfg_mirror),
-      .cfg_transposed      (cfg_transposed),
-      .cfg_src_x           (cfg_src_x),
-      .cfg_src_y           (cfg_src_y),
-      .cfg_src_w           (cfg_src_w),
-      .cfg_src_h           (cfg_src_h),
-      .cfg_band_last       (cfg_band_last),
-      .tgen_frame_start    (tgen_frame_start),
-      .tgen_prefetch       (tgen_prefetch),
-      .mon_abort           (mon_abort),
-      .tbuf_bank_free      (tbuf_bank_free),
-      .walk_req_valid      (walk_req_valid),
-      .axr_req_ready       (axr_req_ready),
-      .walk_req_addr       (walk_req_addr),
-      .walk_req_len        (walk_req_len),
-      .walk_req_bank       (walk_req_bank),
-      .walk_req_plane      (walk_req_plane),
-      .walk_req_x          (walk_req_x),
-      .walk_req_y          (walk_req_y),
-      .walk_req_group      (walk_req_group),
-      .walk_req_band       (walk_req_band),
-      .walk_req_last       (walk_req_last),
-      .walk_band_start     (walk_band_start),
-      .walk_band_bank      (walk_band_bank),
-      .walk_band_band      (walk_band_band),
-      .walk_idle           (walk_idle)
+      .clk              (clk),
+      .rst_n            (rst_sync_n),
+      .cfg_base         (cfg_base),
+      .cfg_plane1_offset(cfg_plane1_offset),
+      .cfg_pitch        (cfg_pitch),
+      .cfg_fmt          (cfg_fmt),
+      .cfg_layout       (cfg_layout),
+      .cfg_rot          (cfg_rot),
+      .cfg_mirror       (cfg_mirror),
+      .cfg_transposed   (cfg_transposed),
+      .cfg_src_x        (cfg_src_x),
+      .cfg_src_y        (cfg_src_y),
+      .cfg_src_w        (cfg_src_w),
+      .cfg_src_h        (cfg_src_h),
+      .cfg_band_last    (cfg_band_last),
+      .tgen_frame_start (tgen_frame_start),
+      .tgen_prefetch    (tgen_prefetch),
+      .mon_abort        (mon_abort),
+      .tbuf_bank_free   (tbuf_bank_free),
+      .walk_req_valid   (walk_req_valid),
+      .axr_req_ready    (axr_req_ready),
+      .walk_req_addr    (walk_req_addr),
+      .walk_req_len     (walk_req_len),
+      .walk_req_bank    (walk_req_bank),
+      .walk_req_plane   (walk_req_plane),
+      .walk_req_x       (walk_req_x),
+      .walk_req_y       (walk_req_y),
+      .walk_req_group   (walk_req_group),
+      .walk_req_band    (walk_req_band),
+      .walk_req_last    (walk_req_last),
+      .walk_band_start  (walk_band_start),
+      .walk_band_bank   (walk_band_bank),
+      .walk_band_band   (walk_band_band),
+      .walk_idle        (walk_idle)
   );
 
   ajg_axr u_axr (
-      .clk                 (clk),
-      .rst_n               (rst_sync_n),
-      .walk_req_valid      (walk_req_valid),
-      .axr_req_ready       (axr_req_ready),
-      .walk_req_addr       (walk_req_addr),
-      .walk_req_len        (walk_req_len),
-      .walk_req_bank       (walk_req_bank),
-      .walk_req_plane      (walk_req_plane),
-      .walk_req_x          (walk_req_x),
-      .walk_req_y          (walk_req_y),
-      .walk_req_group      (walk_req_group),
-      .walk_req_band       (walk_req_band),
-      .mon_qos             (mon_qos),
-      .axi_arvalid         (axi_arvalid),
-      .axi_arready         (axi_arready),
-      .axi_araddr          (axi_araddr),
-      .axi_arid            (axi_arid),
-      .axi_arlen           (axi_arlen),
-      .axi_arsize          (axi_arsize),
-      .axi_arburst         (axi_arburst),
-      .axi_arlock          (axi_arlock),
-      .axi_arcache         (axi_arcache),
-      .axi_arprot          (axi_arprot),
-      .axi_arqos           (axi_arqos),
-      .axi_rvalid          (axi_rvalid),
-      .axi_rready          (axi_rready),
-      .axi_rid             (axi_rid),
-      .axi_rdata           (axi_rdata),
-      .axi_rresp           (axi_rresp),
-      .axi_rlast           (axi_rlast),
-      .axr_beat_valid      (axr_beat_valid),
-      .tbw_beat_ready      (tbw_beat_ready),
-      .axr_beat_data       (axr_beat_data),
-      .axr_beat_resp       (axr_beat_resp),
-      .axr_beat_index      (axr_beat_index),
-      .axr_beat_bank       (axr_beat_bank),
-      .axr_beat_plane      (axr_beat_plane),
-      .axr_beat_x          (axr_beat_x),
-      .axr_beat_y          (axr_beat_y),
-      .axr_beat_group      (axr_beat_group),
-      .axr_err_valid       (axr_err_valid),
-      .axr_err_addr        (axr_err_addr),
-      .axr_err_resp        (axr_err_resp),
-      .axr_err_band        (axr_err_band),
-      .axr_idle            (axr_idle)
+      .clk           (clk),
+      .rst_n         (rst_sync_n),
+      .walk_req_valid(walk_req_valid),
+      .axr_req_ready (axr_req_ready),
+      .walk_req_addr (walk_req_addr),
+      .walk_req_len  (walk_req_len),
+      .walk_req_bank (walk_req_bank),
+      .walk_req_plane(walk_req_plane),
+      .walk_req_x    (walk_req_x),
+      .walk_req_y    (walk_req_y),
+      .walk_req_group(walk_req_group),
+      .walk_req_band (walk_req_band),
+      .mon_qos       (mon_qos),
+      .axi_arvalid   (axi_arvalid),
+      .axi_arready   (axi_arready),
+      .axi_araddr    (axi_araddr),
+      .axi_arid      (axi_arid),
+      .axi_arlen     (axi_arlen),
+      .axi_arsize    (axi_arsize),
+      .axi_arburst   (axi_arburst),
+      .axi_arlock    (axi_arlock),
+      .axi_arcache   (axi_arcache),
+      .axi_arprot    (axi_arprot),
+      .axi_arqos     (axi_arqos),
+      .axi_rvalid    (axi_rvalid),
+      .axi_rready    (axi_rready),
+      .axi_rid       (axi_rid),
+      .axi_rdata     (axi_rdata),
+      .axi_rresp     (axi_rresp),
+      .axi_rlast     (axi_rlast),
+      .axr_beat_valid(axr_beat_valid),
+      .tbw_beat_ready(tbw_beat_ready),
+      .axr_beat_data (axr_beat_data),
+      .axr_beat_resp (axr_beat_resp),
+      .axr_beat_index(axr_beat_index),
+      .axr_beat_bank (axr_beat_bank),
+      .axr_beat_plane(axr_beat_plane),
+      .axr_beat_x    (axr_beat_x),
+      .axr_beat_y    (axr_beat_y),
+      .axr_beat_group(axr_beat_group),
+      .axr_err_valid (axr_err_valid),
+      .axr_err_addr  (axr_err_addr),
+      .axr_err_resp  (axr_err_resp),
+      .axr_err_band  (axr_err_band),
+      .axr_idle      (axr_idle)
   );
 
   ajg_tbw #(
-      .MAX_LINE (MAX_LINE)
+      .MAX_LINE(MAX_LINE)
   ) u_tbw (
-      .clk                 (clk),
-      .rst_n               (rst_sync_n),
-      .cfg_fmt             (cfg_fmt),
-      .cfg_layout          (cfg_layout),
-      .cfg_rot             (cfg_rot),
-      .cfg_mirror          (cfg_mirror),
-      .cfg_transposed      (cfg_transposed),
-      .cfg_src_x           (cfg_src_x),
-      .cfg_src_y           (cfg_src_y),
-      .cfg_src_w           (cfg_src_w),
-      .cfg_src_h           (cfg_src_h),
-      .axr_beat_valid      (axr_beat_valid),
-      .tbw_beat_ready      (tbw_beat_ready),
-      .axr_beat_data       (axr_beat_data),
-      .axr_beat_resp       (axr_beat_resp),
-      .axr_beat_index      (axr_beat_index),
-      .axr_beat_bank       (axr_beat_bank),
-      .axr_beat_plane      (axr_beat_plane),
-      .axr_beat_x          (axr_beat_x),
-      .axr_beat_y          (axr_beat_y),
-      .axr_beat_group      (axr_beat_group),
-      .tbw_wr_bank         (tbw_wr_bank),
-      .tbw_wr_en           (tbw_wr_en),
-      .tbw_wr_addr         (tbw_wr_addr),
-      .tbw_wr_data         (tbw_wr_data),
-      .tbw_beat_done       (tbw_beat_done),
-      .tbw_beat_bank       (tbw_beat_bank)
+      .clk           (clk),
+      .rst_n         (rst_sync_n),
+      .cfg_fmt       (cfg_fmt),
+      .cfg_layout    (cfg_layout),
+      .cfg_rot       (cfg_rot),
+      .cfg_mirror    (cfg_mirror),
+      .cfg_transposed(cfg_transposed),
+      .cfg_src_x     (cfg_src_x),
+      .cfg_src_y     (cfg_src_y),
+      .cfg_src_w     (cfg_src_w),
+      .cfg_src_h     (cfg_src_h),
+      .axr_beat_valid(axr_beat_valid),
+      .tbw_beat_ready(tbw_beat_ready),
+      .axr_beat_data (axr_beat_data),
+      .axr_beat_resp (axr_beat_resp),
+      .axr_beat_index(axr_beat_index),
+      .axr_beat_bank (axr_beat_bank),
+      .axr_beat_plane(axr_beat_plane),
+      .axr_beat_x    (axr_beat_x),
+      .axr_beat_y    (axr_beat_y),
+      .axr_beat_group(axr_beat_group),
+      .tbw_wr_bank   (tbw_wr_bank),
+      .tbw_wr_en     (tbw_wr_en),
+      .tbw_wr_addr   (tbw_wr_addr),
+      .tbw_wr_data   (tbw_wr_data),
+      .tbw_beat_done (tbw_beat_done),
+      .tbw_beat_bank (tbw_beat_bank)
   );
 
   ajg_tbuf #(
-      .MAX_LINE (MAX_LINE)
+      .MAX_LINE(MAX_LINE)
   ) u_tbuf (
-      .clk                 (clk),
-      .rst_n               (rst_sync_n),
-      .walk_band_start     (walk_band_start),
-      .walk_band_bank      (walk_band_bank),
-      .walk_band_band      (walk_band_band),
-      .walk_req_valid      (walk_req_valid),
-      .axr_req_ready       (axr_req_ready),
-      .walk_req_bank       (walk_req_bank),
-      .walk_req_len        (walk_req_len),
-      .walk_req_last       (walk_req_last),
-      .mon_abort           (mon_abort),
-      .tbw_wr_bank         (tbw_wr_bank),
-      .tbw_wr_en           (tbw_wr_en),
-      .tbw_wr_addr         (tbw_wr_addr),
-      .tbw_wr_data         (tbw_wr_data),
-      .tbw_beat_done       (tbw_beat_done),
-      .tbw_beat_bank       (tbw_beat_bank),
-      .trd_rd_bank         (trd_rd_bank),
-      .trd_rd_en           (trd_rd_en),
-      .trd_rd_addr         (trd_rd_addr),
-      .tbuf_rd_data        (tbuf_rd_data),
-      .trd_bank_take       (trd_bank_take),
-      .trd_bank_release    (trd_bank_release),
-      .trd_bank            (trd_bank),
-      .tbuf_bank_free      (tbuf_bank_free),
-      .tbuf_bank_full      (tbuf_bank_full),
-      .tbuf_band_done      (tbuf_band_done),
-      .tbuf_band_done_band (tbuf_band_done_band)
+      .clk                (clk),
+      .rst_n              (rst_sync_n),
+      .walk_band_start    (walk_band_start),
+      .walk_band_bank     (walk_band_bank),
+      .walk_band_band     (walk_band_band),
+      .walk_req_valid     (walk_req_valid),
+      .axr_req_ready      (axr_req_ready),
+      .walk_req_bank      (walk_req_bank),
+      .walk_req_len       (walk_req_len),
+      .walk_req_last      (walk_req_last),
+      .mon_abort          (mon_abort),
+      .mon_flush          (mon_flush),
+      .tbw_wr_bank        (tbw_wr_bank),
+      .tbw_wr_en          (tbw_wr_en),
+      .tbw_wr_addr        (tbw_wr_addr),
+      .tbw_wr_data        (tbw_wr_data),
+      .tbw_beat_done      (tbw_beat_done),
+      .tbw_beat_bank      (tbw_beat_bank),
+      .trd_rd_bank        (trd_rd_bank),
+      .trd_rd_en          (trd_rd_en),
+      .trd_rd_addr        (trd_rd_addr),
+      .tbuf_rd_data       (tbuf_rd_data),
+      .trd_bank_take      (trd_bank_take),
+      .trd_bank_release   (trd_bank_release),
+      .trd_bank           (trd_bank),
+      .tbuf_bank_free     (tbuf_bank_free),
+      .tbuf_bank_full     (tbuf_bank_full),
+      .tbuf_band_done     (tbuf_band_done),
+      .tbuf_band_done_band(tbuf_band_done_band)
   );
 
   ajg_trd #(
-      .MAX_LINE (MAX_LINE)
+      .MAX_LINE(MAX_LINE)
   ) u_trd (
-      .clk                 (clk),
-      .rst_n               (rst_sync_n),
-      .cfg_fmt             (cfg_fmt),
-      .cfg_layout          (cfg_layout),
-      .cfg_rot             (cfg_rot),
-      .cfg_mirror          (cfg_mirror),
-      .cfg_transposed      (cfg_transposed),
-      .cfg_src_x           (cfg_src_x),
-      .cfg_src_y           (cfg_src_y),
-      .cfg_src_w           (cfg_src_w),
-      .cfg_src_h           (cfg_src_h),
-      .cfg_out_w           (cfg_out_w),
-      .cfg_out_h           (cfg_out_h),
-      .cfg_band_skip       (cfg_band_skip),
-      .cfg_band_last       (cfg_band_last),
-      .tgen_frame_start    (tgen_frame_start),
-      .tgen_de_win         (tgen_de_win),
-      .mon_abort           (mon_abort),
-      .tbuf_bank_full      (tbuf_bank_full),
-      .trd_bank_take       (trd_bank_take),
-      .trd_bank_release    (trd_bank_release),
-      .trd_bank            (trd_bank),
-      .trd_rd_bank         (trd_rd_bank),
-      .trd_rd_en           (trd_rd_en),
-      .trd_rd_addr         (trd_rd_addr),
-      .tbuf_rd_data        (tbuf_rd_data),
-      .trd_pix_valid       (trd_pix_valid),
-      .trd_pix_empty       (trd_pix_empty),
-      .trd_pix_word0       (trd_pix_word0),
-      .trd_pix_word1       (trd_pix_word1),
-      .trd_pix_chroma0     (trd_pix_chroma0),
-      .trd_pix_chroma1     (trd_pix_chroma1)
+      .clk             (clk),
+      .rst_n           (rst_sync_n),
+      .cfg_fmt         (cfg_fmt),
+      .cfg_layout      (cfg_layout),
+      .cfg_rot         (cfg_rot),
+      .cfg_mirror      (cfg_mirror),
+      .cfg_transposed  (cfg_transposed),
+      .cfg_src_x       (cfg_src_x),
+      .cfg_src_y       (cfg_src_y),
+      .cfg_src_w       (cfg_src_w),
+      .cfg_src_h       (cfg_src_h),
+      .cfg_out_w       (cfg_out_w),
+      .cfg_out_h       (cfg_out_h),
+      .cfg_band_skip   (cfg_band_skip),
+      .cfg_band_last   (cfg_band_last),
+      .tgen_frame_start(tgen_frame_start),
+      .tgen_de_win     (tgen_de_win),
+      .mon_flush       (mon_flush),
+      .tbuf_bank_full  (tbuf_bank_full),
+      .trd_bank_take   (trd_bank_take),
+      .trd_bank_release(trd_bank_release),
+      .trd_bank        (trd_bank),
+      .trd_rd_bank     (trd_rd_bank),
+      .trd_rd_en       (trd_rd_en),
+      .trd_rd_addr     (trd_rd_addr),
+      .tbuf_rd_data    (tbuf_rd_data),
+      .trd_pix_valid   (trd_pix_valid),
+      .trd_pix_empty   (trd_pix_empty),
+      .trd_pix_word0   (trd_pix_word0),
+      .trd_pix_word1   (trd_pix_word1),
+      .trd_pix_chroma0 (trd_pix_chroma0),
+      .trd_pix_chroma1 (trd_pix_chroma1)
   );
 
   ajg_cvt u_cvt (
-      .clk                 (clk),
-      .rst_n               (rst_sync_n),
-      .cfg_fmt             (cfg_fmt),
-      .cfg_csc_mode        (cfg_csc_mode),
-      .trd_pix_valid       (trd_pix_valid),
-      .trd_pix_empty       (trd_pix_empty),
-      .trd_pix_word0       (trd_pix_word0),
-      .trd_pix_word1       (trd_pix_word1),
-      .trd_pix_chroma0     (trd_pix_chroma0),
-      .trd_pix_chroma1     (trd_pix_chroma1),
-      .cvt_pix_valid       (cvt_pix_valid),
-      .cvt_pix_empty       (cvt_pix_empty),
-      .cvt_pix0            (cvt_pix0),
-      .cvt_pix1            (cvt_pix1)
+      .clk            (clk),
+      .rst_n          (rst_sync_n),
+      .cfg_fmt        (cfg_fmt),
+      .cfg_csc_mode   (cfg_csc_mode),
+      .trd_pix_valid  (trd_pix_valid),
+      .trd_pix_empty  (trd_pix_empty),
+      .trd_pix_word0  (trd_pix_word0),
+      .trd_pix_word1  (trd_pix_word1),
+      .trd_pix_chroma0(trd_pix_chroma0),
+      .trd_pix_chroma1(trd_pix_chroma1),
+      .cvt_pix_valid  (cvt_pix_valid),
+      .cvt_pix_empty  (cvt_pix_empty),
+      .cvt_pix0       (cvt_pix0),
+      .cvt_pix1       (cvt_pix1)
   );
 
   ajg_out u_out (
-      .clk                 (clk),
-      .rst_n               (rst_sync_n),
-      .cfg_bg_color        (cfg_bg_color),
-      .cfg_fill_color      (cfg_fill_color),
-      .tgen_de             (tgen_de),
-      .tgen_de_win         (tgen_de_win),
-      .tgen_de_line_first  (tgen_de_line_first),
-      .tgen_de_frame_first (tgen_de_frame_first),
-      .tgen_de_frame_last  (tgen_de_frame_last),
-      .mon_fill            (mon_fill),
-      .cvt_pix_valid       (cvt_pix_valid),
-      .cvt_pix_empty       (cvt_pix_empty),
-      .cvt_pix0            (cvt_pix0),
-      .cvt_pix1            (cvt_pix1),
-      .pix_valid           (pix_valid),
-      .pix_data            (pix_data),
-      .pix_line_start      (pix_line_start),
-      .pix_frame_start     (pix_frame_start),
-      .out_crc_valid       (out_crc_valid),
-      .out_crc             (out_crc)
+      .clk                (clk),
+      .rst_n              (rst_sync_n),
+      .cfg_bg_color       (cfg_bg_color),
+      .cfg_fill_color     (cfg_fill_color),
+      .tgen_de            (tgen_de),
+      .tgen_de_win        (tgen_de_win),
+      .tgen_de_line_first (tgen_de_line_first),
+      .tgen_de_frame_first(tgen_de_frame_first),
+      .tgen_de_frame_last (tgen_de_frame_last),
+      .mon_fill           (mon_fill),
+      .cvt_pix_valid      (cvt_pix_valid),
+      .cvt_pix_empty      (cvt_pix_empty),
+      .cvt_pix0           (cvt_pix0),
+      .cvt_pix1           (cvt_pix1),
+      .pix_valid          (pix_valid),
+      .pix_data           (pix_data),
+      .pix_line_start     (pix_line_start),
+      .pix_frame_start    (pix_frame_start),
+      .out_crc_valid      (out_crc_valid),
+      .out_crc            (out_crc)
   );
 
   ajg_mon u_mon (
-      .clk                 (clk),
-      .rst_n               (rst_sync_n),
-      .cfg_enable          (cfg_enable),
-      .cfg_v_active_start  (cfg_v_active_start),
-      .cfg_win_y           (cfg_win_y),
-      .cfg_band_skip       (cfg_band_skip),
-      .cfg_band_last       (cfg_band_last),
-      .cfg_qos_level0      (cfg_qos_level0),
-      .cfg_qos_level1      (cfg_qos_level1),
-      .cfg_qos_level2      (cfg_qos_level2),
-      .cfg_qos_wm1         (cfg_qos_wm1),
-      .cfg_qos_wm2         (cfg_qos_wm2),
-      .tgen_frame_start    (tgen_frame_start),
-      .tgen_frame_end      (tgen_frame_end),
-      .tgen_line           (tgen_line),
-      .tgen_prefetch       (tgen_prefetch),
-      .tgen_band_due       (tgen_band_due),
-      .tgen_band_due_band  (tgen_band_due_band),
-      .tgen_band_due_line  (tgen_band_due_line),
-      .tgen_de             (tgen_de),
-      .tgen_de_win         (tgen_de_win),
-      .tgen_de_band_first  (tgen_de_band_first),
-      .tgen_de_band        (tgen_de_band),
-      .tbuf_band_done      (tbuf_band_done),
-      .tbuf_band_done_band (tbuf_band_done_band),
-      .trd_pix_valid       (trd_pix_valid),
-      .trd_pix_empty       (trd_pix_empty),
-      .axr_err_valid       (axr_err_valid),
-      .axr_err_band        (axr_err_band),
-      .mon_qos             (mon_qos),
-      .mon_abort           (mon_abort),
-      .mon_fill            (mon_fill),
-      .mon_frame_done      (mon_frame_done),
-      .mon_frame_failed    (mon_frame_failed),
-      .mon_underflow       (mon_underflow),
-      .mon_min_slack       (mon_min_slack),
-      .mon_first_slack     (mon_first_slack)
+      .clk                (clk),
+      .rst_n              (rst_sync_n),
+      .cfg_enable         (cfg_enable),
+      .cfg_v_active_start (cfg_v_active_start),
+      .cfg_win_y          (cfg_win_y),
+      .cfg_band_skip      (cfg_band_skip),
+      .cfg_band_last      (cfg_band_last),
+      .cfg_qos_level0     (cfg_qos_level0),
+      .cfg_qos_level1     (cfg_qos_level1),
+      .cfg_qos_level2     (cfg_qos_level2),
+      .cfg_qos_wm1        (cfg_qos_wm1),
+      .cfg_qos_wm2        (cfg_qos_wm2),
+      .tgen_frame_start   (tgen_frame_start),
+      .tgen_frame_end     (tgen_frame_end),
+      .tgen_line          (tgen_line),
+      .tgen_prefetch      (tgen_prefetch),
+      .tgen_band_due      (tgen_band_due),
+      .tgen_band_due_band (tgen_band_due_band),
+      .tgen_band_due_line (tgen_band_due_line),
+      .tgen_de            (tgen_de),
+      .tgen_de_win        (tgen_de_win),
+      .tgen_de_band_first (tgen_de_band_first),
+      .tgen_de_band       (tgen_de_band),
+      .tbuf_band_done     (tbuf_band_done),
+      .tbuf_band_done_band(tbuf_band_done_band),
+      .trd_pix_valid      (trd_pix_valid),
+      .trd_pix_empty      (trd_pix_empty),
+      .axr_err_valid      (axr_err_valid),
+      .axr_err_band       (axr_err_band),
+      .mon_qos            (mon_qos),
+      .mon_abort          (mon_abort),
+      .mon_flush          (mon_flush),
+      .mon_fill           (mon_fill),
+      .mon_frame_done     (mon_frame_done),
+      .mon_frame_failed   (mon_frame_failed),
+      .mon_underflow      (mon_underflow),
+      .mon_min_slack      (mon_min_slack),
+      .mon_first_slack    (mon_first_slack)
   );
 
 endmodule

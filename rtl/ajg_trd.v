@@ -17,7 +17,7 @@ module ajg_trd (
     cfg_band_last,
     tgen_frame_start,
     tgen_de_win,
-    mon_abort,
+    mon_flush,
     tbuf_bank_full,
     trd_bank_take,
     trd_bank_release,
@@ -88,7 +88,7 @@ module ajg_trd (
   input [AJG_BAND_W-1:0] cfg_band_last;
   input tgen_frame_start;
   input tgen_de_win;
-  input mon_abort;
+  input mon_flush;
   input [1:0] tbuf_bank_full;
   output trd_bank_take;
   output trd_bank_release;
@@ -143,7 +143,7 @@ module ajg_trd (
   reg trd_pix_empty_q;
   reg [PAIR_W-1:0] trd_pix_pair_q;
 
-  wire trd_restart = trd_restart_q[RESTART_DELAY-1] || mon_abort;
+  wire trd_restart = trd_restart_q[RESTART_DELAY-1] || mon_flush;
   wire trd_flush = trd_restart;
 
   // FRAME SETTINGS

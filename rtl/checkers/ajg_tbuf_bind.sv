@@ -11,6 +11,7 @@ bind ajg_tbuf ajg_tbuf_chk u_tbuf_chk (
     .walk_req_len       (walk_req_len),
     .walk_req_last      (walk_req_last),
     .mon_abort          (mon_abort),
+    .mon_flush          (mon_flush),
     .tbw_wr_bank        (tbw_wr_bank),
     .tbw_wr_en          (tbw_wr_en),
     .tbw_beat_done      (tbw_beat_done),

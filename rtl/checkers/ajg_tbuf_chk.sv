@@ -11,6 +11,7 @@ module ajg_tbuf_chk (
     walk_req_len,
     walk_req_last,
     mon_abort,
+    mon_flush,
     tbw_wr_bank,
     tbw_wr_en,
     tbw_beat_done,
@@ -40,7 +41,10 @@ module ajg_tbuf_chk (
 
   `include "ajg_defs.vh"
 
-  localparam MAX_OUTSTANDING = 64 * 8;  // tags times beats
+  // A tag is freed at RLAST while its beats still wait in the read master's
+  // beat queue and the scatter pipeline, so the count can pass tags times
+  // beats by what those hold.
+  localparam MAX_OUTSTANDING = 64 * 8 + 32;
 
   input logic clk;
   input logic rst_n;
@@ -53,6 +57,7 @@ module ajg_tbuf_chk (
   input logic [AJG_LEN_W-1:0] walk_req_len;
   input logic walk_req_last;
   input logic mon_abort;
+  input logic mon_flush;
   input logic tbw_wr_bank;
   input logic [AJG_SUBBANKS-1:0] tbw_wr_en;
   input logic tbw_beat_done;
@@ -175,14 +180,14 @@ module ajg_tbuf_chk (
     assert property (@(posedge clk) disable iff (!rst_n) $past(
         state[b] == AJG_BANK_FILL
     ) && state[b] == AJG_BANK_FULL |-> $past(
-        issued[b] && count[b] == 0 && !drain[b] && !mon_abort
+        issued[b] && count[b] == 0 && !drain[b] && !mon_flush
     ) && tbuf_band_done && tbuf_band_done_band == band[b]);
 
     a_fill_to_free :
     assert property (@(posedge clk) disable iff (!rst_n) $past(
         state[b] == AJG_BANK_FILL
     ) && state[b] == AJG_BANK_FREE |-> $past(
-        (drain[b] || mon_abort) && count[b] == 0
+        (drain[b] || mon_flush || (mon_abort && !issued[b])) && count[b] == 0
     ));
 
     a_fill_stays :
@@ -193,30 +198,30 @@ module ajg_tbuf_chk (
     assert property (@(posedge clk) disable iff (!rst_n) $past(
         state[b] == AJG_BANK_FULL
     ) |-> (state[b] == AJG_BANK_FULL && !$past(
-        mon_abort
+        mon_flush
     ) && !$past(
         trd_bank_take && trd_bank == b
     )) || (state[b] == AJG_BANK_READ && $past(
-        (trd_bank_take && trd_bank == b) && !mon_abort
+        (trd_bank_take && trd_bank == b) && !mon_flush
     )) || (state[b] == AJG_BANK_FREE && $past(
-        mon_abort
+        mon_flush
     )));
 
     a_read_moves :
     assert property (@(posedge clk) disable iff (!rst_n) $past(
         state[b] == AJG_BANK_READ
     ) |-> (state[b] == AJG_BANK_READ && !$past(
-        mon_abort || (trd_bank_release && trd_bank == b)
+        mon_flush || (trd_bank_release && trd_bank == b)
     )) || (state[b] == AJG_BANK_FREE && $past(
-        mon_abort || (trd_bank_release && trd_bank == b)
+        mon_flush || (trd_bank_release && trd_bank == b)
     )));
 
     a_drain_only_fill :
     assert property (@(posedge clk) disable iff (!rst_n) drain[b] |-> state[b] == AJG_BANK_FILL);
 
-    a_abort_clears :
+    a_flush_clears :
     assert property (@(posedge clk) disable iff (!rst_n)
-        mon_abort && (state[b] == AJG_BANK_FULL || state[b] == AJG_BANK_READ) |=>
+        mon_flush && (state[b] == AJG_BANK_FULL || state[b] == AJG_BANK_READ) |=>
             state[b] == AJG_BANK_FREE);
 
     // STATUS OUTPUTS

@@ -52,6 +52,7 @@ module tb;
   logic [AJG_LEN_W-1:0] walk_req_len;
   logic walk_req_last;
   logic mon_abort;
+  logic mon_flush;
   logic trd_rd_bank;
   logic [AJG_SUBBANKS-1:0] trd_rd_en;
   logic [AJG_SUBBANKS*SB_AW-1:0] trd_rd_addr;
@@ -112,6 +113,7 @@ module tb;
       .walk_req_len       (walk_req_len),
       .walk_req_last      (walk_req_last),
       .mon_abort          (mon_abort),
+      .mon_flush          (mon_flush),
       .tbw_wr_bank        (tbw_wr_bank),
       .tbw_wr_en          (tbw_wr_en),
       .tbw_wr_addr        (tbw_wr_addr),
@@ -382,6 +384,7 @@ module tb;
     walk_req_len = '0;
     walk_req_last = 1'b0;
     mon_abort = 1'b0;
+    mon_flush = 1'b0;
     trd_rd_bank = 1'b0;
     trd_rd_en = '0;
     trd_rd_addr = '0;
@@ -758,12 +761,19 @@ module tb;
     return_beats(20);
     repeat (8) @(negedge clk);
 
+    // abort alone keeps the bank on display and the fully issued band
     mon_abort = 1'b1;
     @(negedge clk);
-    check(tbuf_bank_free[0], "READ bank not freed by abort");
+    check(!tbuf_bank_free[0], "READ bank freed by abort without flush");
+    check(!tbuf_bank_free[1], "filling bank freed with beats outstanding");
+
+    mon_flush = 1'b1;
+    @(negedge clk);
+    check(tbuf_bank_free[0], "READ bank not freed by flush");
     check(!tbuf_bank_free[1], "filling bank freed with beats outstanding");
     @(negedge clk);
     mon_abort = 1'b0;
+    mon_flush = 1'b0;
     repeat (4) @(negedge clk);
     check(!tbuf_bank_free[1], "draining bank freed with beats outstanding");
     return_beats(-1);
@@ -787,8 +797,12 @@ module tb;
     wait_full(0);
     mon_abort = 1'b1;
     @(negedge clk);
+    check(!tbuf_bank_free[0], "FULL bank freed by abort without flush");
+    mon_flush = 1'b1;
+    @(negedge clk);
     mon_abort = 1'b0;
-    check(tbuf_bank_free[0], "FULL bank not freed by abort");
+    mon_flush = 1'b0;
+    check(tbuf_bank_free[0], "FULL bank not freed by flush");
 
     // empty FILL bank freed by abort, and a band started during abort
     start_band(1, 103);
