@@ -1,0 +1,7 @@
++incdir+../rtl/include
++incdir+tb
+tb/ajg_tb_pkg.sv
+tb/ajg_apb_driver.sv
+tb/ajg_axi_slave.sv
+tb/ajg_out_monitor.sv
+tb/tb.sv

@@ -1,0 +1,103 @@
+module ajg_apb_driver (
+    input  logic        clk,
+    input  longint      cycle,
+    output logic        psel,
+    output logic        penable,
+    output logic        pwrite,
+    output logic [11:0] paddr,
+    output logic [31:0] pwdata,
+    output logic [3:0]  pstrb,
+    output logic [2:0]  pprot,
+    input  logic        pready,
+    input  logic [31:0] prdata,
+    input  logic        pslverr
+);
+  import ajg_tb_pkg::*;
+
+  localparam int WAIT_LIMIT = 64;
+
+  longint last_done;  // cycle in which the last transfer completed
+  logic [31:0] last_rdata;
+  bit busy;
+
+  initial begin
+    psel = 0;
+    penable = 0;
+    pwrite = 0;
+    paddr = 0;
+    pwdata = 0;
+    pstrb = 0;
+    pprot = 0;
+    busy = 0;
+  end
+
+  // Drives setup in the next cycle and access in the one after, then waits
+  // for PREADY. Signals change with nonblocking assignments at the edge so
+  // that the DUT samples them one cycle later.
+  task automatic transfer(input bit write, input logic [11:0] addr, input logic [31:0] data,
+                          input logic [3:0] strb, input bit expect_err, input int wait_limit,
+                          output logic [31:0] rdata);
+    int waited = 0;
+
+    while (busy) @(posedge clk);
+    busy = 1;
+    psel <= 1;
+    penable <= 0;
+    pwrite <= write;
+    paddr <= addr;
+    pwdata <= write ? data : $urandom;
+    pstrb <= write ? strb : 4'h0;
+    pprot <= 3'($urandom);
+    @(posedge clk);
+    penable <= 1;
+    @(posedge clk);
+    while (pready !== 1'b1) begin
+      waited++;
+      if (waited > wait_limit) begin
+        tb_error($sformatf("APB %s 0x%03h: no PREADY after %0d cycles", write ? "write" : "read", addr,
+                           waited));
+        break;
+      end
+      @(posedge clk);
+    end
+    last_done = cycle;
+    rdata = prdata;
+    last_rdata = prdata;
+    if (pready === 1'b1 && pslverr !== expect_err)
+      tb_error($sformatf("APB %s 0x%03h: PSLVERR %b, expected %b", write ? "write" : "read", addr,
+                         pslverr, expect_err));
+    psel <= 0;
+    penable <= 0;
+    busy = 0;
+  endtask
+
+  task automatic write(input logic [11:0] addr, input logic [31:0] data, input bit expect_err = 0,
+                       input logic [3:0] strb = 4'hF);
+    logic [31:0] unused;
+    transfer(1, addr, data, strb, expect_err, WAIT_LIMIT, unused);
+  endtask
+
+  task automatic read(input logic [11:0] addr, output logic [31:0] data, input bit expect_err = 0);
+    transfer(0, addr, 0, 4'h0, expect_err, WAIT_LIMIT, data);
+  endtask
+
+  // Write whose access cycle, and so its completion with no wait states, is
+  // exactly cycle done_cycle.
+  task automatic write_at(input logic [11:0] addr, input logic [31:0] data, input longint done_cycle);
+    logic [31:0] unused;
+    if (cycle > done_cycle - 3)
+      tb_error($sformatf("APB write 0x%03h at cycle %0d asked too late (now %0d)", addr, done_cycle, cycle));
+    while (cycle < done_cycle - 3) @(posedge clk);
+    @(posedge clk);
+    transfer(1, addr, data, 4'hF, 0, WAIT_LIMIT, unused);
+    if (last_done != done_cycle)
+      tb_error($sformatf("APB write 0x%03h completed in cycle %0d, wanted %0d", addr, last_done, done_cycle));
+  endtask
+
+  // Read that starts now and may wait through a reset
+  task automatic read_through_reset(input logic [11:0] addr, output logic [31:0] data,
+                                    input int wait_limit);
+    transfer(0, addr, 0, 4'h0, 0, wait_limit, data);
+  endtask
+
+endmodule

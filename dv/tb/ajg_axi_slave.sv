@@ -1,0 +1,288 @@
+module ajg_axi_slave (
+    input  logic         clk,
+    input  logic         rst_n,
+    input  longint       cycle,
+    input  logic         arvalid,
+    output logic         arready,
+    input  logic [39:0]  araddr,
+    input  logic [2:0]   arid,
+    input  logic [7:0]   arlen,
+    input  logic [2:0]   arsize,
+    input  logic [1:0]   arburst,
+    input  logic         arlock,
+    input  logic [3:0]   arcache,
+    input  logic [2:0]   arprot,
+    input  logic [3:0]   arqos,
+    output logic         rvalid,
+    input  logic         rready,
+    output logic [2:0]   rid,
+    output logic [255:0] rdata,
+    output logic [1:0]   rresp,
+    output logic         rlast
+);
+  import ajg_tb_pkg::*;
+
+  localparam int IDS = 8;
+  localparam int PER_ID_LIMIT = 8;
+  localparam int TOTAL_LIMIT = 64;
+
+  typedef struct {
+    longint addr;
+    int     len;
+    int     beat;
+    longint ready;     // first cycle a beat may be sent
+    bit     held;      // last beat waits for release_cycle
+  } burst_t;
+
+  typedef struct {
+    longint lo;
+    longint hi;
+    int     resp;
+  } err_range_t;
+
+  // SETTINGS
+  int lat_min = 20;
+  int lat_max = 60;
+  int steal_pct = 0;
+  int arready_pct = 100;
+  bit arready_hold = 0;
+  bit check_addr = 1;
+  err_range_t err_ranges[$];
+
+  // Hold of the last beat of the burst that completes a watched block set
+  bit watch_armed = 0;
+  bit watch_set[longint];
+  int watch_left;
+  longint release_cycle = -1;
+  longint held_done = -1;  // handshake cycle of the held beat
+  longint watch_last_ar = -1;
+
+  // RECORDS
+  int outstanding[IDS];
+  int total_outstanding;
+  int max_total;
+  longint beats_sent;
+  longint bursts_seen;
+  longint first_err_addr = -1;
+  int first_err_resp;
+  longint first_err_cycle = -1;
+  int err_beats;
+  int err_outstanding;  // reads outstanding when the first error beat left
+  longint last_ar_cycle;
+
+  ajg_rng rng = new(64'h5EED_A71A);
+  burst_t queue_by_id[IDS][$];
+
+  logic        ar_wait;
+  logic [39:0] ar_addr_seen;
+  logic [2:0]  ar_id_seen;
+  logic [7:0]  ar_len_seen;
+  logic [3:0]  ar_qos_seen;
+  bit          have_beat;
+  int          beat_id;
+
+  function automatic void seed(longint unsigned value);
+    rng = new(value ^ 64'hA11C_E5E5_0000_0001);
+  endfunction
+
+  function automatic void clear_settings();
+    lat_min = 20;
+    lat_max = 60;
+    steal_pct = 0;
+    arready_pct = 100;
+    arready_hold = 0;
+    err_ranges.delete();
+    watch_armed = 0;
+    watch_set.delete();
+    release_cycle = -1;
+    held_done = -1;
+  endfunction
+
+  function automatic int resp_of(longint addr);
+    foreach (err_ranges[i])
+      if (addr >= err_ranges[i].lo && addr < err_ranges[i].hi) return err_ranges[i].resp;
+    return RESP_OKAY;
+  endfunction
+
+  function automatic void drop_all();
+    for (int i = 0; i < IDS; i++) begin
+      queue_by_id[i].delete();
+      outstanding[i] = 0;
+    end
+    total_outstanding = 0;
+    have_beat = 0;
+  endfunction
+
+  // AR CHECKS
+  task automatic check_ar();
+    longint addr = araddr;
+    if (arlen > 7) tb_error($sformatf("AXI: ARLEN %0d above 7", arlen));
+    if (addr % 32 != 0) tb_error($sformatf("AXI: ARADDR 0x%010h not 32-byte aligned", addr));
+    if ((addr % 4096) + (arlen + 1) * 32 > 4096)
+      tb_error($sformatf("AXI: burst 0x%010h len %0d crosses 4 KB", addr, arlen + 1));
+    if (arsize != 3'd5) tb_error($sformatf("AXI: ARSIZE %0d", arsize));
+    if (arburst != 2'd1) tb_error($sformatf("AXI: ARBURST %0d", arburst));
+    if (arlock !== 1'b0 || arcache !== 4'b0011 || arprot !== 3'b000)
+      tb_error($sformatf("AXI: ARLOCK/ARCACHE/ARPROT %b/%b/%b", arlock, arcache, arprot));
+    if (outstanding[arid] >= PER_ID_LIMIT) tb_error($sformatf("AXI: ID %0d has 9 reads outstanding", arid));
+    if (total_outstanding >= TOTAL_LIMIT) tb_error("AXI: 65 reads outstanding");
+    if (check_addr)
+      for (int beat = 0; beat <= arlen; beat++) begin
+        longint beat_addr = addr + 32 * beat;
+        if (!beat_needed(active_regs, beat_addr) && !beat_needed(previous_regs, beat_addr))
+          tb_error($sformatf("AXI: read of 0x%010h holds no element the frame needs", beat_addr));
+      end
+  endtask
+
+  task automatic accept_ar();
+    burst_t burst;
+    burst.addr = araddr;
+    burst.len = arlen + 1;
+    burst.beat = 0;
+    burst.ready = cycle + rng.range(lat_min, lat_max);
+    burst.held = 0;
+    if (watch_armed) begin
+      for (int beat = 0; beat < burst.len; beat++) begin
+        longint block = burst.addr + 32 * beat;
+        if (watch_set.exists(block) && watch_set[block] == 0) begin
+          watch_set[block] = 1;
+          watch_left--;
+        end
+      end
+      if (watch_left == 0) begin
+        burst.held = 1;
+        watch_armed = 0;
+        watch_last_ar = cycle;
+      end
+    end
+    queue_by_id[arid].push_back(burst);
+    outstanding[arid]++;
+    total_outstanding++;
+    if (total_outstanding > max_total) max_total = total_outstanding;
+    bursts_seen++;
+    last_ar_cycle = cycle;
+  endtask
+
+  // Watch a set of 32-byte blocks: the burst that requests the last of them
+  // first has its last beat held until release_cycle.
+  function automatic void watch_blocks(longint blocks[$], longint release_at);
+    watch_set.delete();
+    foreach (blocks[i]) watch_set[blocks[i]] = 0;
+    watch_left = watch_set.num();
+    release_cycle = release_at;
+    held_done = -1;
+    watch_armed = 1;
+  endfunction
+
+  function automatic bit beat_blocked(int id);
+    burst_t head = queue_by_id[id][0];
+    if (head.ready > cycle + 1) return 1;
+    if (head.held && head.beat == head.len - 1 && cycle + 1 < release_cycle) return 1;
+    return 0;
+  endfunction
+
+  task automatic present_beat(int id);
+    burst_t head = queue_by_id[id][0];
+    longint addr = head.addr + 32 * head.beat;
+    logic [255:0] data;
+    for (int word = 0; word < 8; word++) data[32*word+:32] = ajg_mem_read32(addr + 4 * word);
+    rvalid <= 1;
+    rid <= 3'(id);
+    rdata <= data;
+    rresp <= 2'(resp_of(addr));
+    rlast <= head.beat == head.len - 1;
+    have_beat = 1;
+    beat_id = id;
+  endtask
+
+  initial begin
+    arready = 0;
+    rvalid = 0;
+    rid = 0;
+    rdata = 0;
+    rresp = 0;
+    rlast = 0;
+    ar_wait = 0;
+    drop_all();
+  end
+
+  always @(posedge clk or negedge rst_n) begin : step
+    burst_t head;
+    longint addr;
+    int resp;
+    int candidates[$];
+    int held_id;
+
+    if (!rst_n) begin
+      drop_all();
+      ar_wait = 0;
+      arready <= 0;
+      rvalid <= 0;
+      rlast <= 0;
+    end else begin
+      // AR channel stability
+      if (ar_wait) begin
+        if (arvalid !== 1'b1)
+          tb_error("AXI: ARVALID dropped before ARREADY");
+        else if (araddr !== ar_addr_seen || arid !== ar_id_seen || arlen !== ar_len_seen || arqos !== ar_qos_seen)
+          tb_error("AXI: AR payload changed while waiting for ARREADY");
+      end
+      if (arvalid === 1'b1 && arready === 1'b1) begin
+        check_ar();
+        accept_ar();
+      end
+      ar_wait = arvalid === 1'b1 && arready !== 1'b1;
+      ar_addr_seen = araddr;
+      ar_id_seen = arid;
+      ar_len_seen = arlen;
+      ar_qos_seen = arqos;
+
+      // R handshake
+      if (have_beat && rvalid === 1'b1 && rready === 1'b1) begin
+        head = queue_by_id[beat_id][0];
+        addr = head.addr + 32 * head.beat;
+        resp = resp_of(addr);
+        if (resp != RESP_OKAY) begin
+          err_beats++;
+          if (first_err_cycle < 0) begin
+            first_err_cycle = cycle;
+            first_err_addr = head.addr;
+            first_err_resp = resp;
+            err_outstanding = total_outstanding;
+          end
+        end
+        if (head.held && head.beat == head.len - 1) held_done = cycle;
+        beats_sent++;
+        queue_by_id[beat_id][0].beat++;
+        if (queue_by_id[beat_id][0].beat == head.len) begin
+          void'(queue_by_id[beat_id].pop_front());
+          outstanding[beat_id]--;
+          total_outstanding--;
+        end
+        have_beat = 0;
+      end
+
+      // Next beat, unless one is still waiting for RREADY
+      if (!have_beat) begin
+        candidates.delete();
+        held_id = -1;
+        for (int id = 0; id < IDS; id++)
+          if (queue_by_id[id].size() > 0 && !beat_blocked(id)) begin
+            head = queue_by_id[id][0];
+            candidates.push_back(id);
+            if (head.held && head.beat == head.len - 1) held_id = id;
+          end
+        if (held_id >= 0 && cycle + 1 >= release_cycle) present_beat(held_id);
+        else if (candidates.size() > 0 && !rng.chance(steal_pct))
+          present_beat(candidates[rng.range(0, candidates.size() - 1)]);
+        else begin
+          rvalid <= 0;
+          rlast <= 0;
+        end
+      end
+
+      arready <= !arready_hold && rng.chance(arready_pct);
+    end
+  end
+
+endmodule

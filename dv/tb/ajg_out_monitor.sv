@@ -1,0 +1,405 @@
+// Register mirror, reference timing generator and pixel checker.
+module ajg_out_monitor #(
+    parameter int MAX_LINE = 512
+) (
+    input  logic        clk,
+    input  logic        rst_n,
+    input  longint      cycle,
+    input  logic        psel,
+    input  logic        penable,
+    input  logic        pwrite,
+    input  logic [11:0] paddr,
+    input  logic [31:0] pwdata,
+    input  logic [3:0]  pstrb,
+    input  logic        pready,
+    input  logic        pix_valid,
+    input  logic [59:0] pix_data,
+    input  logic        pix_line_start,
+    input  logic        pix_frame_start,
+    input  logic        frame_lock_out
+);
+  import ajg_tb_pkg::*;
+
+  localparam longint NEVER = 64'h7FFF_FFFF_FFFF_FFFF;
+  localparam int LOST_AFTER = 64;  // cycles past its due time before a pair counts as lost
+
+  typedef struct {
+    longint de;
+    int     x;
+    int     y;
+    bit     line_start;
+    bit     frame_start;
+    bit     last;
+    bit     must_fill;
+  } pair_t;
+
+  // MIRROR
+  regfile_t shadow;
+  regfile_t pending_copy;
+  bit enable;
+  bit pending;
+  bit applied_since_reset;
+  longint first_apply_cycle;
+  longint enable_cycle;
+  longint apply_at;
+  bit [7:0] last_cause;
+  bit last_commit_rejected;
+  longint last_commit_cycle;
+  int latch_count;
+  longint last_latch_cycle;
+  longint last_apply_cycle;
+
+  // REFERENCE TIMING
+  bit running;  // a frame is scheduled or in progress
+  longint frame_first;
+  longint frame_end;  // predicted E of the frame in progress
+  longint acc;
+  int slot;
+  int line;
+  bit line_begins;
+  longint fill_from_de;
+  longint line_starts[$];
+  int frames_started;
+
+  // CHECKING
+  bit fill_allowed;
+  bit verbose = 1;
+  pair_t expected[$];
+  frame_t current;
+  frame_t frames[$];
+  int frames_closed;
+  bit [31:0] crc_state;
+  bit frame_open;
+  event frame_closed;
+
+  // EXTERNAL CONTROLS
+  function automatic void apply_copy(const ref regfile_t regs);
+    previous_regs = active_regs;
+    active_regs = regs;
+    ajg_model_set(AJG_REG_CTRL, regs[AJG_REG_CTRL/4] & 32'h32);
+    for (int offset = AJG_REG_SRC0_BASE_LO; offset <= AJG_REG_QOS_WM; offset += 4)
+      ajg_model_set(offset, regs[offset/4]);
+    last_apply_cycle = cycle;
+  endfunction
+
+  function automatic void reset_state();
+    for (int i = 0; i < REG_WORDS; i++) begin
+      shadow[i] = 0;
+      pending_copy[i] = 0;
+      active_regs[i] = 0;
+      previous_regs[i] = 0;
+    end
+    enable = 0;
+    pending = 0;
+    applied_since_reset = 0;
+    first_apply_cycle = -1;
+    enable_cycle = -1;
+    apply_at = NEVER;
+    last_cause = 0;
+    last_commit_rejected = 0;
+    last_commit_cycle = -1;
+    running = 0;
+    frame_first = NEVER;
+    frame_end = NEVER;
+    fill_from_de = NEVER;
+    expected.delete();
+    frame_open = 0;
+    line_begins = 0;
+  endfunction
+
+  initial begin
+    reset_state();
+    frames_closed = 0;
+    frames_started = 0;
+    latch_count = 0;
+    last_latch_cycle = -1;
+    fill_allowed = 0;
+  end
+
+  // Frame line in progress at cycle c of the current frame
+  function automatic int line_at(longint c);
+    int n = 0;
+    foreach (line_starts[i]) if (line_starts[i] <= c) n = i;
+    return n;
+  endfunction
+
+  function automatic longint line_start_cycle(int n);
+    if (n < line_starts.size()) return line_starts[n];
+    return frame_first + line_offset(active_regs, n);
+  endfunction
+
+  function automatic void start_frame(longint first);
+    frame_first = first;
+    acc = 0;
+    slot = 0;
+    line = 0;
+    line_begins = 1;
+    fill_from_de = NEVER;
+    line_starts.delete();
+    frame_end = NEVER;
+  endfunction
+
+  // TIMING GENERATOR STEP FOR ONE CYCLE
+  function automatic void step_timing(longint c);
+    longint num = active_regs[AJG_REG_CADENCE_NUM/4];
+    longint den = active_regs[AJG_REG_CADENCE_DEN/4];
+    int half = active_regs[AJG_REG_H_TOTAL/4] / 2;
+    int h_start = active_regs[AJG_REG_H_ACTIVE_START/4];
+    int h_active = active_regs[AJG_REG_H_ACTIVE/4];
+    int v_start = active_regs[AJG_REG_V_ACTIVE_START/4];
+    int v_active = active_regs[AJG_REG_V_ACTIVE/4];
+    int v_total = active_regs[AJG_REG_V_TOTAL/4];
+    bit latch_now = 0;
+
+    if (line_begins) begin
+      line_starts.push_back(c);
+      latch_now = line == active_regs[AJG_REG_LATCH_LINE/4];
+    end
+    line_begins = 0;
+
+    if (acc + num >= den) begin
+      int x = 2 * slot - h_start;
+      if (line >= v_start && line < v_start + v_active && 2 * slot >= h_start && 2 * slot < h_start + h_active) begin
+        pair_t pair;
+        pair.de = c + L_DEADLINE;
+        pair.x = x;
+        pair.y = line - v_start;
+        pair.line_start = x == 0;
+        pair.frame_start = x == 0 && line == v_start;
+        pair.last = line == v_start + v_active - 1 && 2 * slot + 2 >= h_start + h_active;
+        pair.must_fill = pair.de >= fill_from_de;
+        expected.push_back(pair);
+      end
+      acc = acc + num - den;
+      slot++;
+      if (slot == half) begin
+        slot = 0;
+        line++;
+        line_begins = 1;
+        if (line == v_total) frame_end = c + 1;
+      end
+    end else begin
+      acc = acc + num;
+    end
+
+    // Latch: the shadow values standing in this cycle, active from the next
+    if (latch_now) begin
+      latch_count++;
+      last_latch_cycle = c;
+      if (pending) begin
+        pending = 0;
+        apply_copy(shadow);
+        if (verbose) $display("[%0d] latch applies commit, BUF_SEL %0d", c, shadow[AJG_REG_CTRL/4][1]);
+      end
+    end
+  endfunction
+
+  // APB WRITES AS THE BLOCK SEES THEM
+  function automatic void observe_write(longint c);
+    int offset = {paddr[11:2], 2'b00};
+    bit [31:0] mask = 0;
+    bit [31:0] value;
+    for (int b = 0; b < 4; b++) if (pstrb[b]) mask[8*b+:8] = 8'hFF;
+
+    if (offset == AJG_REG_COMMIT) begin
+      if (pstrb[0] && pwdata[0]) begin
+        last_cause = reject_cause(shadow, MAX_LINE);
+        last_commit_cycle = c;
+        last_commit_rejected = last_cause != 0;
+        if (last_cause == 0) begin
+          pending = 1;
+          if (!running) apply_at = c + 1;
+        end
+      end
+      return;
+    end
+
+    if (offset == AJG_REG_CTRL && pstrb[0]) begin
+      if (enable && !pwdata[AJG_CTRL_ENABLE] && running && fill_from_de == NEVER && c >= frame_first)
+        fill_from_de = c + 2;
+      if (!enable && pwdata[AJG_CTRL_ENABLE]) enable_cycle = c;
+      enable = pwdata[AJG_CTRL_ENABLE];
+    end
+
+    if (is_shadow(offset)) begin
+      value = (shadow[offset/4] & ~mask) | (pwdata & mask);
+      shadow[offset/4] = value & rw_mask(offset);
+    end
+  endfunction
+
+  // PIXEL CHECK
+  // Prints the first few wrong pairs of a frame and counts the rest
+  function automatic void pixel_error(string msg);
+    if (current.bad_pixels < 4) tb_error(msg);
+    else tb_error_repeat();
+    current.bad_pixels++;
+  endfunction
+
+  function automatic void check_pair(longint c);
+    pair_t pair;
+    int delay;
+    bit [29:0] seen[2];
+    bit [29:0] want[2];
+    bit [29:0] fill_color = active_regs[AJG_REG_FILL_COLOR/4][29:0];
+    bit is_fill;
+
+    if (expected.size() == 0) begin
+      tb_error($sformatf("pix_valid in cycle %0d with no active slot due", c));
+      return;
+    end
+    pair = expected.pop_front();
+    delay = int'(c - pair.de);
+    if (!frame_open) begin
+      frame_open = 1;
+      crc_state = 32'hFFFF_FFFF;
+      current.index = frames_closed;
+      current.first_cycle = frame_first;
+      current.fill = 0;
+      current.delay_min = delay;
+      current.delay_max = delay;
+      current.pairs = 0;
+      current.bad_delays = 0;
+      current.bad_pixels = 0;
+      current.fill_color = fill_color;
+    end
+    if (delay < current.delay_min) current.delay_min = delay;
+    if (delay > current.delay_max) current.delay_max = delay;
+    current.pairs++;
+    if (delay != D_OUT) begin
+      if (current.bad_delays == 0)
+        $display("pair (%0d, %0d): DE in cycle %0d, pix_valid in %0d, delay %0d", pair.x, pair.y, pair.de, c, delay);
+      current.bad_delays++;
+    end
+
+    if (pix_line_start !== pair.line_start || pix_frame_start !== pair.frame_start)
+      tb_error($sformatf("pair (%0d, %0d): line_start %b frame_start %b, expected %b %b", pair.x, pair.y,
+                         pix_line_start, pix_frame_start, pair.line_start, pair.frame_start));
+
+    seen[0] = pix_data[29:0];
+    seen[1] = pix_data[59:30];
+    for (int i = 0; i < 2; i++) begin
+      crc_state = ajg_crc_pixel(crc_state, int'(seen[i]));
+      want[i] = 30'(ajg_model_pixel(pair.x + i, pair.y));
+    end
+    is_fill = seen[0] == fill_color && seen[1] == fill_color;
+
+    if (pair.must_fill || current.fill) begin
+      if (!is_fill)
+        pixel_error($sformatf("frame %0d pair (%0d, %0d) cycle %0d: 0x%08h 0x%08h, expected FILL_COLOR 0x%08h%s",
+                           current.index, pair.x, pair.y, c, seen[0], seen[1], fill_color,
+                           pair.must_fill ? " after disable" : " after fill began"));
+    end else if (seen[0] != want[0] || seen[1] != want[1]) begin
+      if (is_fill && fill_allowed) begin
+        current.fill = 1;
+        current.fill_x = pair.x;
+        current.fill_y = pair.y;
+        current.fill_cycle = c;
+        current.fill_de = pair.de;
+      end else begin
+        pixel_error($sformatf("frame %0d pair (%0d, %0d) cycle %0d: seen 0x%08h 0x%08h, expected 0x%08h 0x%08h%s",
+                           current.index, pair.x, pair.y, c, seen[0], seen[1], want[0], want[1],
+                           is_fill ? " (unexpected fill)" : ""));
+      end
+    end
+    if (pair.must_fill && !current.fill) begin
+      current.fill = 1;
+      current.fill_x = pair.x;
+      current.fill_y = pair.y;
+      current.fill_cycle = c;
+      current.fill_de = pair.de;
+    end
+
+    if (pair.last) close_frame();
+  endfunction
+
+  function automatic void close_frame();
+    if (current.bad_delays > 0)
+      tb_error($sformatf("frame %0d: DE to pix_valid delay %0d to %0d cycles on %0d of %0d pairs, expected %0d",
+                         current.index, current.delay_min, current.delay_max, current.bad_delays, current.pairs,
+                         D_OUT));
+    if (current.bad_pixels > 4)
+      $display("frame %0d: %0d wrong pairs in all", current.index, current.bad_pixels);
+    current.crc_seen = ~crc_state;
+    current.crc_model = 32'(ajg_model_frame_crc());
+    if (!current.fill && current.crc_seen != current.crc_model)
+      tb_error($sformatf("frame %0d: CRC of output 0x%08h, model 0x%08h", current.index, current.crc_seen,
+                         current.crc_model));
+    if (verbose)
+      $display("[%0d] frame %0d out: delay min %0d max %0d, %0d pairs, CRC 0x%08h%s", cycle, current.index,
+               current.delay_min, current.delay_max, current.pairs, current.crc_seen,
+               current.fill ? $sformatf(", fill from (%0d, %0d)", current.fill_x, current.fill_y) : "");
+    frames.push_back(current);
+    frames_closed++;
+    frame_open = 0;
+    ->frame_closed;
+  endfunction
+
+  // CYCLE STEP
+  always @(posedge clk) begin : step
+    longint c;
+    longint e;
+    c = cycle;
+    if (!rst_n) begin
+      reset_state();
+      if (c > 0 && (pix_valid === 1'b1 || frame_lock_out === 1'b1)) tb_error($sformatf("output active in reset, cycle %0d", c));
+    end else begin
+      // commit applied while stopped
+      if (c == apply_at) begin
+        apply_at = NEVER;
+        if (pending && !running) begin
+          pending = 0;
+          apply_copy(shadow);
+          if (!applied_since_reset) first_apply_cycle = c;
+          applied_since_reset = 1;
+          if (verbose) $display("[%0d] commit applied while stopped", c);
+        end
+      end
+
+      // start from the stopped state
+      if (!running && enable && applied_since_reset) begin
+        e = enable_cycle + 2;
+        if (first_apply_cycle + 2 > e) e = first_apply_cycle + 2;
+        if (e <= c) e = c + 1;
+        running = 1;
+        frame_end = e;
+        frame_first = NEVER;
+        if (verbose) $display("[%0d] generator start, E expected in cycle %0d", c, e);
+      end
+
+      if (running && c >= frame_first && c < frame_end) step_timing(c);
+
+      // frame end
+      // the pulse announces a next frame, so a stopping generator sends none
+      if ((frame_lock_out === 1'b1) != (running && c == frame_end && enable))
+        tb_error($sformatf("frame_lock_out %b in cycle %0d, E expected in %0d", frame_lock_out, c,
+                           running ? frame_end : -1));
+      if (running && c == frame_end) begin
+        if (enable) begin
+          start_frame(c + 4);
+          frames_started++;
+        end else begin
+          running = 0;
+          frame_first = NEVER;
+          frame_end = NEVER;
+          if (pending) apply_at = c + STOP_DRAIN + 1;
+          if (verbose) $display("[%0d] generator stops", c);
+        end
+      end
+
+      if (psel && penable && pready === 1'b1 && pwrite) observe_write(c);
+
+      // pairs
+      if (pix_valid === 1'b1) check_pair(c);
+      else begin
+        if (pix_line_start === 1'b1 || pix_frame_start === 1'b1)
+          tb_error($sformatf("line or frame start without pix_valid in cycle %0d", c));
+        if (expected.size() > 0 && expected[0].de + D_OUT + LOST_AFTER < c) begin
+          tb_error($sformatf("pair (%0d, %0d) with DE in cycle %0d never left", expected[0].x, expected[0].y,
+                             expected[0].de));
+          void'(expected.pop_front());
+        end
+      end
+    end
+  end
+
+endmodule

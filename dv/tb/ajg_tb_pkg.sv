@@ -1,0 +1,310 @@
+package ajg_tb_pkg;
+
+  `include "ajg_regmap.vh"
+
+  // REFERENCE MODEL
+  import "DPI-C" function void ajg_mem_clear();
+  import "DPI-C" function void ajg_mem_write8(longint addr, int value);
+  import "DPI-C" function int ajg_mem_read32(longint addr);
+  import "DPI-C" function void ajg_model_reset();
+  import "DPI-C" function void ajg_model_set(int offset, int value);
+  import "DPI-C" function void ajg_model_fill_image(int seed);
+  import "DPI-C" function int ajg_model_pixel(int x, int y);
+  import "DPI-C" function int ajg_model_frame_crc();
+  import "DPI-C" function int unsigned ajg_crc_pixel(int unsigned state, int pixel);
+
+  localparam int REG_WORDS = 64;
+  localparam int D_OUT = 16;  // DE to pix_valid
+  localparam int BAND_COMPLETE = 10;  // R handshake of a band's last beat to its completion
+  localparam int STOP_DRAIN = 32;  // frame end to RUNNING low when the generator stops
+  localparam int L_DEADLINE = 16;  // DE after the slot cycle, band deadline ahead of the DE
+
+  localparam int FMT_RGB565 = 0;
+  localparam int FMT_ARGB8888 = 1;
+  localparam int FMT_ARGB2101010 = 2;
+  localparam int FMT_NV12 = 3;
+  localparam int FMT_P010 = 4;
+
+  localparam int RESP_OKAY = 0;
+  localparam int RESP_SLVERR = 2;
+  localparam int RESP_DECERR = 3;
+
+  typedef bit [31:0] regfile_t[REG_WORDS];
+
+  // One frame as the output monitor saw it
+  typedef struct {
+    int          index;
+    longint      first_cycle;
+    bit [31:0]   crc_seen;
+    bit [31:0]   crc_model;
+    bit          fill;
+    int          fill_x;
+    int          fill_y;
+    longint      fill_cycle;
+    longint      fill_de;
+    int          delay_min;
+    int          delay_max;
+    int          pairs;
+    int          bad_delays;
+    int          bad_pixels;
+    bit [31:0]   fill_color;
+  } frame_t;
+
+  // Active copy as the testbench expects it, and the copy before the last latch
+  regfile_t active_regs;
+  regfile_t previous_regs;
+
+  // ERROR LOG
+  int error_count;
+  string first_error = "";
+
+  function automatic void tb_error(string msg);
+    if (error_count < 50) $display("ERROR @%0t: %s", $time, msg);
+    if (error_count == 0) first_error = msg;
+    error_count++;
+  endfunction
+
+  // Counts an error already summarised elsewhere
+  function automatic void tb_error_repeat();
+    error_count++;
+  endfunction
+
+  // SPLITMIX64 RANDOM SOURCE
+  class ajg_rng;
+    longint unsigned state;
+
+    function new(longint unsigned seed);
+      state = seed;
+    endfunction
+
+    function int unsigned next();
+      longint unsigned z;
+      state += 64'h9E3779B97F4A7C15;
+      z = state;
+      z = (z ^ (z >> 30)) * 64'hBF58476D1CE4E5B9;
+      z = (z ^ (z >> 27)) * 64'h94D049BB133111EB;
+      z = z ^ (z >> 31);
+      return z[31:0];
+    endfunction
+
+    // inclusive range
+    function int range(int low, int high);
+      if (high <= low) return low;
+      return low + int'(next() % (high - low + 1));
+    endfunction
+
+    function bit chance(int percent);
+      return (next() % 100) < percent;
+    endfunction
+  endclass
+
+  // REGISTER FIELDS
+  function automatic bit [31:0] rw_mask(int offset);
+    case (offset)
+      AJG_REG_CTRL: return 32'h0000_0033;
+      AJG_REG_INT_ENABLE: return 32'h0000_007F;
+      AJG_REG_SRC0_BASE_LO, AJG_REG_SRC1_BASE_LO, AJG_REG_PLANE1_OFFSET: return 32'hFFFF_FFFF;
+      AJG_REG_SRC0_BASE_HI, AJG_REG_SRC1_BASE_HI: return 32'h0000_00FF;
+      AJG_REG_PITCH, AJG_REG_CADENCE_NUM, AJG_REG_CADENCE_DEN: return 32'h0000_FFFF;
+      AJG_REG_FMT: return 32'h0000_0007;
+      AJG_REG_LAYOUT: return 32'h0000_0001;
+      AJG_REG_ROT: return 32'h0000_0013;
+      AJG_REG_CSC_MODE: return 32'h0000_0003;
+      AJG_REG_BG_COLOR, AJG_REG_FILL_COLOR: return 32'h3FFF_FFFF;
+      AJG_REG_QOS_LEVEL: return 32'h0000_0FFF;
+      AJG_REG_QOS_WM: return 32'h0000_FFFF;
+      default:
+        if (offset >= AJG_REG_SRC_X && offset <= AJG_REG_LATCH_LINE) return 32'h0000_1FFF;
+        else return 32'h0;
+    endcase
+  endfunction
+
+  function automatic bit is_shadow(int offset);
+    return offset == AJG_REG_CTRL || (offset >= AJG_REG_SRC0_BASE_LO && offset <= AJG_REG_QOS_WM);
+  endfunction
+
+  function automatic bit is_mapped(int offset);
+    return offset <= AJG_REG_FRAME_COUNT || (offset >= AJG_REG_SRC0_BASE_LO && offset <= AJG_REG_QOS_WM);
+  endfunction
+
+  function automatic bit [31:0] field(const ref regfile_t regs, input int offset);
+    return regs[offset/4];
+  endfunction
+
+  // GEOMETRY
+  function automatic bit transposed(const ref regfile_t regs);
+    return regs[AJG_REG_ROT/4][0];
+  endfunction
+
+  function automatic int out_w(const ref regfile_t regs);
+    return transposed(regs) ? regs[AJG_REG_SRC_H/4] : regs[AJG_REG_SRC_W/4];
+  endfunction
+
+  function automatic int out_h(const ref regfile_t regs);
+    return transposed(regs) ? regs[AJG_REG_SRC_W/4] : regs[AJG_REG_SRC_H/4];
+  endfunction
+
+  function automatic longint base_addr(const ref regfile_t regs);
+    if (regs[AJG_REG_CTRL/4][AJG_CTRL_BUF_SEL])
+      return {regs[AJG_REG_SRC1_BASE_HI/4][7:0], regs[AJG_REG_SRC1_BASE_LO/4]};
+    return {regs[AJG_REG_SRC0_BASE_HI/4][7:0], regs[AJG_REG_SRC0_BASE_LO/4]};
+  endfunction
+
+  function automatic int element_bytes(int fmt, int plane);
+    if (plane == 1) return fmt == FMT_NV12 ? 2 : 4;
+    case (fmt)
+      FMT_RGB565: return 2;
+      FMT_NV12: return 1;
+      FMT_P010: return 2;
+      default: return 4;
+    endcase
+  endfunction
+
+  // Band index of window line v, on the source's 16-line grid
+  function automatic int band_skip(const ref regfile_t regs);
+    int rot = regs[AJG_REG_ROT/4][1:0];
+    bit mirror = regs[AJG_REG_ROT/4][AJG_ROT_MIRROR];
+    int src_x = regs[AJG_REG_SRC_X/4], src_y = regs[AJG_REG_SRC_Y/4];
+    int src_w = regs[AJG_REG_SRC_W/4], src_h = regs[AJG_REG_SRC_H/4];
+    int first;
+    bit rising;
+    case (rot)
+      0: begin first = src_y; rising = 1; end
+      1: begin first = mirror ? src_x + src_w - 1 : src_x; rising = !mirror; end
+      2: begin first = src_y + src_h - 1; rising = 0; end
+      default: begin first = mirror ? src_x : src_x + src_w - 1; rising = mirror; end
+    endcase
+    return rising ? first % 16 : 15 - first % 16;
+  endfunction
+
+  function automatic int band_of_line(const ref regfile_t regs, input int v);
+    return (v + band_skip(regs)) / 16;
+  endfunction
+
+  function automatic int first_line_of_band(const ref regfile_t regs, input int band);
+    int v = band * 16 - band_skip(regs);
+    return v < 0 ? 0 : v;
+  endfunction
+
+  // COMMIT CHECKS
+  function automatic bit [7:0] reject_cause(const ref regfile_t regs, input int max_line);
+    bit [7:0] cause = 0;
+    int ow = out_w(regs), oh = out_h(regs);
+    int win_x = regs[AJG_REG_WIN_X/4], win_y = regs[AJG_REG_WIN_Y/4];
+    int h_total = regs[AJG_REG_H_TOTAL/4], h_start = regs[AJG_REG_H_ACTIVE_START/4];
+    int h_active = regs[AJG_REG_H_ACTIVE/4];
+    int v_total = regs[AJG_REG_V_TOTAL/4], v_start = regs[AJG_REG_V_ACTIVE_START/4];
+    int v_active = regs[AJG_REG_V_ACTIVE/4];
+    int num = regs[AJG_REG_CADENCE_NUM/4], den = regs[AJG_REG_CADENCE_DEN/4];
+    int latch = regs[AJG_REG_LATCH_LINE/4], prefetch = regs[AJG_REG_PREFETCH_LINE/4];
+    int fmt = regs[AJG_REG_FMT/4];
+    bit tiled = regs[AJG_REG_LAYOUT/4][0];
+    longint base = base_addr(regs);
+    longint chroma = base + regs[AJG_REG_PLANE1_OFFSET/4];
+    longint base_align = tiled ? 4096 : 64;
+    int pitch_align = tiled ? 128 : 64;
+
+    if (ow % 2 != 0 || ow == 0 || ow > max_line) cause[AJG_CHECK_OUT_W] = 1;
+    if (oh == 0) cause[AJG_CHECK_OUT_H] = 1;
+    if (win_x % 2 != 0 || win_x + ow > h_active || win_y + oh > v_active) cause[AJG_CHECK_WINDOW] = 1;
+    if (latch < 1 || latch >= prefetch || prefetch >= v_start + win_y) cause[AJG_CHECK_LINES] = 1;
+    if (h_total % 2 != 0 || h_start % 2 != 0 || h_active % 2 != 0 || h_total < 128 || h_active < 2 ||
+        h_start + h_active > h_total || v_active < 1 || v_start + v_active > v_total ||
+        num < 1 || num > den)
+      cause[AJG_CHECK_TIMING] = 1;
+    if (fmt > FMT_P010) cause[AJG_CHECK_CODES] = 1;
+    if (base % base_align != 0 || (fmt >= FMT_NV12 && fmt <= FMT_P010 && chroma % base_align != 0) ||
+        regs[AJG_REG_PITCH/4] % pitch_align != 0)
+      cause[AJG_CHECK_ALIGN] = 1;
+    if (regs[AJG_REG_CTRL/4][AJG_CTRL_LOCK_MSB:AJG_CTRL_LOCK_LSB] == 2'd3) cause[AJG_CHECK_LOCK] = 1;
+    return cause;
+  endfunction
+
+  // FRAME TIMING
+  // Cycles from the frame's first cycle to slot k, ceil((k + 1) * DEN / NUM) - 1
+  function automatic longint slot_offset(const ref regfile_t regs, input longint k);
+    longint num = regs[AJG_REG_CADENCE_NUM/4], den = regs[AJG_REG_CADENCE_DEN/4];
+    return ((k + 1) * den + num - 1) / num - 1;
+  endfunction
+
+  function automatic longint line_offset(const ref regfile_t regs, input longint line);
+    longint half = regs[AJG_REG_H_TOTAL/4] / 2;
+    if (line == 0) return 0;
+    return slot_offset(regs, line * half - 1) + 1;
+  endfunction
+
+  // Frame line that holds a cycle, given relative to the frame's first cycle
+  function automatic int line_of_offset(const ref regfile_t regs, input longint offset);
+    int n = 0;
+    while (n + 1 < regs[AJG_REG_V_TOTAL/4] && line_offset(regs, n + 1) <= offset) n++;
+    return n;
+  endfunction
+
+  // DE of window pixel (u, v) relative to the frame's first cycle
+  function automatic longint window_de_offset(const ref regfile_t regs, input int u, input int v);
+    longint half = regs[AJG_REG_H_TOTAL/4] / 2;
+    longint line = regs[AJG_REG_V_ACTIVE_START/4] + regs[AJG_REG_WIN_Y/4] + v;
+    longint slot = (regs[AJG_REG_H_ACTIVE_START/4] + regs[AJG_REG_WIN_X/4] + u) / 2;
+    return slot_offset(regs, line * half + slot) + L_DEADLINE;
+  endfunction
+
+  function automatic longint frame_cycles(const ref regfile_t regs);
+    longint slots = longint'(regs[AJG_REG_V_TOTAL/4]) * (regs[AJG_REG_H_TOTAL/4] / 2);
+    return slot_offset(regs, slots - 1) + 1 + 4;
+  endfunction
+
+  // SOURCE ADDRESSES
+  // True when the 32-byte beat at addr lies in a block (LINEAR) or micro-tile
+  // (TILE32) that holds an element of the crop.
+  function automatic bit beat_needed(const ref regfile_t regs, input longint addr);
+    longint base = base_addr(regs);
+    int fmt = regs[AJG_REG_FMT/4];
+    bit tiled = regs[AJG_REG_LAYOUT/4][0];
+    longint pitch = regs[AJG_REG_PITCH/4];
+    bit two_plane = fmt == FMT_NV12 || fmt == FMT_P010;
+    longint chroma = base + regs[AJG_REG_PLANE1_OFFSET/4];
+    int plane = 0;
+    int bytes;
+    longint offset, x0, x1, y0, y1, bx0, bx1, by0, by1;
+    int sx = regs[AJG_REG_SRC_X/4], sy = regs[AJG_REG_SRC_Y/4];
+    int sw = regs[AJG_REG_SRC_W/4], sh = regs[AJG_REG_SRC_H/4];
+
+    if (pitch == 0 || sw == 0 || sh == 0) return 0;
+    x0 = sx;
+    x1 = sx + sw - 1;
+    y0 = sy;
+    y1 = sy + sh - 1;
+    offset = addr - base;
+    if (two_plane && addr >= chroma && chroma >= base) begin
+      plane = 1;
+      offset = addr - chroma;
+      x0 = x0 / 2;
+      x1 = x1 / 2;
+      y0 = y0 / 2;
+      y1 = y1 / 2;
+    end
+    if (offset < 0) return 0;
+    bytes = element_bytes(fmt, plane);
+
+    if (!tiled) begin
+      longint row = offset / pitch, column = offset % pitch;
+      by0 = row;
+      by1 = row;
+      bx0 = column / bytes;
+      bx1 = (column + 31) / bytes;
+    end else begin
+      longint strip = 32 * pitch;
+      longint tile_bytes = 1024 * bytes;
+      longint rest = offset % strip;
+      longint in_tile = rest % tile_bytes;
+      longint micro_row = in_tile / (128 * bytes);
+      longint micro_col = (in_tile % (128 * bytes)) / (16 * bytes);
+      bx0 = (rest / tile_bytes) * 32 + micro_col * 4;
+      by0 = (offset / strip) * 32 + micro_row * 4;
+      bx1 = bx0 + 3;
+      by1 = by0 + 3;
+    end
+    return bx1 >= x0 && bx0 <= x1 && by1 >= y0 && by0 <= y1;
+  endfunction
+
+endpackage

@@ -1,0 +1,882 @@
+// Test library, included in module tb.
+
+typedef struct {
+  frame_t    out;
+  int        min_slack;
+  int        first_slack;
+  bit [31:0] status;
+  bit [31:0] int_status;
+  bit [31:0] frame_crc;
+  bit [31:0] frame_count;
+} frame_report_t;
+
+localparam longint BUF0_BASE = 40'h01_0000_0000;
+localparam longint BUF1_BASE = 40'h01_0400_0000;
+
+ajg_rng test_rng;
+int frames_at_reset;
+bit seed_order;
+bit [31:0] int_sticky;  // INT_STATUS bits seen while waiting for FRAME_END
+
+// RESET AND CYCLES
+task automatic wait_cycles(int count);
+  repeat (count) @(posedge clk);
+endtask
+
+task automatic wait_until(longint target);
+  while (cycle < target) @(posedge clk);
+endtask
+
+// Holds rst_n low for the given cycles. The internal reset ends on the
+// second rising edge after release, so outputs stay low until then.
+task automatic reset_block(int cycles);
+  // Random start values are drawn after the events of time 0, so the
+  // reset edge has to come later to reach the asynchronous resets.
+  if ($time == 0) #1;
+  rst_n <= 0;
+  repeat (cycles) @(posedge clk);
+  rst_n <= 1;
+  quiet_until = cycle + 3;
+  frames_at_reset = mon.frames_closed;
+endtask
+
+// REGISTER ACCESS
+task automatic reg_write(int offset, bit [31:0] value);
+  apb.write(12'(offset), value);
+endtask
+
+task automatic reg_read(int offset, output bit [31:0] value);
+  logic [31:0] data;
+  apb.read(12'(offset), data);
+  value = data;
+endtask
+
+task automatic reg_expect(int offset, bit [31:0] mask, bit [31:0] want, string what);
+  bit [31:0] value;
+  reg_read(offset, value);
+  if ((value & mask) !== (want & mask))
+    tb_error($sformatf("%s: register 0x%03h reads 0x%08h, expected 0x%08h under mask 0x%08h", what, offset,
+                       value, want, mask));
+endtask
+
+// Writes every shadow register but CTRL from a register set
+task automatic program_regs(const ref regfile_t regs);
+  for (int offset = AJG_REG_SRC0_BASE_LO; offset <= AJG_REG_QOS_WM; offset += 4)
+    reg_write(offset, regs[offset/4]);
+endtask
+
+function automatic bit [31:0] ctrl_value(bit enable, bit buf_sel);
+  return {30'b0, buf_sel, enable};
+endfunction
+
+// Commits and checks STATUS against the predicted checks
+task automatic commit_expect(bit accept, string what);
+  bit [31:0] status;
+  reg_write(AJG_REG_COMMIT, 1);
+  reg_read(AJG_REG_STATUS, status);
+  if (mon.last_commit_rejected == accept)
+    tb_error($sformatf("%s: testbench predicts cause 0x%02h, test expected %s", what, mon.last_cause,
+                       accept ? "accept" : "reject"));
+  if (status[AJG_STATUS_COMMIT_REJECT] != !accept || status[AJG_STATUS_CAUSE_MSB:AJG_STATUS_CAUSE_LSB] != mon.last_cause)
+    tb_error($sformatf("%s: STATUS 0x%08h, expected COMMIT_REJECTED %0d REJECT_CAUSE 0x%02h", what, status, !accept,
+                       mon.last_cause));
+endtask
+
+// Writes the image of a register set into the buffer it selects. Only
+// while the block is stopped, because the model's settings are borrowed.
+task automatic fill_image(regfile_t regs, bit buf_sel, int seed);
+  regs[AJG_REG_CTRL/4][AJG_CTRL_BUF_SEL] = buf_sel;
+  ajg_model_set(AJG_REG_CTRL, regs[AJG_REG_CTRL/4]);
+  for (int offset = AJG_REG_SRC0_BASE_LO; offset <= AJG_REG_QOS_WM; offset += 4)
+    ajg_model_set(offset, regs[offset/4]);
+  ajg_model_fill_image(seed);
+  mon.apply_copy(active_regs);
+endtask
+
+// CONFIGURATIONS
+function automatic int pitch_for(int width, int bytes, bit tiled);
+  if (tiled) return ((width + 31) / 32 * 32 * bytes + 127) / 128 * 128;
+  return (width * bytes + 63) / 64 * 64;
+endfunction
+
+function automatic void set_source(ref regfile_t regs, input int fmt, bit tiled, int rot, bit mirror, int src_x,
+                                   int src_y, int src_w, int src_h);
+  regs[AJG_REG_FMT/4] = fmt;
+  regs[AJG_REG_LAYOUT/4] = tiled;
+  regs[AJG_REG_ROT/4] = rot | (mirror << AJG_ROT_MIRROR);
+  regs[AJG_REG_SRC_X/4] = src_x;
+  regs[AJG_REG_SRC_Y/4] = src_y;
+  regs[AJG_REG_SRC_W/4] = src_w;
+  regs[AJG_REG_SRC_H/4] = src_h;
+  regs[AJG_REG_PITCH/4] = pitch_for(src_x + src_w, element_bytes(fmt, 0), tiled);
+  regs[AJG_REG_SRC0_BASE_LO/4] = BUF0_BASE[31:0];
+  regs[AJG_REG_SRC0_BASE_HI/4] = BUF0_BASE[39:32];
+  regs[AJG_REG_SRC1_BASE_LO/4] = BUF1_BASE[31:0];
+  regs[AJG_REG_SRC1_BASE_HI/4] = BUF1_BASE[39:32];
+endfunction
+
+function automatic void set_timing(ref regfile_t regs, input int h_total, int h_start, int h_active, int v_total,
+                                   int v_start, int v_active, int num, int den, int prefetch, int latch);
+  regs[AJG_REG_H_TOTAL/4] = h_total;
+  regs[AJG_REG_H_ACTIVE_START/4] = h_start;
+  regs[AJG_REG_H_ACTIVE/4] = h_active;
+  regs[AJG_REG_V_TOTAL/4] = v_total;
+  regs[AJG_REG_V_ACTIVE_START/4] = v_start;
+  regs[AJG_REG_V_ACTIVE/4] = v_active;
+  regs[AJG_REG_CADENCE_NUM/4] = num;
+  regs[AJG_REG_CADENCE_DEN/4] = den;
+  regs[AJG_REG_PREFETCH_LINE/4] = prefetch;
+  regs[AJG_REG_LATCH_LINE/4] = latch;
+endfunction
+
+// 64 x 40 window of a 40 x 64 crop at 90 or 270 degrees, 320-pixel lines
+// at cadence 1/2 (320 cycles a line), first window line 30, prefetch 12.
+function automatic regfile_t small_config(int fmt, bit tiled, int rot, bit mirror);
+  regfile_t regs;
+  for (int i = 0; i < REG_WORDS; i++) regs[i] = 0;
+  set_source(regs, fmt, tiled, rot, mirror, 0, 0, rot % 2 ? 40 : 64, rot % 2 ? 64 : 40);
+  set_timing(regs, 320, 16, 160, 88, 24, 56, 1, 2, 12, 4);
+  regs[AJG_REG_WIN_X/4] = 20;
+  regs[AJG_REG_WIN_Y/4] = 6;
+  regs[AJG_REG_BG_COLOR/4] = 30'h0804_0201;
+  regs[AJG_REG_FILL_COLOR/4] = 30'h3FF0_0000;
+  regs[AJG_REG_QOS_LEVEL/4] = 12'h731;
+  regs[AJG_REG_QOS_WM/4] = 16'h0408;
+  return regs;
+endfunction
+
+// START AND FRAMES
+task automatic init_bench(int seed, longint limit);
+  test_rng = new(64'(seed) * 64'd1000003 + 17);
+  mem.seed(64'(seed));
+  mem.clear_settings();
+  cycle_limit = limit;
+  ajg_mem_clear();
+  ajg_model_reset();
+  reset_block(4);
+  @(posedge clk);
+  @(posedge clk);
+endtask
+
+task automatic start_block(const ref regfile_t regs, input bit [31:0] int_enable = 0);
+  program_regs(regs);
+  reg_write(AJG_REG_CTRL, regs[AJG_REG_CTRL/4] & 32'h32);
+  reg_write(AJG_REG_INT_ENABLE, int_enable);
+  commit_expect(1, "start");
+  reg_write(AJG_REG_CTRL, (regs[AJG_REG_CTRL/4] & 32'h32) | 1);
+endtask
+
+// Waits for the next frame to leave, then reads the per-frame registers
+task automatic next_frame(output frame_report_t report, input bit expect_fail = 0);
+  bit [31:0] int_status = 0;
+  int target = mon.frames_closed + 1;
+  longint give_up;
+
+  while (mon.frames_closed < target) @(posedge clk);
+  report.out = mon.frames[target - 1];
+
+  // FRAME_END follows the frame end, which can be up to a frame after the
+  // last pair when the active area ends early.
+  give_up = cycle + frame_cycles(active_regs) + 64;
+  do begin
+    reg_read(AJG_REG_INT_STATUS, int_status);
+  end while (!int_status[AJG_INT_FRAME_END] && cycle < give_up);
+  if (!int_status[AJG_INT_FRAME_END])
+    tb_error($sformatf("frame %0d: INT_STATUS.FRAME_END not set within a frame of the last pair", target - 1));
+  int_sticky |= int_status;
+  report.int_status = int_status;
+  reg_write(AJG_REG_INT_STATUS, 1 << AJG_INT_FRAME_END);
+  reg_read(AJG_REG_FRAME_CRC, report.frame_crc);
+  begin
+    bit [31:0] value;
+    reg_read(AJG_REG_MIN_SLACK, value);
+    report.min_slack = int'($signed(value[15:0]));
+    reg_read(AJG_REG_FIRST_SLACK, value);
+    report.first_slack = int'($signed(value[15:0]));
+  end
+  reg_read(AJG_REG_STATUS, report.status);
+  reg_read(AJG_REG_FRAME_COUNT, report.frame_count);
+
+  $display("[%0d] frame %0d: MIN_SLACK %0d FIRST_SLACK %0d FRAME_CRC 0x%08h STATUS 0x%08h", cycle, target - 1,
+           report.min_slack, report.first_slack, report.frame_crc, report.status);
+  if (report.frame_crc != report.out.crc_seen)
+    tb_error($sformatf("frame %0d: FRAME_CRC 0x%08h, output CRC 0x%08h", target - 1, report.frame_crc,
+                       report.out.crc_seen));
+  if (report.frame_count != 32'(target - frames_at_reset))
+    tb_error($sformatf("frame %0d: FRAME_COUNT %0d, expected %0d", target - 1, report.frame_count,
+                       target - frames_at_reset));
+  if (!expect_fail && (report.out.fill || report.status[AJG_STATUS_FRAME_FAILED]))
+    tb_error($sformatf("frame %0d: failed (fill %0d, STATUS 0x%08h)", target - 1, report.out.fill, report.status));
+  if (report.status[AJG_STATUS_ACTIVE_BUF] != active_regs[AJG_REG_CTRL/4][AJG_CTRL_BUF_SEL])
+    tb_error($sformatf("frame %0d: STATUS.ACTIVE_BUF %0d, expected %0d", target - 1,
+                       report.status[AJG_STATUS_ACTIVE_BUF], active_regs[AJG_REG_CTRL/4][AJG_CTRL_BUF_SEL]));
+endtask
+
+task automatic clean_frames(int count);
+  frame_report_t report;
+  repeat (count) next_frame(report);
+endtask
+
+// Waits until the generator has scheduled frame number `index` (counted
+// from the first) and returns its first cycle.
+task automatic frame_start(int index, output longint first);
+  while (mon.frames_started <= index) @(posedge clk);
+  first = mon.frame_first;
+endtask
+
+function automatic longint latch_cycle_of(longint first);
+  return first + line_offset(active_regs, active_regs[AJG_REG_LATCH_LINE/4]);
+endfunction
+
+task automatic poll_idle(int limit);
+  bit [31:0] status;
+  int polls = 0;
+  do begin
+    reg_read(AJG_REG_STATUS, status);
+    polls++;
+  end while (!status[AJG_STATUS_IDLE] && polls < limit);
+  if (!status[AJG_STATUS_IDLE]) tb_error($sformatf("STATUS.IDLE not set after %0d polls", limit));
+endtask
+
+// Band 0 beats: every 32-byte beat that holds an element of band 0
+function automatic void band0_blocks(const ref regfile_t regs, ref longint blocks[$]);
+  int rot = regs[AJG_REG_ROT/4][1:0];
+  bit mirror = regs[AJG_REG_ROT/4][AJG_ROT_MIRROR];
+  int src_x = regs[AJG_REG_SRC_X/4], src_y = regs[AJG_REG_SRC_Y/4];
+  int src_w = regs[AJG_REG_SRC_W/4], src_h = regs[AJG_REG_SRC_H/4];
+  int fmt = regs[AJG_REG_FMT/4];
+  int bytes = element_bytes(fmt, 0);
+  bit tiled = regs[AJG_REG_LAYOUT/4][0];
+  longint pitch = regs[AJG_REG_PITCH/4];
+  longint base = base_addr(regs);
+  bit along_x = rot % 2 == 1;
+  int low = along_x ? src_x : src_y;
+  int high = along_x ? src_x + src_w - 1 : src_y + src_h - 1;
+  bit rising = rot == 0 || (rot == 1 && !mirror) || (rot == 3 && mirror);
+  int first = rising ? low : high;
+  int band_low = first / 16 * 16 > low ? first / 16 * 16 : low;
+  int band_high = first / 16 * 16 + 15 < high ? first / 16 * 16 + 15 : high;
+  bit seen[longint];
+
+  blocks.delete();
+  for (int y = src_y; y < src_y + src_h; y++)
+    for (int x = src_x; x < src_x + src_w; x++) begin
+      int coord = along_x ? x : y;
+      longint addr;
+      if (coord < band_low || coord > band_high) continue;
+      if (!tiled) addr = base + y * pitch + x * bytes;
+      else
+        addr = base + (y / 32) * 32 * pitch + (x / 32) * 1024 * bytes + ((y % 32) / 4) * 128 * bytes +
+               ((x % 32) / 4) * 16 * bytes + (y % 4) * 4 * bytes + (x % 4) * bytes;
+      addr = addr / 32 * 32;
+      if (!seen.exists(addr)) begin
+        seen[addr] = 1;
+        blocks.push_back(addr);
+      end
+    end
+endfunction
+
+function automatic longint element_address(const ref regfile_t regs, input int x, input int y);
+  int bytes = element_bytes(regs[AJG_REG_FMT/4], 0);
+  longint pitch = regs[AJG_REG_PITCH/4];
+  if (!regs[AJG_REG_LAYOUT/4][0]) return base_addr(regs) + y * pitch + x * bytes;
+  return base_addr(regs) + (y / 32) * 32 * pitch + (x / 32) * 1024 * bytes + ((y % 32) / 4) * 128 * bytes +
+         ((x % 32) / 4) * 16 * bytes + (y % 4) * 4 * bytes + (x % 4) * bytes;
+endfunction
+
+// TESTS
+task automatic test_rot_small(int seed, int rot, bit mirror, bit tiled);
+  regfile_t regs;
+  init_bench(seed, 400_000);
+  mem.lat_min = 20;
+  mem.lat_max = 120;
+  mem.steal_pct = 30;
+  mem.arready_pct = 70;
+  regs = small_config(FMT_ARGB8888, tiled, rot, mirror);
+  fill_image(regs, 0, seed);
+  start_block(regs);
+  clean_frames(3);
+endtask
+
+// One eye frame: 2160 x 2160 at 90 degrees on 2200 x 2250 at cadence 33/50
+task automatic test_eye(int seed, bit tiled, int src_x);
+  regfile_t regs;
+  frame_report_t report;
+  if (MAX_LINE < 2160) begin
+    tb_error($sformatf("eye tests need MAX_LINE 2160, built with %0d", MAX_LINE));
+    return;
+  end
+  init_bench(seed, 4_200_000);
+  mem.lat_min = 200;
+  mem.lat_max = tiled ? 1500 : 700;
+  mem.steal_pct = 60;
+  mem.arready_pct = 100;
+  for (int i = 0; i < REG_WORDS; i++) regs[i] = 0;
+  set_source(regs, FMT_ARGB8888, tiled, 1, 0, src_x, 0, 2160, 2160);
+  set_timing(regs, 2200, 20, 2160, 2250, 42, 2160, 33, 50, 42 - 16, 10);
+  regs[AJG_REG_BG_COLOR/4] = 30'h0000_0040;
+  regs[AJG_REG_FILL_COLOR/4] = 30'h3FF0_03FF;
+  regs[AJG_REG_QOS_LEVEL/4] = 12'hF84;
+  regs[AJG_REG_QOS_WM/4] = 16'h0410;
+  fill_image(regs, 0, seed);
+  $display("eye: SRC_X %0d, %s, latency %0d to %0d, %0d%% of R cycles stolen", src_x, tiled ? "TILE32" : "LINEAR",
+           mem.lat_min, mem.lat_max, mem.steal_pct);
+  start_block(regs);
+  next_frame(report);
+  $display("eye result: MIN_SLACK %0d lines, FIRST_SLACK %0d lines, delay %0d to %0d cycles, %0d reads, peak %0d outstanding",
+           report.min_slack, report.first_slack, report.out.delay_min, report.out.delay_max, mem.bursts_seen,
+           mem.max_total);
+  if (report.int_status[AJG_INT_UNDERFLOW]) tb_error("eye frame: INT_STATUS.UNDERFLOW set");
+
+  // Informational: the slack registers again once the frame has ended at E
+  begin
+    longint next_first;
+    bit [31:0] min_late, first_late;
+    frame_start(1, next_first);
+    reg_read(AJG_REG_MIN_SLACK, min_late);
+    reg_read(AJG_REG_FIRST_SLACK, first_late);
+    $display("eye: after E, MIN_SLACK %0d FIRST_SLACK %0d", $signed(min_late[15:0]), $signed(first_late[15:0]));
+  end
+  if (report.first_slack < 4) tb_error($sformatf("eye frame: FIRST_SLACK %0d below 4", report.first_slack));
+endtask
+
+// Page flips with COMMIT at T - 1, at T and earlier, T being the latch
+task automatic test_flip(int seed);
+  regfile_t regs;
+  frame_report_t report;
+  longint first, latch;
+  bit [31:0] status;
+
+  init_bench(seed, 600_000);
+  mem.lat_min = 20;
+  mem.lat_max = 80;
+  mem.steal_pct = 20;
+  regs = small_config(FMT_ARGB8888, 1, 1, 0);
+  fill_image(regs, 0, seed);
+  fill_image(regs, 1, seed + 1000);
+  start_block(regs);
+  next_frame(report);
+
+  // frame 1: COMMIT completes at T - 1, applied in this frame
+  frame_start(1, first);
+  latch = latch_cycle_of(first);
+  reg_write(AJG_REG_CTRL, ctrl_value(1, 1));
+  apb.write_at(AJG_REG_COMMIT, 1, latch - 1);
+  wait_until(latch + 2);
+  reg_expect(AJG_REG_STATUS, 32'h3, 32'h1, "COMMIT at T - 1");
+  next_frame(report);
+  if (report.out.crc_seen != report.out.crc_model || active_regs[AJG_REG_CTRL/4][1] != 1)
+    tb_error("frame 1 did not show buffer 1");
+
+  // frame 2: COMMIT completes at T, waits for frame 3
+  frame_start(2, first);
+  latch = latch_cycle_of(first);
+  reg_write(AJG_REG_CTRL, ctrl_value(1, 0));
+  apb.write_at(AJG_REG_COMMIT, 1, latch);
+  wait_until(latch + 2);
+  reg_expect(AJG_REG_STATUS, 32'h3, 32'h3, "COMMIT at T");
+  next_frame(report);
+  if (active_regs[AJG_REG_CTRL/4][1] != 1) tb_error("frame 2 did not keep buffer 1");
+  next_frame(report);
+  if (active_regs[AJG_REG_CTRL/4][1] != 0) tb_error("frame 3 did not show buffer 0");
+
+  // frame 4: COMMIT early in frame 3, BUF_SEL written after it at T - 1
+  reg_write(AJG_REG_CTRL, ctrl_value(1, 1));
+  frame_start(4, first);
+  reg_write(AJG_REG_COMMIT, 1);
+  latch = latch_cycle_of(first);
+  apb.write_at(AJG_REG_CTRL, ctrl_value(1, 0), latch - 1);
+  next_frame(report);
+  if (active_regs[AJG_REG_CTRL/4][1] != 0) tb_error("frame 4: write after COMMIT at T - 1 not applied");
+
+  // frame 5: COMMIT early, BUF_SEL written at T is not applied
+  frame_start(5, first);
+  reg_write(AJG_REG_COMMIT, 1);
+  latch = latch_cycle_of(first);
+  apb.write_at(AJG_REG_CTRL, ctrl_value(1, 1), latch);
+  wait_until(latch + 2);
+  reg_expect(AJG_REG_STATUS, 32'h3, 32'h0, "write at T");
+  next_frame(report);
+  next_frame(report);
+  if (active_regs[AJG_REG_CTRL/4][1] != 0) tb_error("frame 6: shadow write at T reached the active copy");
+endtask
+
+task automatic test_commit_checks(int seed);
+  regfile_t good, bad;
+  bit [31:0] value;
+  frame_report_t report;
+  longint first, latch;
+  int rise;
+
+  init_bench(seed, 400_000);
+
+  // register basics
+  reg_expect(AJG_REG_ID, 32'hFFFF_FFFF, {AJG_ID_MAGIC, AJG_ID_VERSION}, "ID");
+  reg_expect(AJG_REG_CAPS, 32'h0000_FFFF, 32'(MAX_LINE), "CAPS");
+  reg_expect(AJG_REG_STATUS, 32'hFFFF_FFFF, 32'h8, "STATUS after reset");
+  for (int i = 0; i < 4; i++) begin
+    int offsets[4] = '{12'h03C, 12'h0B8, 12'h100, 12'hFFC};
+    logic [31:0] data;
+    apb.read(12'(offsets[i]), data, 1);
+    if (data !== 0) tb_error($sformatf("unmapped 0x%03h reads 0x%08h", offsets[i], data));
+    apb.write(12'(offsets[i]), 32'hFFFF_FFFF, 1);
+  end
+  apb.write(AJG_REG_ID, 32'h0, 0);
+  reg_expect(AJG_REG_ID, 32'hFFFF_FFFF, {AJG_ID_MAGIC, AJG_ID_VERSION}, "ID after write");
+  reg_write(AJG_REG_SRC_X, 32'hFFFF_FFFF);
+  reg_expect(AJG_REG_SRC_X, 32'hFFFF_FFFF, 32'h1FFF, "SRC_X width");
+  reg_write(AJG_REG_PLANE1_OFFSET, 32'h1122_3344);
+  apb.write(AJG_REG_PLANE1_OFFSET, 32'hAABB_CCDD, 0, 4'b0101);
+  reg_expect(AJG_REG_PLANE1_OFFSET, 32'hFFFF_FFFF, 32'h11BB_33DD, "PSTRB");
+
+  // every cause alone, while stopped
+  good = small_config(FMT_ARGB8888, 0, 1, 0);
+  fill_image(good, 0, seed);
+  for (int check = 0; check < AJG_CHECKS; check++) begin
+    bad = good;
+    case (check)
+      AJG_CHECK_OUT_W: bad[AJG_REG_SRC_H/4] = 63;
+      AJG_CHECK_OUT_H: bad[AJG_REG_SRC_W/4] = 0;
+      AJG_CHECK_WINDOW: bad[AJG_REG_WIN_X/4] = 21;
+      AJG_CHECK_LINES: bad[AJG_REG_PREFETCH_LINE/4] = 30;
+      AJG_CHECK_TIMING: bad[AJG_REG_CADENCE_NUM/4] = 3;
+      AJG_CHECK_CODES: bad[AJG_REG_FMT/4] = 5;
+      AJG_CHECK_ALIGN: bad[AJG_REG_PITCH/4] = 32;
+      AJG_CHECK_LOCK: bad[AJG_REG_CTRL/4] = 32'h30;
+      default: ;
+    endcase
+    program_regs(bad);
+    reg_write(AJG_REG_CTRL, bad[AJG_REG_CTRL/4]);
+    commit_expect(0, $sformatf("check %0d", check));
+    if (mon.last_cause != 8'(1 << check))
+      tb_error($sformatf("check %0d: testbench predicts cause 0x%02h", check, mon.last_cause));
+    reg_expect(AJG_REG_INT_STATUS, 1 << AJG_INT_COMMIT_REJECT, 1 << AJG_INT_COMMIT_REJECT, "COMMIT_REJECT set");
+    reg_write(AJG_REG_INT_STATUS, 1 << AJG_INT_COMMIT_REJECT);
+    reg_expect(AJG_REG_INT_STATUS, 1 << AJG_INT_COMMIT_REJECT, 0, "COMMIT_REJECT cleared");
+    reg_expect(AJG_REG_STATUS, 1 << AJG_STATUS_COMMIT_PENDING, 0, "no commit pending");
+  end
+
+  // more line checks
+  bad = good;
+  bad[AJG_REG_LATCH_LINE/4] = bad[AJG_REG_PREFETCH_LINE/4];
+  program_regs(bad);
+  reg_write(AJG_REG_CTRL, 0);
+  commit_expect(0, "LATCH_LINE = PREFETCH_LINE");
+  bad = good;
+  bad[AJG_REG_LATCH_LINE/4] = 0;
+  program_regs(bad);
+  commit_expect(0, "LATCH_LINE = 0");
+  bad = good;
+  bad[AJG_REG_SRC1_BASE_LO/4] = 32'h40;
+  bad[AJG_REG_CTRL/4] = 32'h2;
+  bad[AJG_REG_LAYOUT/4] = 1;
+  bad[AJG_REG_PITCH/4] = 256;
+  program_regs(bad);
+  reg_write(AJG_REG_CTRL, 32'h2);
+  commit_expect(0, "TILE32 base on a 64-byte boundary");
+
+  // a good commit clears the rejection
+  start_block(good, 1 << AJG_INT_LATCHED);
+  reg_expect(AJG_REG_STATUS, 32'h00FF_0004, 0, "accepted commit clears REJECT");
+  next_frame(report);
+
+  // a rejected commit while running leaves a pending one in place
+  frame_start(1, first);
+  bad = good;
+  bad[AJG_REG_FMT/4] = 7;
+  reg_write(AJG_REG_COMMIT, 1);
+  reg_write(AJG_REG_FMT, 7);
+  commit_expect(0, "reject while pending");
+  reg_expect(AJG_REG_STATUS, 1 << AJG_STATUS_COMMIT_PENDING, 1 << AJG_STATUS_COMMIT_PENDING, "pending kept");
+  reg_write(AJG_REG_FMT, FMT_ARGB8888);
+  next_frame(report);
+
+  // new LATCH_LINE and PREFETCH_LINE before the active latch line
+  frame_start(2, first);
+  latch = latch_cycle_of(first);
+  reg_write(AJG_REG_INT_STATUS, 32'h7F);
+  reg_write(AJG_REG_LATCH_LINE, 1);
+  reg_write(AJG_REG_PREFETCH_LINE, 2);
+  irq_rises.delete();
+  commit_expect(1, "lines before the active latch");
+  wait_until(latch + 4);
+  if (irq_rises.size() != 1 || irq_rises[0] != latch + 1)
+    tb_error($sformatf("LATCHED interrupt %s, expected in cycle %0d (old latch line)",
+                       irq_rises.size() ? $sformatf("in cycle %0d", irq_rises[0]) : "missing", latch + 1));
+  reg_write(AJG_REG_INT_STATUS, 1 << AJG_INT_LATCHED);
+  commit_expect(1, "commit for the next latch");
+  next_frame(report);
+  frame_start(3, first);
+  irq_rises.delete();
+  latch = latch_cycle_of(first);
+  wait_until(latch + 4);
+  if (irq_rises.size() != 1 || irq_rises[0] != latch + 1)
+    tb_error($sformatf("LATCHED interrupt %s, expected in cycle %0d (line 1)",
+                       irq_rises.size() ? $sformatf("in cycle %0d", irq_rises[0]) : "missing", latch + 1));
+  next_frame(report);
+endtask
+
+// Band 0 completes one cycle before its deadline, in it, and one cycle
+// after it. Its data is complete BAND_COMPLETE cycles after the R handshake
+// of its last beat.
+task automatic test_deadline_edge(int seed);
+  regfile_t regs;
+  frame_report_t report;
+  longint first, deadline, blocks[$];
+  bit [31:0] count;
+  int underflows = 0;
+
+  init_bench(seed, 400_000);
+  mem.lat_min = 10;
+  mem.lat_max = 30;
+  regs = small_config(FMT_ARGB8888, 0, 1, 0);
+  fill_image(regs, 0, seed);
+  start_block(regs);
+  mon.fill_allowed = 1;
+  next_frame(report);
+  band0_blocks(regs, blocks);
+
+  for (int delta = -1; delta <= 1; delta++) begin
+    bit late;
+    int want_fill_x = regs[AJG_REG_WIN_X/4], want_fill_y = regs[AJG_REG_WIN_Y/4];
+    frame_start(2 + delta, first);
+    deadline = first + window_de_offset(active_regs, 0, 0) - L_DEADLINE;
+    mem.watch_blocks(blocks, deadline - BAND_COMPLETE + delta);
+    next_frame(report, 1);
+    late = mem.held_done + BAND_COMPLETE > deadline;
+    $display("deadline_edge: band 0 last beat in cycle %0d, deadline %0d (%0d), DE %0d", mem.held_done, deadline,
+             mem.held_done - deadline, deadline + L_DEADLINE);
+    if (mem.held_done != deadline - BAND_COMPLETE + delta)
+      $display("deadline_edge: held beat accepted %0d cycles after its release",
+               mem.held_done - deadline + BAND_COMPLETE - delta);
+    if (mem.held_done < 0) tb_error("deadline_edge: the watched beat was never sent");
+    if (!late) begin
+      if (report.out.fill || report.int_status[AJG_INT_UNDERFLOW] || report.status[AJG_STATUS_FRAME_FAILED])
+        tb_error($sformatf("deadline %0d: band 0 in time but the frame failed", mem.held_done - deadline));
+      if (report.first_slack != active_regs[AJG_REG_V_ACTIVE_START/4] + active_regs[AJG_REG_WIN_Y/4] -
+                                line_of_offset(active_regs, mem.held_done + BAND_COMPLETE - first))
+        tb_error($sformatf("deadline %0d: FIRST_SLACK %0d, expected %0d", mem.held_done - deadline,
+                           report.first_slack, active_regs[AJG_REG_V_ACTIVE_START/4] +
+                           active_regs[AJG_REG_WIN_Y/4] - line_of_offset(active_regs, mem.held_done + BAND_COMPLETE - first)));
+    end else begin
+      underflows++;
+      if (!report.out.fill || report.out.fill_x != want_fill_x || report.out.fill_y != want_fill_y)
+        tb_error($sformatf("deadline %0d: fill from (%0d, %0d), expected from (%0d, %0d)", mem.held_done - deadline,
+                           report.out.fill ? report.out.fill_x : -1, report.out.fill ? report.out.fill_y : -1,
+                           want_fill_x, want_fill_y));
+      if (!report.int_status[AJG_INT_UNDERFLOW] || !report.status[AJG_STATUS_FRAME_FAILED])
+        tb_error($sformatf("deadline %0d: UNDERFLOW or FRAME_FAILED not set", mem.held_done - deadline));
+      if (report.first_slack != -1 || report.min_slack != -1)
+        tb_error($sformatf("deadline %0d: slacks %0d %0d, expected -1", mem.held_done - deadline,
+                           report.min_slack, report.first_slack));
+      reg_write(AJG_REG_INT_STATUS, 1 << AJG_INT_UNDERFLOW);
+    end
+  end
+  reg_read(AJG_REG_UNDERFLOW_COUNT, count);
+  if (count[15:0] != underflows) tb_error($sformatf("UNDERFLOW_COUNT %0d, expected %0d", count[15:0], underflows));
+  mon.fill_allowed = 0;
+  next_frame(report);
+endtask
+
+// ARREADY held low while ENABLE is cleared, then released
+task automatic test_arready_hold(int seed);
+  regfile_t regs;
+  frame_report_t report;
+  longint first;
+  bit [31:0] status;
+
+  init_bench(seed, 400_000);
+  regs = small_config(FMT_ARGB8888, 1, 1, 0);
+  fill_image(regs, 0, seed);
+  start_block(regs, 1 << AJG_INT_IDLE);
+  next_frame(report);
+
+  frame_start(1, first);
+  wait_until(first + line_offset(active_regs, active_regs[AJG_REG_PREFETCH_LINE/4]) + 40);
+  mem.arready_hold = 1;
+  while (axi_arvalid !== 1'b1) @(posedge clk);
+  wait_cycles(20);
+  reg_write(AJG_REG_CTRL, ctrl_value(0, 0));
+  mon.fill_allowed = 1;
+  next_frame(report, 1);
+  wait_cycles(200);
+  if (axi_arvalid !== 1'b1) tb_error("ARVALID dropped while ARREADY is held");
+  reg_read(AJG_REG_STATUS, status);
+  if (status[AJG_STATUS_IDLE]) tb_error("STATUS.IDLE set with a read held on AR");
+  if (irq === 1'b1) tb_error("IDLE interrupt with a read held on AR");
+  mem.arready_hold = 0;
+  poll_idle(200);
+  reg_expect(AJG_REG_INT_STATUS, 1 << AJG_INT_IDLE, 1 << AJG_INT_IDLE, "INT_STATUS.IDLE");
+  if (irq !== 1'b1) tb_error("irq low with INT_STATUS.IDLE enabled and set");
+  reg_write(AJG_REG_INT_STATUS, 32'h7F);
+  mon.fill_allowed = 0;
+  reg_write(AJG_REG_CTRL, ctrl_value(1, 0));
+  clean_frames(2);
+endtask
+
+// SLVERR in the middle of band 2 with reads outstanding
+task automatic test_axi_error(int seed, bit tiled);
+  regfile_t regs;
+  frame_report_t report;
+  longint first, addr;
+  bit [31:0] value;
+  int band = 2;
+  int column, row, want_y;
+
+  init_bench(seed, 400_000);
+  mem.lat_min = 60;
+  mem.lat_max = 300;
+  mem.steal_pct = 20;
+  regs = small_config(FMT_ARGB8888, tiled, 1, 0);
+  fill_image(regs, 0, seed);
+  start_block(regs, 1 << AJG_INT_AXI_ERROR);
+  next_frame(report);
+
+  column = regs[AJG_REG_SRC_X/4] / 16 * 16 + band * 16;
+  row = regs[AJG_REG_SRC_Y/4] + regs[AJG_REG_SRC_H/4] / 2;
+  addr = element_address(regs, column, row) / 32 * 32;
+  want_y = regs[AJG_REG_WIN_Y/4] + first_line_of_band(regs, band);
+  frame_start(1, first);
+  mem.err_ranges.push_back('{addr, addr + 32, RESP_SLVERR});
+  mon.fill_allowed = 1;
+  irq_rises.delete();
+  next_frame(report, 1);
+  mem.err_ranges.delete();
+  $display("axi_error: SLVERR beat at 0x%010h in cycle %0d, burst 0x%010h, %0d reads outstanding", addr,
+           mem.first_err_cycle, mem.first_err_addr, mem.err_outstanding);
+  if (mem.err_outstanding < 2) tb_error("axi_error: no other read outstanding at the error beat");
+  if (mem.first_err_cycle < 0) tb_error("axi_error: the error block was never read");
+  if (!report.out.fill || report.out.fill_x != regs[AJG_REG_WIN_X/4] || report.out.fill_y != want_y)
+    tb_error($sformatf("axi_error: fill from (%0d, %0d), expected from (%0d, %0d)",
+                       report.out.fill ? report.out.fill_x : -1, report.out.fill ? report.out.fill_y : -1,
+                       regs[AJG_REG_WIN_X/4], want_y));
+  if (!report.int_status[AJG_INT_AXI_ERROR] || report.int_status[AJG_INT_UNDERFLOW])
+    tb_error($sformatf("axi_error: INT_STATUS 0x%02h", report.int_status));
+  if (!report.status[AJG_STATUS_FRAME_FAILED]) tb_error("axi_error: STATUS.FRAME_FAILED clear");
+  if (irq_rises.size() == 0 || irq_rises[0] <= mem.first_err_cycle)
+    tb_error("axi_error: no interrupt after the error beat");
+  reg_expect(AJG_REG_ERR_INFO, 32'h8000_FF03, 32'h8000_0000 | (band << 8) | RESP_SLVERR, "ERR_INFO");
+  reg_expect(AJG_REG_ERR_ADDR_LO, 32'hFFFF_FFFF, mem.first_err_addr[31:0], "ERR_ADDR_LO");
+  reg_expect(AJG_REG_ERR_ADDR_HI, 32'hFFFF_FFFF, 32'(mem.first_err_addr[39:32]), "ERR_ADDR_HI");
+  reg_expect(AJG_REG_UNDERFLOW_COUNT, 32'hFFFF, 0, "no underflow counted");
+  reg_write(AJG_REG_ERR_INFO, 32'h8000_0000);
+  reg_expect(AJG_REG_ERR_INFO, 32'h8000_0000, 0, "ERR_INFO.VALID cleared");
+  reg_write(AJG_REG_INT_STATUS, 32'h7F);
+  mon.fill_allowed = 0;
+  next_frame(report);
+  if (report.status[AJG_STATUS_FRAME_FAILED]) tb_error("axi_error: FRAME_FAILED after a clean frame");
+  reg_expect(AJG_REG_ERR_INFO, 32'h8000_0000, 0, "no error after recovery");
+endtask
+
+// ENABLE cleared in mid-frame, idle, enabled again; then cleared and set
+// within one frame
+task automatic test_disable(int seed);
+  regfile_t regs;
+  frame_report_t report;
+  longint first, when;
+
+  init_bench(seed, 600_000);
+  mem.lat_min = 20;
+  mem.lat_max = 200;
+  mem.steal_pct = 30;
+  regs = small_config(FMT_ARGB8888, 0, 3, 1);
+  fill_image(regs, 0, seed);
+  start_block(regs, 1 << AJG_INT_IDLE);
+  next_frame(report);
+
+  frame_start(1, first);
+  when = first + window_de_offset(active_regs, 10, 20) - 5;
+  apb.write_at(AJG_REG_CTRL, ctrl_value(0, 0), when);
+  mon.fill_allowed = 1;
+  next_frame(report, 1);
+  if (report.out.fill_de != when + 2 && report.out.fill_de != when + 3)
+    tb_error($sformatf("disable: first fill DE %0d, write in %0d", report.out.fill_de, when));
+  poll_idle(400);
+  reg_expect(AJG_REG_INT_STATUS, 1 << AJG_INT_IDLE, 1 << AJG_INT_IDLE, "INT_STATUS.IDLE");
+  reg_write(AJG_REG_INT_STATUS, 32'h7F);
+  wait_cycles(500);
+  mon.fill_allowed = 0;
+  reg_write(AJG_REG_CTRL, ctrl_value(1, 0));
+  clean_frames(2);
+
+  frame_start(4, first);
+  when = first + window_de_offset(active_regs, 0, 5) + 1;
+  apb.write_at(AJG_REG_CTRL, ctrl_value(0, 0), when);
+  mon.fill_allowed = 1;
+  wait_cycles(2000);
+  reg_write(AJG_REG_CTRL, ctrl_value(1, 0));
+  next_frame(report, 1);
+  mon.fill_allowed = 0;
+  clean_frames(2);
+endtask
+
+// Reset of the block and the memory together in mid-frame
+task automatic test_reset_midtraffic(int seed);
+  regfile_t regs;
+  frame_report_t report;
+  longint first, release_cycle;
+  logic [31:0] data;
+
+  init_bench(seed, 400_000);
+  mem.lat_min = 40;
+  mem.lat_max = 200;
+  mem.steal_pct = 30;
+  regs = small_config(FMT_ARGB8888, 1, 3, 0);
+  fill_image(regs, 0, seed);
+  start_block(regs);
+  next_frame(report);
+
+  frame_start(1, first);
+  wait_until(first + window_de_offset(active_regs, 30, 12) + test_rng.range(0, 400));
+  for (int i = 0; i < 20000 && mem.total_outstanding < 4; i++) @(posedge clk);
+  if (mem.total_outstanding == 0) tb_error("reset_midtraffic: no read outstanding at reset");
+  $display("[%0d] reset with %0d reads outstanding", cycle, mem.total_outstanding);
+  rst_n <= 0;
+  wait_cycles(3);
+
+  // access phase from the cycle before release; rst_n rises in cycle k
+  release_cycle = cycle + 3;
+  fork
+    apb.read_through_reset(AJG_REG_STATUS, data, 16);
+    begin
+      wait_until(release_cycle - 1);
+      rst_n <= 1;
+      quiet_until = release_cycle + 2;
+      frames_at_reset = mon.frames_closed;
+    end
+  join
+  if (apb.last_done != release_cycle + 2)
+    tb_error($sformatf("APB read through reset completed in cycle %0d, expected %0d", apb.last_done,
+                       release_cycle + 2));
+  if (data !== 32'h8) tb_error($sformatf("STATUS after reset 0x%08h, expected 0x00000008", data));
+
+  start_block(regs);
+  clean_frames(2);
+endtask
+
+// Random crops, windows, orientations and layouts, two settings a seed,
+// the second committed while running
+function automatic regfile_t random_config(int fmt_set, int rot_set, int index);
+  regfile_t regs;
+  int rot, fmt, out_w, out_h, src_w, src_h;
+  bit mirror, tiled;
+  for (int i = 0; i < REG_WORDS; i++) regs[i] = 0;
+  // the two settings of a seed take both angles of the set, in random order
+  rot = (rot_set == 0 ? 1 : 0) + 2 * ((index + (seed_order ? 1 : 0)) % 2);
+  case (fmt_set)
+    0: fmt = FMT_ARGB8888;
+    default: fmt = test_rng.chance(50) ? FMT_RGB565 : FMT_ARGB2101010;
+  endcase
+  mirror = test_rng.chance(50);
+  tiled = test_rng.chance(50);
+  out_w = 2 * test_rng.range(4, 60);
+  out_h = test_rng.range(5, 70);
+  if (out_h % 16 == 0) out_h++;
+  src_w = rot % 2 ? out_h : out_w;
+  src_h = rot % 2 ? out_w : out_h;
+  set_source(regs, fmt, tiled, rot, mirror, test_rng.range(0, 45), test_rng.range(0, 45), src_w, src_h);
+  regs[AJG_REG_BG_COLOR/4] = test_rng.next() & 32'h3FFF_FFFF;
+  regs[AJG_REG_FILL_COLOR/4] = regs[AJG_REG_BG_COLOR/4] ^ 32'h2AAA_AAAA;
+  regs[AJG_REG_QOS_LEVEL/4] = test_rng.next() & 32'hFFF;
+  regs[AJG_REG_QOS_WM/4] = 16'h0306;
+  regs[AJG_REG_WIN_X/4] = 2 * test_rng.range(0, 20);
+  regs[AJG_REG_WIN_Y/4] = test_rng.range(0, 9);
+  return regs;
+endfunction
+
+task automatic test_random(int seed, int fmt_set, int rot_set);
+  regfile_t first_regs, second_regs;
+  int h_active, v_active, v_start, latch, cadence, h_total;
+  longint first;
+  int nums[3] = '{1, 3, 1};
+  int dens[3] = '{2, 5, 3};
+
+  init_bench(seed, 1_500_000);
+  mem.lat_min = test_rng.range(10, 40);
+  mem.lat_max = mem.lat_min + test_rng.range(0, 200);
+  mem.steal_pct = test_rng.range(0, 50);
+  mem.arready_pct = test_rng.range(50, 100);
+  seed_order = test_rng.chance(50);
+  first_regs = random_config(fmt_set, rot_set, 0);
+  second_regs = random_config(fmt_set, rot_set, 1);
+
+  // timing that holds both windows
+  h_active = 0;
+  v_active = 0;
+  for (int i = 0; i < 2; i++) begin
+    regfile_t regs = i == 0 ? first_regs : second_regs;
+    int w = regs[AJG_REG_WIN_X/4] + out_w(regs), h = regs[AJG_REG_WIN_Y/4] + out_h(regs);
+    if (w > h_active) h_active = w;
+    if (h > v_active) v_active = h;
+  end
+  h_active = h_active + 2 * test_rng.range(0, 8);
+  v_active = v_active + test_rng.range(0, 4);
+  h_total = 2 * test_rng.range(2 * h_active / 2 + 40, 3 * h_active / 2 + 64);
+  if (h_total < 128) h_total = 128;
+  v_start = test_rng.range(20, 28);
+  latch = test_rng.range(1, 4);
+  cadence = test_rng.range(0, 2);
+  for (int i = 0; i < 2; i++) begin
+    regfile_t regs = i == 0 ? first_regs : second_regs;
+    int first_line = v_start + regs[AJG_REG_WIN_Y/4];
+    set_timing(regs, h_total, 2 * test_rng.range(0, 8), h_active, v_start + v_active + test_rng.range(2, 10),
+               v_start, v_active, nums[cadence], dens[cadence], test_rng.range(latch + 1, first_line - 10), latch);
+    if (i == 0) first_regs = regs;
+    else second_regs = regs;
+  end
+  for (int offset = AJG_REG_H_TOTAL; offset <= AJG_REG_LATCH_LINE; offset += 4)
+    if (offset != AJG_REG_PREFETCH_LINE) second_regs[offset/4] = first_regs[offset/4];
+
+  $display("random: ROT %0d MIRROR %0d FMT %0d %s crop (%0d, %0d) %0d x %0d window (%0d, %0d), then ROT %0d MIRROR %0d FMT %0d %s crop (%0d, %0d) %0d x %0d window (%0d, %0d); H_TOTAL %0d cadence %0d/%0d",
+           first_regs[AJG_REG_ROT/4][1:0], first_regs[AJG_REG_ROT/4][4], first_regs[AJG_REG_FMT/4],
+           first_regs[AJG_REG_LAYOUT/4] ? "TILE32" : "LINEAR", first_regs[AJG_REG_SRC_X/4],
+           first_regs[AJG_REG_SRC_Y/4], first_regs[AJG_REG_SRC_W/4], first_regs[AJG_REG_SRC_H/4],
+           first_regs[AJG_REG_WIN_X/4], first_regs[AJG_REG_WIN_Y/4], second_regs[AJG_REG_ROT/4][1:0],
+           second_regs[AJG_REG_ROT/4][4], second_regs[AJG_REG_FMT/4], second_regs[AJG_REG_LAYOUT/4] ? "TILE32" : "LINEAR",
+           second_regs[AJG_REG_SRC_X/4], second_regs[AJG_REG_SRC_Y/4], second_regs[AJG_REG_SRC_W/4],
+           second_regs[AJG_REG_SRC_H/4], second_regs[AJG_REG_WIN_X/4], second_regs[AJG_REG_WIN_Y/4], h_total,
+           nums[cadence], dens[cadence]);
+
+  second_regs[AJG_REG_CTRL/4] = 32'h2;
+  fill_image(first_regs, 0, seed);
+  fill_image(second_regs, 1, seed + 7);
+  start_block(first_regs);
+  clean_frames(1);
+  frame_start(1, first);
+  program_regs(second_regs);
+  reg_write(AJG_REG_CTRL, ctrl_value(1, 1));
+  commit_expect(1, "second setting");
+  clean_frames(3);
+endtask
+
+// DISPATCH
+task automatic run_test(string name, int seed);
+  int src_x = 0;
+  case (name)
+    "eye_rot90_tile32_argb_x3": src_x = 3;
+    "eye_rot90_tile32_argb_x24": src_x = 24;
+    default: ;
+  endcase
+  void'($value$plusargs("SRC_X=%d", src_x));
+  case (name)
+    "eye_rot90_tile32_argb", "eye_rot90_tile32_argb_x3", "eye_rot90_tile32_argb_x24": test_eye(seed, 1, src_x);
+    "eye_rot90_linear_argb": test_eye(seed, 0, src_x);
+    "rot90_small_linear": test_rot_small(seed, 1, 0, 0);
+    "rot90_small_tile32": test_rot_small(seed, 1, 0, 1);
+    "rot270_mirror_small_linear": test_rot_small(seed, 3, 1, 0);
+    "rot270_mirror_small_tile32": test_rot_small(seed, 3, 1, 1);
+    "flip_at_latch_edge": test_flip(seed);
+    "commit_checks": test_commit_checks(seed);
+    "deadline_edge": test_deadline_edge(seed);
+    "arready_hold": test_arready_hold(seed);
+    "axi_error": test_axi_error(seed, 0);
+    "axi_error_tile32": test_axi_error(seed, 1);
+    "disable_midframe": test_disable(seed);
+    "reset_midtraffic": test_reset_midtraffic(seed);
+    "random_small": test_random(seed, 0, 0);
+    "random_small_formats": test_random(seed, 1, 0);
+    "random_small_rot0_180": test_random(seed, 0, 1);
+    default: tb_error($sformatf("no test named %s", name));
+  endcase
+  wait_cycles(10);
+endtask
