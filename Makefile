@@ -1,0 +1,67 @@
+# Ajuga-DPU build and test entry points
+
+SHELL := /bin/bash
+ROOT  := $(abspath .)
+BUILD := $(ROOT)/build
+JOBS  ?= $(shell nproc)
+
+include tools/tools.mk
+include model/model.mk
+include syn/syn.mk
+
+RTL_F := rtl/ajg.f
+CHK_F := rtl/checkers/ajg_chk.f
+TB_F  := dv/tb.f
+REGRESS_LIST := dv/tests/regress.list
+
+TEST ?= rot90_small
+SEED ?= 1
+LIST_MAX_LINE := $(shell awk -v t=$(TEST) '$$1 == t {print $$3; exit}' $(REGRESS_LIST) 2>/dev/null)
+MAX_LINE ?= $(if $(LIST_MAX_LINE),$(LIST_MAX_LINE),512)
+PLUSARGS ?=
+
+LINT_SIZES := 2160 512
+
+.PHONY: all check tool-check lint elab test unit regress model model-check clean
+
+all: check
+
+check: lint elab model-check regress
+
+# TOOLS
+tool-check:
+	@$(tool_versions)
+
+# LINT
+lint:
+	@set -e; for n in $(LINT_SIZES); do \
+	  echo "lint: verilator MAX_LINE=$$n"; \
+	  verilator --lint-only -Wall -F $(RTL_F) --top-module ajg_top -GMAX_LINE=$$n; \
+	  echo "lint: slang MAX_LINE=$$n"; \
+	  slang -q -F $(RTL_F) --top ajg_top -G MAX_LINE=$$n; \
+	done
+
+# ELABORATION
+elab:
+	@set -e; mkdir -p $(BUILD)/elab; for n in $(LINT_SIZES); do \
+	  echo "elab: MAX_LINE=$$n"; \
+	  $(call elab_run,$(RTL_F),ajg_top,MAX_LINE=$$n) > $(BUILD)/elab/elab_$$n.log 2>&1 \
+	    || { cat $(BUILD)/elab/elab_$$n.log; exit 1; }; \
+	  if grep -E '^(Warning|Error)' $(BUILD)/elab/elab_$$n.log; then exit 1; fi; \
+	done
+
+# SIMULATION
+test: $(MODEL_SRCS)
+	@mkdir -p $(BUILD)/sim
+	$(call sim_run,$(RTL_F) $(CHK_F) $(TB_F),$(MODEL_SRCS),tb,$(SEED),MAX_LINE=$(MAX_LINE),+TEST=$(TEST) +SEED=$(SEED) $(PLUSARGS))
+
+unit:
+	@$(MAKE) -s -C dv/unit/$(UNIT) test SEEDS="$(SEED)" && echo "PASS $(UNIT)"
+
+regress:
+	@scripts/regress.sh $(REGRESS_LIST) $(JOBS)
+
+model: $(MODEL_BIN)
+
+clean:
+	rm -rf $(BUILD) $(MODEL_BIN)

@@ -1,0 +1,109 @@
+Design review
+=============
+
+The plan was reviewed before any RTL was written by reviewers who had only
+the requirements and the plan. They worked concrete cases through it and
+reported faults they could show. A second reading of the plan later added
+three cases. Every row below held against the plan, and the plan and the
+specification were changed as shown. The last column names the test or run
+that covers the row. A row whose test is not yet in the regression says so,
+and the gap is listed in the known issues.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - failing case
+     - severity
+     - fix
+     - covered by
+   * - NV12 or P010 at ROT 90 over 2,160 rows with a chroma line stride of
+       1,082 words: two words of different lines land on the same sub-bank
+       and address, and one write silently overwrites the other
+     - high
+     - every region's line stride is a multiple of 8 (1,088 words for a
+       half-width region), and the mapping proof covers shared locations as
+       well as port conflicts
+     - not yet written: the mapping proof and full-size NV12 and P010 ROT 90
+       tests come with the two-plane formats
+   * - LATCH_LINE equal to PREFETCH_LINE with a page flip: the walker reads
+       the old active copy in the latch cycle and fetches band 0 from the
+       old buffer while STATUS shows the new one
+     - high
+     - the commit check requires LATCH_LINE < PREFETCH_LINE
+     - commit_checks, flip_at_latch_edge
+   * - active latch at line 60, new settings with latch 40 and prefetch 50
+       committed at line 20: applied at line 60, line 50 has passed, and
+       prefetch never fires, so the whole frame is fill
+     - high
+     - prefetch fires on the first line at or after PREFETCH_LINE that
+       follows the latch, once a frame, and late deadlines follow the
+       ordinary underflow rules
+     - commit_checks (commit with lines before the active latch line)
+   * - LATCH_LINE 0 with the active area ending on the last line: the last
+       pixels of a frame are still in the output pipeline when the format
+       and colors change
+     - medium
+     - the commit check requires LATCH_LINE >= 1 and H_TOTAL >= 128 pixels,
+       so a line is longer than the output delay
+     - commit_checks; a test with the active area on the last line is not
+       yet written
+   * - ENABLE cleared, or an AXI error, while a read waits on AR with
+       ARREADY low and the counts at zero: the bank goes free and IDLE
+       rises with a read still to issue, whose beats later land in the next
+       frame's first band
+     - high
+     - a bank's count rises when the read master takes the request from the
+       walker, IDLE includes held requests, and a request taken is always
+       issued and drained
+     - arready_hold, axi_error
+   * - master reset or disabled: an unlocked slave holds at its frame end
+       for a pulse that never comes, and its panel stops
+     - high
+     - a slave holds only after it has seen a pulse, for at most one frame
+       time, and otherwise runs free
+     - not yet written: the lock tests need the second instance in the
+       testbench
+   * - ROT 90 TILE32 with the crop origin off the 4-column grid: two reads
+       per slab double the tag pressure and the first band misses its
+       4-line target; the LINEAR budget assumed out-of-order return per ID
+     - high
+     - bands sit on the source's 16-line grid with short first and last
+       bands, and new reads go to the ID whose newest read is oldest
+     - eye_rot90_tile32_argb at SRC_X 0, 3 and 24; eye_rot90_linear_argb
+   * - a band completing 1 to 3 cycles before the first window slot: the
+       reader cannot get the first pair into its FIFO in time, and a stale
+       pair goes out with no underflow flag
+     - high
+     - the deadline is L = 16 cycles before the first window slot, and a
+       pop from an empty FIFO also fails the frame
+     - deadline_edge
+   * - every test at the eye timing: two full frames take 7.5 M cycles, far
+       past the ten-minute CI aim
+     - medium
+     - functional tests use small timings on the MAX_LINE 512 build, and
+       only the eye-frame measurements run at full size, in parallel
+     - CI run time in the README
+   * - disable while a read is presented on AR and a second, already taken
+       by the read master, waits behind it: if disable dropped the second,
+       its bank count would never reach zero and the next frame would hang,
+       or its ring slot would match the next read's data
+     - high
+     - disable stops only the walker, and the read master issues and
+       drains every request it has taken
+     - arready_hold
+   * - LINEAR at ROT 90 with SRC_X 15 at the eye timing: band 0 is one
+       column but still takes one read per row, so it takes nearly a full
+       band time, and band 1 misses its deadline 17 lines after prefetch
+     - high
+     - the specification's programming notes require prefetch lead plus
+       first band height of at least 25 lines for LINEAR at the eye timing
+     - not yet written: a full-size LINEAR test at SRC_X 15
+   * - a commit made while the block is disabled cannot take effect before
+       the first frame, which then starts with the old line length and
+       cadence, or never starts after reset
+     - high
+     - while the timing generator is stopped an accepted commit is applied
+       at once, and the generator starts only once a commit has been
+       applied
+     - reenable, reset_midtraffic

@@ -1,0 +1,23 @@
+# Ajuga-DPU constraints, ASAP7 units (ps)
+
+set clk_period 2222
+create_clock -name clk -period $clk_period [get_ports clk]
+set_clock_uncertainty 50 [get_clocks clk]
+
+# I/O BUDGET
+# The APB, AXI, pixel and frame-lock ports meet registers on both sides, so a
+# fifth of the period is left to the neighbour and a small hold margin is
+# asked for.
+set io_max [expr {$clk_period * 0.2}]
+set io_min 20
+set_input_delay  -max $io_max -clock clk [all_inputs -no_clocks]
+set_input_delay  -min $io_min -clock clk [all_inputs -no_clocks]
+set_output_delay -max $io_max -clock clk [all_outputs]
+set_output_delay -min $io_min -clock clk [all_outputs]
+
+# RESET
+# rst_n only reaches the reset synchronizer, whose first stage is allowed to
+# go metastable.
+set_false_path -from [get_ports rst_n]
+
+set_load 5 [all_outputs]
