@@ -344,7 +344,8 @@ frame's latch. The active copy takes the shadow values that stand in cycle
 ``T``, so a shadow write that completes in ``T - 1`` or earlier is applied,
 including writes made after the COMMIT, and a write in ``T`` or later is
 not. From cycle ``T + 1`` the new values are active, COMMIT_PENDING is clear
-and INT_STATUS.LATCHED is set. STATUS.ACTIVE_BUF shows the BUF_SEL of the
+and INT_STATUS.LATCHED is set. The cadence alone acts a cycle later, from
+cycle ``T + 2``. STATUS.ACTIVE_BUF shows the BUF_SEL of the
 active copy.
 
 While the timing generator is stopped (STATUS.RUNNING low), an accepted

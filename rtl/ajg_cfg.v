@@ -96,7 +96,7 @@ module ajg_cfg (
   localparam TILE_PITCH_W = 7;
   localparam BAND_SUM_W = AJG_BAND_W + SKIP_W;
   localparam ACTIVE_W = LOCK_W + 1 + AJG_ADDR_W + AJG_OFFSET_W + AJG_PITCH_W + FMT_W + 1 + ROT_W + 1 + 1
-      + CSC_W + 16 * AJG_COORD_W + SKIP_W + AJG_BAND_W + 2 * AJG_CAD_W + 2 * AJG_COLOR_W
+      + CSC_W + 16 * AJG_COORD_W + SKIP_W + 2 * AJG_CAD_W + 2 * AJG_COLOR_W
       + QOS_LEVEL_W + QOS_WM_W;
   localparam [CAPS_W-1:0] CAPS_MAX_LINE = MAX_LINE[CAPS_W-1:0];
 
@@ -445,7 +445,6 @@ module ajg_cfg (
   reg [AJG_COORD_W-1:0] cfg_staged_out_w_q;
   reg [AJG_COORD_W-1:0] cfg_staged_out_h_q;
   reg [SKIP_W-1:0] cfg_staged_band_skip_q;
-  reg [AJG_BAND_W-1:0] cfg_staged_band_last_q;
 
   wire [AJG_ADDR_W-1:0] cfg_base_d = cfg_shadow_buf_sel_d ?
       {cfg_shadow_src1_hi_d, cfg_shadow_src1_lo_d} : {cfg_shadow_src0_hi_d, cfg_shadow_src0_lo_d};
@@ -464,12 +463,6 @@ module ajg_cfg (
   wire [SKIP_W-1:0] cfg_band_far_d = cfg_band_origin_d + cfg_band_size_d - 1'b1;
   wire [SKIP_W-1:0] cfg_band_skip_d = cfg_band_rising_d ? cfg_band_origin_d : ~cfg_band_far_d;
 
-  // Low bits are the line within the last band and are dropped.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [BAND_SUM_W-1:0] cfg_band_span_d = cfg_out_h_d[BAND_SUM_W-1:0]
-      + {{(BAND_SUM_W - SKIP_W) {1'b0}}, cfg_band_skip_d} - 1'b1;
-  /* verilator lint_on UNUSEDSIGNAL */
-
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cfg_staged_base_q       <= {AJG_ADDR_W{1'b0}};
@@ -477,14 +470,12 @@ module ajg_cfg (
       cfg_staged_out_w_q      <= {AJG_COORD_W{1'b0}};
       cfg_staged_out_h_q      <= {AJG_COORD_W{1'b0}};
       cfg_staged_band_skip_q  <= {SKIP_W{1'b0}};
-      cfg_staged_band_last_q  <= {AJG_BAND_W{1'b0}};
     end else begin
       cfg_staged_base_q       <= cfg_base_d;
       cfg_staged_transposed_q <= cfg_transposed_d;
       cfg_staged_out_w_q      <= cfg_out_w_d;
       cfg_staged_out_h_q      <= cfg_out_h_d;
       cfg_staged_band_skip_q  <= cfg_band_skip_d;
-      cfg_staged_band_last_q  <= cfg_band_span_d[BAND_SUM_W-1:SKIP_W];
     end
   end
 
@@ -557,7 +548,6 @@ module ajg_cfg (
     cfg_staged_out_w_q,
     cfg_staged_out_h_q,
     cfg_staged_band_skip_q,
-    cfg_staged_band_last_q,
     cfg_shadow_h_total_q,
     cfg_shadow_h_active_start_q,
     cfg_shadow_h_active_q,
@@ -621,7 +611,6 @@ module ajg_cfg (
     cfg_out_w,
     cfg_out_h,
     cfg_band_skip,
-    cfg_band_last,
     cfg_h_total,
     cfg_h_active_start,
     cfg_h_active,
@@ -641,6 +630,25 @@ module ajg_cfg (
     cfg_qos_wm1
   } = cfg_active_q;
 
+  // LAST BAND
+  // Taken from the active copy a cycle after it changes, which keeps the add off the APB write
+  // path. Nothing reads it before prefetch, which is at least a line after the latch.
+  reg [AJG_BAND_W-1:0] cfg_band_last_q;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [BAND_SUM_W-1:0] cfg_band_span = cfg_out_h[BAND_SUM_W-1:0]
+      + {{(BAND_SUM_W - SKIP_W) {1'b0}}, cfg_band_skip} - 1'b1;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cfg_band_last_q <= {AJG_BAND_W{1'b0}};
+    end else begin
+      cfg_band_last_q <= cfg_band_span[BAND_SUM_W-1:SKIP_W];
+    end
+  end
+
+  assign cfg_band_last = cfg_band_last_q;
   assign cfg_enable = cfg_enable_q;
   assign cfg_valid = cfg_valid_q;
 

@@ -205,17 +205,35 @@ module ajg_tgen (
   wire tgen_start = (tgen_state_q == TGEN_STOP) && cfg_enable && cfg_valid;
 
   // CADENCE
-  // The slot test and its look-ahead each use one three-input sum, so the
-  // live cadence applies from the cycle in which the active copy changes.
-  wire [TGEN_ACC_W-1:0] tgen_acc_ext = {3'b000, tgen_acc_q};
+  // The cadence differences are registered, so the slot test and its
+  // look-ahead are each one two-input sum. A new cadence therefore takes
+  // effect a cycle after the rest of the active copy.
   wire [TGEN_ACC_W-1:0] tgen_num_ext = {3'b000, cfg_cadence_num};
   wire [TGEN_ACC_W-1:0] tgen_den_ext = {3'b000, cfg_cadence_den};
-  wire [TGEN_ACC_W-1:0] tgen_acc_over = tgen_acc_ext + tgen_num_ext - tgen_den_ext;
-  wire [AJG_CAD_W-1:0] tgen_acc_sum = tgen_acc_q + cfg_cadence_num;
-  wire [TGEN_ACC_W-1:0] tgen_ahead_idle = tgen_acc_ext + {tgen_num_ext[TGEN_ACC_W-2:0], 1'b0}
-      - tgen_den_ext;
-  wire [TGEN_ACC_W-1:0] tgen_ahead_slot = tgen_acc_ext + {tgen_num_ext[TGEN_ACC_W-2:0], 1'b0}
-      - {tgen_den_ext[TGEN_ACC_W-2:0], 1'b0};
+  reg [AJG_CAD_W-1:0] tgen_cad_num_q;
+  reg [TGEN_ACC_W-1:0] tgen_cad_over_q;  // NUM - DEN
+  reg [TGEN_ACC_W-1:0] tgen_cad_idle_q;  // 2 NUM - DEN
+  reg [TGEN_ACC_W-1:0] tgen_cad_slot_q;  // 2 NUM - 2 DEN
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tgen_cad_num_q  <= {AJG_CAD_W{1'b0}};
+      tgen_cad_over_q <= {TGEN_ACC_W{1'b0}};
+      tgen_cad_idle_q <= {TGEN_ACC_W{1'b0}};
+      tgen_cad_slot_q <= {TGEN_ACC_W{1'b0}};
+    end else begin
+      tgen_cad_num_q <= cfg_cadence_num;
+      tgen_cad_over_q <= tgen_num_ext - tgen_den_ext;
+      tgen_cad_idle_q <= {tgen_num_ext[TGEN_ACC_W-2:0], 1'b0} - tgen_den_ext;
+      tgen_cad_slot_q <= {tgen_num_ext[TGEN_ACC_W-2:0], 1'b0} - {tgen_den_ext[TGEN_ACC_W-2:0], 1'b0};
+    end
+  end
+
+  wire [TGEN_ACC_W-1:0] tgen_acc_ext = {3'b000, tgen_acc_q};
+  wire [TGEN_ACC_W-1:0] tgen_acc_over = tgen_acc_ext + tgen_cad_over_q;
+  wire [AJG_CAD_W-1:0] tgen_acc_sum = tgen_acc_q + tgen_cad_num_q;
+  wire [TGEN_ACC_W-1:0] tgen_ahead_idle = tgen_acc_ext + tgen_cad_idle_q;
+  wire [TGEN_ACC_W-1:0] tgen_ahead_slot = tgen_acc_ext + tgen_cad_slot_q;
   wire tgen_slot = tgen_run && !tgen_acc_over[TGEN_ACC_W-1];
   wire tgen_slot_ahead = tgen_slot ? !tgen_ahead_slot[TGEN_ACC_W-1]
                                    : !tgen_ahead_idle[TGEN_ACC_W-1];

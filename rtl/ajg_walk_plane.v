@@ -32,7 +32,8 @@ module ajg_walk_plane (
 
   localparam OFFSET_W = 32;  // base bits 30:0 plus the byte offset in the surface
   localparam BASE_LOW_W = OFFSET_W - 1;
-  localparam PRODUCT_W = AJG_COORD_W + AJG_PITCH_W;
+  localparam MUL_LO_W = 7;  // the row count is multiplied in two halves
+  localparam MUL_HI_W = AJG_COORD_W - MUL_LO_W;
   localparam BEAT_LOG2 = 5;
   localparam TILE_LOG2 = 5;
   localparam MICRO_LOG2 = 2;
@@ -41,6 +42,7 @@ module ajg_walk_plane (
   localparam SLAB_INDEX_W = AJG_COORD_W - MICRO_LOG2;
   localparam TILE_BEAT_W = 4;  // beat index inside a micro-tile row of a tile
   localparam [2:0] LAST_SLAB_OF_TILE = 3'd7;
+  localparam [2:0] NEXT_TO_LAST_SLAB = 3'd6;
   localparam [AJG_COORD_W-1:0] TILE_SIZE = 13'd32;
   localparam [AJG_COORD_W-1:0] MICRO_SIZE = 13'd4;
   localparam [AJG_COORD_W-1:0] ROW_STEP = 13'd1;
@@ -74,9 +76,9 @@ module ajg_walk_plane (
   reg [AJG_COORD_W-1:0] walk_band_hi_f1;
   reg [AJG_COORD_W-1:0] walk_cross_lo_f1;  // crop edges across the band
   reg [AJG_COORD_W-1:0] walk_cross_hi_f1;
-  reg [OFFSET_W-1:0] walk_slab_step_f1;
   reg [OFFSET_W-1:0] walk_tile_row_step_f1;
   reg [OFFSET_W-1:0] walk_tile_step_f1;
+  reg [OFFSET_W-1:0] walk_line_step_f1;  // next row or next slab within the tile
 
   wire [AJG_COORD_W-1:0] walk_src_right = walk_plane_src_x + walk_plane_src_w - 1'b1;
   wire [AJG_COORD_W-1:0] walk_src_bottom = walk_plane_src_y + walk_plane_src_h - 1'b1;
@@ -88,18 +90,18 @@ module ajg_walk_plane (
       walk_band_hi_f1       <= {AJG_COORD_W{1'b0}};
       walk_cross_lo_f1      <= {AJG_COORD_W{1'b0}};
       walk_cross_hi_f1      <= {AJG_COORD_W{1'b0}};
-      walk_slab_step_f1     <= {OFFSET_W{1'b0}};
       walk_tile_row_step_f1 <= {OFFSET_W{1'b0}};
       walk_tile_step_f1     <= {OFFSET_W{1'b0}};
+      walk_line_step_f1     <= {OFFSET_W{1'b0}};
     end else begin
       walk_band_lo_f1       <= walk_plane_transposed ? walk_plane_src_x : walk_plane_src_y;
       walk_band_hi_f1       <= walk_plane_transposed ? walk_src_right : walk_src_bottom;
       walk_cross_lo_f1      <= walk_plane_transposed ? walk_plane_src_y : walk_plane_src_x;
       walk_cross_hi_f1      <= walk_plane_transposed ? walk_src_bottom : walk_src_right;
-      walk_slab_step_f1     <= 32'd128 << walk_plane_bpp_log2;
       // From the last slab of a tile row to the first of the next one.
       walk_tile_row_step_f1 <= (walk_pitch_wide << TILE_LOG2) - (32'd896 << walk_plane_bpp_log2);
       walk_tile_step_f1     <= 32'd1024 << walk_plane_bpp_log2;
+      walk_line_step_f1     <= walk_plane_tiled ? 32'd128 << walk_plane_bpp_log2 : walk_pitch_wide;
     end
   end
 
@@ -176,7 +178,9 @@ module ajg_walk_plane (
   end
 
   // RUN SHAPES AND ROW PRODUCT
-  reg [PRODUCT_W-1:0] walk_row_product_s3;  // rows (LINEAR) or tile rows (TILE32) times PITCH
+  // Rows (LINEAR) or tile rows (TILE32) times PITCH, as two partial products
+  reg [MUL_LO_W+AJG_PITCH_W-1:0] walk_product_lo_s3;
+  reg [MUL_HI_W+AJG_PITCH_W-1:0] walk_product_hi_s3;
   reg [OFFSET_W-1:0] walk_base_col_s3;
   reg [AJG_COORD_W-1:0] walk_lines_m1_s3;
   reg [TILE_INDEX_W-1:0] walk_tiles_m1_s3;
@@ -232,7 +236,8 @@ module ajg_walk_plane (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      walk_row_product_s3     <= {PRODUCT_W{1'b0}};
+      walk_product_lo_s3      <= {(MUL_LO_W + AJG_PITCH_W) {1'b0}};
+      walk_product_hi_s3      <= {(MUL_HI_W + AJG_PITCH_W) {1'b0}};
       walk_base_col_s3        <= {OFFSET_W{1'b0}};
       walk_lines_m1_s3        <= {AJG_COORD_W{1'b0}};
       walk_tiles_m1_s3        <= {TILE_INDEX_W{1'b0}};
@@ -247,7 +252,8 @@ module ajg_walk_plane (
       walk_y_first_s3         <= {AJG_COORD_W{1'b0}};
       walk_slab_phase_s3      <= 3'd0;
     end else begin
-      walk_row_product_s3 <= walk_mul_rows_s2 * walk_plane_pitch;
+      walk_product_lo_s3 <= walk_mul_rows_s2[MUL_LO_W-1:0] * walk_plane_pitch;
+      walk_product_hi_s3 <= walk_mul_rows_s2[AJG_COORD_W-1:MUL_LO_W] * walk_plane_pitch;
       walk_base_col_s3 <= {1'b0, walk_plane_base_low} + walk_col_part;
       walk_lines_m1_s3 <= walk_plane_tiled ?
           {2'b00, walk_slab_last_s2 - walk_slab_first_s2} : walk_row_last_s2 - walk_row_first_s2;
@@ -269,15 +275,22 @@ module ajg_walk_plane (
   end
 
   // FIRST LINE OFFSET
-  reg  [OFFSET_W-1:0] walk_line_init_s4;
+  reg [OFFSET_W-1:0] walk_line_init_s4;
 
-  wire [OFFSET_W-1:0] walk_product_wide = {{(OFFSET_W - PRODUCT_W) {1'b0}}, walk_row_product_s3};
+  wire [OFFSET_W-1:0] walk_product_lo_wide = {
+    {(OFFSET_W - MUL_LO_W - AJG_PITCH_W) {1'b0}}, walk_product_lo_s3
+  };
+  wire [OFFSET_W-1:0] walk_product_hi_wide = {
+    {(OFFSET_W - MUL_HI_W - AJG_PITCH_W) {1'b0}}, walk_product_hi_s3
+  } << MUL_LO_W;
+  wire [OFFSET_W-1:0] walk_line_lo = walk_plane_tiled ? walk_product_lo_wide << TILE_LOG2 :
+      walk_product_lo_wide;
+  wire [OFFSET_W-1:0] walk_line_hi = walk_plane_tiled ? walk_product_hi_wide << TILE_LOG2 :
+      walk_product_hi_wide;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) walk_line_init_s4 <= {OFFSET_W{1'b0}};
-    else
-      walk_line_init_s4 <= (walk_plane_tiled ? walk_product_wide << TILE_LOG2 : walk_product_wide) +
-          walk_base_col_s3;
+    else walk_line_init_s4 <= walk_line_hi + walk_line_lo + walk_base_col_s3;
   end
 
   // RUN ITERATOR
@@ -294,8 +307,10 @@ module ajg_walk_plane (
   wire walk_it_tail = walk_it_tiles_left_q == {TILE_INDEX_W{1'b0}};
   wire walk_it_line_end = walk_it_lines_left_q == {AJG_COORD_W{1'b0}};
   wire walk_it_take = walk_it_valid_q && walk_run_ready;
-  wire [OFFSET_W-1:0] walk_it_line_step = !walk_plane_tiled ? walk_pitch_wide :
-      walk_it_phase_q == LAST_SLAB_OF_TILE ? walk_tile_row_step_f1 : walk_slab_step_f1;
+  // The step choice is registered with the slab phase to keep it off the offset adder.
+  reg walk_it_row_step_q;
+  wire [OFFSET_W-1:0] walk_it_line_step = walk_it_row_step_q ? walk_tile_row_step_f1 :
+      walk_line_step_f1;
   wire [OFFSET_W-1:0] walk_it_line_next = walk_it_line_off_q + walk_it_line_step;
 
   always @(posedge clk or negedge rst_n) begin
@@ -308,6 +323,7 @@ module ajg_walk_plane (
       walk_it_tile_x_q     <= {AJG_COORD_W{1'b0}};
       walk_it_y_q          <= {AJG_COORD_W{1'b0}};
       walk_it_phase_q      <= 3'd0;
+      walk_it_row_step_q   <= 1'b0;
       walk_it_head_q       <= 1'b0;
     end else if (walk_plane_flush) begin
       walk_it_valid_q <= 1'b0;
@@ -320,6 +336,7 @@ module ajg_walk_plane (
       walk_it_tile_x_q     <= walk_tile_x_first_s3;
       walk_it_y_q          <= walk_y_first_s3;
       walk_it_phase_q      <= walk_slab_phase_s3;
+      walk_it_row_step_q   <= walk_plane_tiled && (walk_slab_phase_s3 == LAST_SLAB_OF_TILE);
       walk_it_head_q       <= 1'b1;
     end else if (walk_it_take) begin
       if (!walk_it_tail) begin
@@ -335,6 +352,7 @@ module ajg_walk_plane (
         walk_it_tile_x_q     <= walk_tile_x_first_s3;
         walk_it_y_q          <= walk_it_y_q + (walk_plane_tiled ? MICRO_SIZE : ROW_STEP);
         walk_it_phase_q      <= walk_it_phase_q + 1'b1;
+        walk_it_row_step_q   <= walk_plane_tiled && (walk_it_phase_q == NEXT_TO_LAST_SLAB);
         walk_it_head_q       <= 1'b1;
       end else begin
         walk_it_valid_q <= 1'b0;
