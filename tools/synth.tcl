@@ -1,5 +1,3 @@
-# Run as: gatesyn tools/synth.tcl, with the SYNTH_* variables of tools.mk set
-
 proc env_or { name default } {
   if { [info exists ::env($name)] && $::env($name) ne "" } {
     return $::env($name)
@@ -7,13 +5,17 @@ proc env_or { name default } {
   return $default
 }
 
+proc read_lines { path } {
+  set channel [open $path r]
+  set lines [split [read $channel] "\n"]
+  close $channel
+  return $lines
+}
+
 # File lists take +incdir+ and paths relative to the list
 proc read_file_list { list_file } {
   set base [file dirname $list_file]
-  set channel [open $list_file r]
-  set lines [split [read $channel] "\n"]
-  close $channel
-  foreach line $lines {
+  foreach line [read_lines $list_file] {
     set line [string trim $line]
     if { $line eq "" || [string match "//*" $line] || [string match "#*" $line] } {
       continue
@@ -31,6 +33,7 @@ proc read_file_list { list_file } {
 set top      $::env(SYNTH_TOP)
 set out_dir  $::env(SYNTH_OUT)
 set paths    [env_or SYNTH_PATHS 20]
+set endpoints [env_or SYNTH_ENDPOINTS 5000]
 file mkdir $out_dir
 
 # LIBRARIES
@@ -74,8 +77,36 @@ report_cell_usage > $out_dir/cells.rpt
 report_design_area > $out_dir/area.rpt
 report_memories > $out_dir/memories.rpt
 report_estimate -path_count $paths > $out_dir/estimate.rpt
-report_checks -path_count $paths -format end > $out_dir/endpoints.rpt
+report_checks -path_count $endpoints -format end > $out_dir/endpoints.rpt
 report_checks -path_count $paths > $out_dir/paths.rpt
 report_worst_slack -max > $out_dir/slack.rpt
 
 write_netlist -noattr $out_dir/$top.v
+
+# SUMMARY
+# The reader in syn/ takes this plain form, so it never parses the reports
+# above. Slack is by ideal clocks, and the estimate adds wires and the tree.
+set summary [open $out_dir/summary.txt w]
+foreach line [read_lines $out_dir/results.rpt] {
+  if { [regexp {^(cells|registers|area) (\S+)$} $line -> key value] } {
+    puts $summary "$key $value"
+  }
+}
+puts $summary "setup_slack [format %.1f [worst_slack -max]]"
+set estimate_slack ""
+foreach line [read_lines $out_dir/estimate.rpt] {
+  if { [regexp {^Path from .*, slack (\S+)$} $line -> value] } {
+    if { $estimate_slack eq "" || $value < $estimate_slack } {
+      set estimate_slack $value
+    }
+  }
+}
+if { $estimate_slack ne "" } {
+  puts $summary "estimate_slack $estimate_slack"
+}
+foreach line [read_lines $out_dir/endpoints.rpt] {
+  if { [regexp {^Endpoint (\S+), slack (\S+), from (\S+)$} $line -> to value from] } {
+    puts $summary "path $value $from $to"
+  }
+}
+close $summary

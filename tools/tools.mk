@@ -13,8 +13,54 @@ sim_run = $(SIM_BIN) sim $(foreach f,$(1),-F $(f)) $(2) --top $(3) --seed $(4) \
 
 # ELABORATION
 # $(call elab_run,file list,top,parameters)
-elab_run = $(SYNTH_BIN) lint --top $(2) --rules chip --no-latches -F $(1) \
+# The RAM wrapper is read with its macro tiling, as synthesis sees it.
+elab_run = $(SYNTH_BIN) lint --top $(2) --rules chip --no-latches \
+	-DAJG_SYNTH_MACROS --ours dv/models/fakeram7_2048x39.v -F $(1) \
 	$(foreach p,$(3),-G$(p))
 
 tool_versions = $(SIM_BIN) --version; $(SYNTH_BIN) --version; \
 	$(PNR_BIN) -version; $(EQUIV_BIN) --version
+
+# SYNTHESIS
+# $(call synth_run,file list,top,parameters,defines,constraints,libraries,LEFs,output folder)
+SYNTH_SCRIPT := $(ROOT)/tools/synth.tcl
+synth_run = TMPDIR=/tmp SYNTH_FILE_LIST=$(1) SYNTH_TOP=$(2) SYNTH_PARAMS="$(3)" \
+	SYNTH_DEFINES="$(4)" SYNTH_SDC=$(5) SYNTH_LIBS="$(6)" SYNTH_LEFS="$(7)" \
+	SYNTH_OUT=$(8) SYNTH_DONT_USE="$(SYNTH_DONT_USE)" \
+	SYNTH_TIE_HIGH="$(SYNTH_TIE_HIGH)" SYNTH_TIE_LOW="$(SYNTH_TIE_LOW)" \
+	SYNTH_THREADS=$(JOBS) $(SYNTH_BIN) $(SYNTH_SCRIPT)
+
+# $(call synth_ref,file list,top,parameters,defines,libraries,output file)
+synth_ref = TMPDIR=/tmp $(SYNTH_BIN) ref --top $(2) -F $(1) \
+	$(foreach p,$(3),-G$(p)) $(foreach d,$(4),-D$(d)) \
+	$(foreach l,$(5),--lib $(l)) -o $(6)
+
+# LAYOUT
+PNR_EXE = $(shell command -v $(PNR_BIN))
+
+# EQUIVALENCE
+# $(call equiv_run,folder,top,libraries,reset): proves in/net.v against in/ref.v,
+# guided by the synthesis stages in in/stages. The checker refuses inputs in
+# its own working folder, so they sit one level below it.
+equiv_run = cd $(1) && { \
+	echo "input_paths:"; \
+	echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
+	echo "  - ['in/net.v', 'in/ref.v.boxes']"; \
+	echo "verilog_design1_top: '$(2)'"; \
+	echo "verilog_design2_top: '$(2)'"; \
+	echo "liberty_files: [$(subst $(space),$(comma) ,$(strip $(3)))]"; \
+	echo "mode: replace"; \
+	echo "golden_x: free"; \
+	echo "coarse_cells: true"; \
+	echo "clock: ['clk']"; \
+	echo "reset: {$(4): 0}"; \
+	echo "reset_cycles: 4"; \
+	echo "controls: plain"; \
+	echo "hints: ['in/stages']"; \
+	echo "report_json: report.json"; \
+	echo "log_file: equiv.log"; \
+	echo "threads: $(JOBS)"; \
+	echo "budget_wall_s: 1800"; \
+	} > job.yaml && $(EQUIV_BIN) --config job.yaml
+comma := ,
+space := $(subst ,, )
