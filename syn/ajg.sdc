@@ -2,7 +2,10 @@
 
 set clk_period 2222
 create_clock -name clk -period $clk_period [get_ports clk]
-set_clock_uncertainty 50 [get_clocks clk]
+# Hold is checked against the same edge, so jitter does not enter it and
+# only a margin for skew is kept.
+set_clock_uncertainty -setup 50 [get_clocks clk]
+set_clock_uncertainty -hold 20 [get_clocks clk]
 
 # I/O BUDGET
 # The APB, AXI, pixel and frame-lock ports meet registers on both sides, so a

@@ -1,0 +1,33 @@
+export PLATFORM        = asap7
+export DESIGN_NAME     = ajg_top
+export DESIGN_NICKNAME = ajg
+
+# The netlist comes from the synthesis step of syn.mk, at the reduced line
+# length, so the flow's own synthesis is skipped.
+export SYNTH_NETLIST_FILES ?= $(WORK_HOME)/synth/ajg_top.v
+export VERILOG_FILES        = $(SYNTH_NETLIST_FILES)
+export SDC_FILE             = $(DESIGN_DIR)/ajg.sdc
+
+# CORNERS
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# MACROS
+export ADDITIONAL_LEFS  = $(PLATFORM_DIR)/lef/fakeram7_2048x39.lef
+export ADDITIONAL_LIBS  = $(PLATFORM_DIR)/lib/NLDM/fakeram7_2048x39.lib
+export GDS_ALLOW_EMPTY  = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# FLOORPLAN AND PLACEMENT
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY    = 0.60
+
+# TIMING REPAIR
+# Hold is repaired with 10 ps to spare, because the RAM write-data pins lost
+# up to 10 ps at BC between the last repair and the routed extraction.
+export HOLD_SLACK_MARGIN = 10
+
+# REPORTS
+export POST_FINAL_REPORT_TCL = $(DESIGN_DIR)/final_report.tcl

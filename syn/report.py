@@ -1,0 +1,149 @@
+#!/usr/bin/env python3
+import re
+import sys
+from collections import defaultdict
+from pathlib import Path
+
+PATHS_PER_UNIT = 3
+USAGE = "usage: report.py synth BUILD_DIR | report.py pnr REPORTS_DIR"
+
+
+class ReportError(Exception):
+    pass
+
+
+def unit_of(name):
+    first = re.split(r"[./]", name, maxsplit=1)[0]
+    if first.startswith("u_"):
+        return first[2:]
+    if "/" not in name and "." not in name:
+        return "port"
+    return "top"
+
+
+def read_summary(path):
+    if not path.is_file():
+        raise ReportError(f"{path}: missing")
+    values = {}
+    paths = []
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        words = line.split()
+        if not words:
+            continue
+        key = words[0]
+        try:
+            if key == "path" and len(words) == 6:
+                check, corner, slack, start, end = words[1:]
+                paths.append((check, corner, float(slack), start, end))
+            elif key == "path" and len(words) == 4:
+                slack, start, end = words[1:]
+                paths.append(("setup", "WC", float(slack), start, end))
+            elif key.endswith("_slack") and len(words) == 3:
+                values[(key, words[1])] = float(words[2])
+            elif len(words) == 2:
+                values[key] = float(words[1])
+            else:
+                raise ValueError
+        except ValueError:
+            raise ReportError(f"{path}:{number}: unparsed line: {line}")
+    return values, paths
+
+
+def require(values, keys, source):
+    missing = [k if isinstance(k, str) else " ".join(k) for k in keys if k not in values]
+    if missing:
+        raise ReportError(f"{source}: missing {', '.join(missing)}")
+
+
+def print_paths(paths, check, corner):
+    by_unit = defaultdict(list)
+    for path in paths:
+        if path[0] == check and path[1] == corner:
+            by_unit[unit_of(path[4])].append(path)
+    if not by_unit:
+        raise ReportError(f"no {check} paths at {corner}")
+    print(f"\nWorst {check} paths at {corner} by end unit")
+    print(f"  {'unit':<6} {'start unit':<10} {'slack':>8}  start -> end")
+    order = sorted(by_unit, key=lambda u: min(p[2] for p in by_unit[u]))
+    for unit in order:
+        for path in sorted(by_unit[unit], key=lambda p: p[2])[:PATHS_PER_UNIT]:
+            _, _, slack, start, end = path
+            print(f"  {unit:<6} {unit_of(start):<10} {slack:8.1f}  {start} -> {end}")
+
+
+def count_drc(path, log):
+    if not path.is_file():
+        raise ReportError(f"{path}: missing")
+    text = path.read_text()
+    listed = sum(1 for line in text.splitlines() if line.startswith("violation type:"))
+    if text.strip() and not listed:
+        raise ReportError(f"{path}: no violation entries found in a non-empty report")
+    if not log.is_file():
+        raise ReportError(f"{log}: missing")
+    counts = re.findall(r"Number of violations = (\d+)", log.read_text())
+    if not counts:
+        raise ReportError(f"{log}: no final violation count")
+    return max(listed, int(counts[-1]))
+
+
+def report_synth(build):
+    values, paths = read_summary(build / "summary.txt")
+    require(values, ["cells", "registers", "area", "setup_slack", "estimate_slack"],
+            build / "summary.txt")
+    print(f"Synthesis at the slow corner ({build})")
+    print(f"  cells                {values['cells']:.0f}")
+    print(f"  registers            {values['registers']:.0f}")
+    print(f"  area                 {values['area']:.1f} um2")
+    print(f"  setup slack, ideal   {values['setup_slack']:.1f} ps")
+    print(f"  setup slack, layout  {values['estimate_slack']:.1f} ps (estimate)")
+    print_paths(paths, "setup", "WC")
+    return min(values["setup_slack"], values["estimate_slack"]) >= 0
+
+
+def report_pnr(reports):
+    summary = reports / "6_summary.txt"
+    values, paths = read_summary(summary)
+    corners = sorted({key[1] for key in values if isinstance(key, tuple)})
+    if not corners:
+        raise ReportError(f"{summary}: no corners")
+    keys = ["cells", "macros", "area", "routed"]
+    keys += [(check + "_slack", c) for c in corners for check in ("setup", "hold")]
+    require(values, keys, summary)
+    logs = Path(str(reports).replace("/reports/", "/logs/"))
+    drc = count_drc(reports / "5_route_drc.rpt", logs / "5_2_route.log")
+
+    print(f"Layout ({reports})")
+    print(f"  cells          {values['cells']:.0f} ({values['macros']:.0f} macros)")
+    print(f"  area           {values['area']:.1f} um2")
+    print(f"  all nets routed {'yes' if values['routed'] else 'no'}")
+    print(f"  router DRC     {drc}")
+    print(f"  {'corner':<8} {'setup':>8} {'hold':>8}  (ps)")
+    for corner in corners:
+        print(f"  {corner:<8} {values[('setup_slack', corner)]:8.1f} "
+              f"{values[('hold_slack', corner)]:8.1f}")
+    for corner in corners:
+        for check in ("setup", "hold"):
+            print_paths(paths, check, corner)
+
+    slacks = [values[key] for key in values if isinstance(key, tuple)]
+    return values["routed"] == 1 and drc == 0 and min(slacks) >= 0
+
+
+def main():
+    if len(sys.argv) != 3 or sys.argv[1] not in ("synth", "pnr"):
+        print(USAGE, file=sys.stderr)
+        return 2
+    try:
+        if sys.argv[1] == "synth":
+            passed = report_synth(Path(sys.argv[2]))
+        else:
+            passed = report_pnr(Path(sys.argv[2]))
+    except ReportError as error:
+        print(f"FAIL: {error}", file=sys.stderr)
+        return 2
+    print("\nPASS" if passed else "\nFAIL: timing, routing or DRC target missed")
+    return 0 if passed else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
