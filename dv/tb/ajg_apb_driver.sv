@@ -66,10 +66,14 @@ module ajg_apb_driver (
     if (pready === 1'b1 && pslverr !== expect_err)
       tb_error($sformatf("APB %s 0x%03h: PSLVERR %b, expected %b", write ? "write" : "read", addr,
                          pslverr, expect_err));
-    psel <= 0;
     penable <= 0;
     busy = 0;
   endtask
+
+  // PSEL drops at the falling edge after a transfer with no successor. A
+  // back-to-back transfer would otherwise write it low and then high at one
+  // edge, and under Verilator the first of the two writes wins.
+  always @(negedge clk) if (!busy) psel <= 0;
 
   task automatic write(input logic [11:0] addr, input logic [31:0] data, input bit expect_err = 0,
                        input logic [3:0] strb = 4'hF);

@@ -876,6 +876,14 @@ task automatic run_test(string name, int seed);
     "random_small": test_random(seed, 0, 0);
     "random_small_formats": test_random(seed, 1, 0);
     "random_small_rot0_180": test_random(seed, 0, 1);
+    "lock_pair": test_lock_pair(seed);
+    "lock_drop_recapture": test_lock_drop_recapture(seed);
+    "lock_partner_reset": test_lock_partner_reset(seed);
+    "eye_rot90_linear_argb_x15": test_eye_x15(seed, 0);
+    "eye_rot90_linear_argb_x15_short_lead": test_eye_x15(seed, 1);
+    "active_last_line": test_active_last_line(seed);
+    "commit_while_stopped": test_commit_while_stopped(seed);
+    "reset_first_access": test_reset_first_access(seed);
     default: tb_error($sformatf("no test named %s", name));
   endcase
   wait_cycles(10);

@@ -182,8 +182,11 @@ module tb #(
       $fatal(1, "watchdog");
     end
 
+  `include "ajg_tb_pair.svh"
+
   // TESTS
   `include "ajg_tb_tests.svh"
+  `include "ajg_tb_tests_pair.svh"
 
   initial begin
     int seed;

@@ -1,0 +1,855 @@
+// Frame-lock, band deadline, commit and reset tests, included in tb.
+
+localparam int LOCK_MASTER = 1;
+localparam int LOCK_SLAVE = 2;
+localparam int PULSE_MARGIN = 16;  // cycles kept between a partner start or lock pulse and a frame end
+
+int frames_at_reset_b;
+
+// PARTNER REGISTER ACCESS
+task automatic reg_write_b(int offset, bit [31:0] value);
+  apb_b.write(12'(offset), value);
+endtask
+
+task automatic reg_read_b(int offset, output bit [31:0] value);
+  logic [31:0] data;
+  apb_b.read(12'(offset), data);
+  value = data;
+endtask
+
+function automatic bit [31:0] lock_ctrl(int mode, bit enable);
+  return (mode << AJG_CTRL_LOCK_LSB) | enable;
+endfunction
+
+// PAIR SET-UP
+// The first instance (dut) is the master and the partner (dut_b) the
+// slave. Both read the same image through their own AXI slaves.
+task automatic init_pair(int seed, longint limit);
+  pair_on = 1;
+  rst_b_n = 0;
+  mon_b.clear_records();
+  mem_b.seed(64'(seed) + 64'd977);
+  mem_b.clear_settings();
+  mem_b.check_addr = 0;
+  init_bench(seed, limit);
+  rst_b_n <= 1;
+  quiet_until_b = cycle + 3;
+  frames_at_reset_b = 0;
+  wait_cycles(2);
+endtask
+
+function automatic regfile_t pair_config(int seed, int mode);
+  regfile_t regs = small_config(FMT_ARGB8888, seed % 2, 1, 0);
+  regs[AJG_REG_CTRL/4] = lock_ctrl(mode, 0);
+  return regs;
+endfunction
+
+task automatic pair_memory(int lat_min, int lat_max, int steal_pct, int arready_pct);
+  mem.lat_min = lat_min;
+  mem.lat_max = lat_max;
+  mem.steal_pct = steal_pct;
+  mem.arready_pct = arready_pct;
+  mem_b.lat_min = lat_min;
+  mem_b.lat_max = lat_max;
+  mem_b.steal_pct = steal_pct;
+  mem_b.arready_pct = arready_pct;
+endtask
+
+// Programs and commits the partner while it is stopped
+task automatic program_b(input regfile_t regs);
+  bit [31:0] status;
+  for (int offset = AJG_REG_SRC0_BASE_LO; offset <= AJG_REG_QOS_WM; offset += 4) reg_write_b(offset, regs[offset/4]);
+  reg_write_b(AJG_REG_CTRL, regs[AJG_REG_CTRL/4] & 32'h32);
+  reg_write_b(AJG_REG_COMMIT, 1);
+  reg_read_b(AJG_REG_STATUS, status);
+  if (status[AJG_STATUS_COMMIT_REJECT]) tb_error($sformatf("partner commit rejected, STATUS 0x%08h", status));
+endtask
+
+// Programs the first instance with ENABLE clear and commits
+task automatic program_a(input regfile_t regs);
+  program_regs(regs);
+  reg_write(AJG_REG_CTRL, regs[AJG_REG_CTRL/4] & 32'h32);
+  commit_expect(1, "first instance");
+endtask
+
+// A cycle at least `ahead` from now whose start E (two cycles on) keeps
+// PULSE_MARGIN cycles from every cycle reference + k * period.
+function automatic longint clear_of(longint reference, longint period, longint ahead, longint offset);
+  longint when = cycle + ahead + offset;
+  longint phase;
+  forever begin
+    phase = (when + 2 - reference) % period;
+    if (phase < 0) phase += period;
+    if (phase >= PULSE_MARGIN && phase <= period - PULSE_MARGIN) return when;
+    when += PULSE_MARGIN;
+  end
+endfunction
+
+// Waits until the partner has scheduled frame `index` and returns its first cycle
+task automatic frame_start_b(int index, output longint first);
+  while (mon_b.frames_started <= index) @(posedge clk);
+  first = mon_b.frame_first;
+endtask
+
+// Waits for a locked partner frame among the starts from `from` on, at
+// most `limit` cycles, and returns its index
+task automatic wait_locked_b(int from, longint limit, output int index);
+  longint give_up = cycle + limit;
+  index = -1;
+  while (index < 0 && cycle < give_up) begin
+    @(posedge clk);
+    for (int i = from; i < mon_b.starts.size() && index < 0; i++) if (mon_b.starts[i].locked) index = i;
+  end
+  if (index < 0) tb_error($sformatf("partner not locked within %0d cycles", limit));
+endtask
+
+// Partner counterpart of next_frame
+task automatic next_frame_b(output frame_report_t report, input bit expect_fail = 0);
+  bit [31:0] int_status = 0;
+  bit [31:0] value;
+  int target = mon_b.frames_closed + 1;
+  longint give_up;
+
+  while (mon_b.frames_closed < target) @(posedge clk);
+  report.out = mon_b.frames[target-1];
+  give_up = cycle + 2 * frame_cycles(mon_b.current_regs) + 64;
+  do begin
+    reg_read_b(AJG_REG_INT_STATUS, int_status);
+  end while (!int_status[AJG_INT_FRAME_END] && cycle < give_up);
+  if (!int_status[AJG_INT_FRAME_END]) tb_error($sformatf("partner frame %0d: INT_STATUS.FRAME_END not set", target - 1));
+  report.int_status = int_status;
+  reg_write_b(AJG_REG_INT_STATUS, 1 << AJG_INT_FRAME_END);
+  reg_read_b(AJG_REG_FRAME_CRC, report.frame_crc);
+  reg_read_b(AJG_REG_MIN_SLACK, value);
+  report.min_slack = int'($signed(value[15:0]));
+  reg_read_b(AJG_REG_FIRST_SLACK, value);
+  report.first_slack = int'($signed(value[15:0]));
+  reg_read_b(AJG_REG_STATUS, report.status);
+  reg_read_b(AJG_REG_FRAME_COUNT, report.frame_count);
+
+  $display("[%0d] partner frame %0d: MIN_SLACK %0d FIRST_SLACK %0d FRAME_CRC 0x%08h STATUS 0x%08h", cycle, target - 1,
+           report.min_slack, report.first_slack, report.frame_crc, report.status);
+  if (report.frame_crc != report.out.crc_seen)
+    tb_error($sformatf("partner frame %0d: FRAME_CRC 0x%08h, output CRC 0x%08h", target - 1, report.frame_crc,
+                       report.out.crc_seen));
+  if (report.frame_count != 32'(target - frames_at_reset_b))
+    tb_error($sformatf("partner frame %0d: FRAME_COUNT %0d, expected %0d", target - 1, report.frame_count,
+                       target - frames_at_reset_b));
+  if (!expect_fail && (report.out.fill || report.status[AJG_STATUS_FRAME_FAILED]))
+    tb_error($sformatf("partner frame %0d: failed (fill %0d, STATUS 0x%08h)", target - 1, report.out.fill,
+                       report.status));
+  if (report.status[AJG_STATUS_ACTIVE_BUF] != mon_b.current_regs[AJG_REG_CTRL/4][AJG_CTRL_BUF_SEL])
+    tb_error($sformatf("partner frame %0d: STATUS.ACTIVE_BUF %0d", target - 1, report.status[AJG_STATUS_ACTIVE_BUF]));
+endtask
+
+// Clears a FRAME_END left by frames that no next_frame call took, early
+// in a frame and after the last pair of the frame before has left
+task automatic drop_frame_end();
+  longint first;
+  frame_start(mon.frames_started, first);
+  wait_until(first + 2 * D_OUT + 8);
+  reg_write(AJG_REG_INT_STATUS, 1 << AJG_INT_FRAME_END);
+endtask
+
+task automatic drop_frame_end_b();
+  longint first;
+  frame_start_b(mon_b.frames_started, first);
+  wait_until(first + 2 * D_OUT + 8);
+  reg_write_b(AJG_REG_INT_STATUS, 1 << AJG_INT_FRAME_END);
+endtask
+
+// LOCK CHECKS
+// Reads STATUS.LOCKED and INT_STATUS.LOCK_LOST of the partner in the
+// middle of one of its frames, then clears LOCK_LOST.
+task automatic check_lock_b(bit want_locked, bit want_lost, string what);
+  longint first;
+  bit [31:0] status, int_status;
+  frame_start_b(mon_b.frames_started, first);
+  wait_until(first + frame_cycles(mon_b.current_regs) / 2);
+  if (mon_b.locked != want_locked)
+    tb_error($sformatf("%s: testbench predicts LOCKED %0d, test expected %0d", what, mon_b.locked, want_locked));
+  reg_read_b(AJG_REG_STATUS, status);
+  reg_read_b(AJG_REG_INT_STATUS, int_status);
+  $display("[%0d] %s: partner STATUS 0x%08h INT_STATUS 0x%08h", cycle, what, status, int_status);
+  if (status[AJG_STATUS_LOCKED] != want_locked)
+    tb_error($sformatf("%s: partner STATUS.LOCKED %0d, expected %0d", what, status[AJG_STATUS_LOCKED], want_locked));
+  if (int_status[AJG_INT_LOCK_LOST] != want_lost)
+    tb_error($sformatf("%s: partner INT_STATUS.LOCK_LOST %0d, expected %0d", what, int_status[AJG_INT_LOCK_LOST],
+                       want_lost));
+  reg_write_b(AJG_REG_INT_STATUS, 1 << AJG_INT_LOCK_LOST);
+endtask
+
+// The partner must start a locked frame no later than two frames after
+// the pulse in cycle `pulse`, and from then on put its first active pair
+// on the same cycle as the first instance.
+task automatic check_capture(longint pulse, int from, int frames, string what);
+  int index;
+  longint len = frame_cycles(mon_b.current_regs);
+  longint lock_first, hold;
+  int matched = 0;
+
+  wait_locked_b(from, 3 * len, index);
+  if (index < 0) return;
+  lock_first = mon_b.starts[index].first;
+  hold = lock_first - 4 - mon_b.starts[index].previous_end;
+  $display("[%0d] %s: pulses from cycle %0d, partner locked frame from cycle %0d (%0d cycles, hold %0d)", cycle, what,
+           pulse, lock_first, lock_first - pulse, hold);
+  if (lock_first > pulse + 2 * len)
+    tb_error($sformatf("%s: partner locked %0d cycles after the first pulse, more than two frames (%0d)", what,
+                       lock_first - pulse, 2 * len));
+  if (hold > len)
+    tb_error($sformatf("%s: partner held %0d cycles, longer than one frame (%0d)", what, hold, len));
+
+  // first active pairs on the same cycle
+  repeat (frames) begin
+    int seen = frame_starts_b.size();
+    longint when;
+    while (frame_starts_b.size() == seen) @(posedge clk);
+    when = frame_starts_b[$];
+    @(posedge clk);
+    if (frame_starts_a.size() == 0 || frame_starts_a[$] != when)
+      tb_error($sformatf("%s: partner first active pair in cycle %0d, first instance in %0d", what, when,
+                         frame_starts_a.size() ? frame_starts_a[$] : -1));
+    else matched++;
+  end
+  $display("[%0d] %s: %0d locked frames with first active pairs on the same cycle", cycle, what, matched);
+endtask
+
+// Starts the pair: the master first, the partner at an arbitrary offset
+task automatic start_pair(input int seed, output regfile_t regs_a, output regfile_t regs_b, output longint pulse);
+  longint first_a, enable_b, len;
+  regs_a = pair_config(seed, LOCK_MASTER);
+  regs_b = pair_config(seed, LOCK_SLAVE);
+  fill_image(regs_a, 0, seed);
+  start_block(regs_a);
+  len = frame_cycles(regs_a);
+  frame_start(1, first_a);
+  program_b(regs_b);
+  enable_b = clear_of(first_a - 4, len, 8, test_rng.range(0, int'(len) - 1));
+  $display("[%0d] partner ENABLE in cycle %0d, %0d cycles after a pulse of the first instance", cycle, enable_b,
+           (enable_b - (first_a - 4)) % len);
+  apb_b.write_at(AJG_REG_CTRL, regs_b[AJG_REG_CTRL/4] | 1, enable_b);
+  pulse = enable_b;
+endtask
+
+// Enables the master so that its pulses keep clear of the partner's frame ends
+task automatic enable_a_clear(input regfile_t regs, output longint pulse);
+  longint len = frame_cycles(regs);
+  longint first_b, when;
+  frame_start_b(mon_b.frames_started, first_b);
+  when = clear_of(first_b + len - 4, len, 8, test_rng.range(0, int'(len) - 1));
+  apb.write_at(AJG_REG_CTRL, regs[AJG_REG_CTRL/4] | 1, when);
+  pulse = when + 2;
+  $display("[%0d] first instance ENABLE in cycle %0d, pulse expected in %0d", cycle, when, pulse);
+endtask
+
+// TESTS
+// Master and slave with the same registers, the slave started at an
+// arbitrary offset
+task automatic test_lock_pair(int seed);
+  regfile_t regs_a, regs_b;
+  frame_report_t report_a, report_b;
+  longint pulse, len;
+  bit [31:0] status = 0, int_status;
+  int target, starts;
+
+  init_pair(seed, 1_000_000);
+  pair_memory(20, 120, 30, 70);
+  start_pair(seed, regs_a, regs_b, pulse);
+  check_lock_b(0, 0, "partner frame 0, free running");
+  check_capture(pulse, 0, 4, "lock_pair");
+  check_lock_b(1, 0, "partner locked");
+  reg_read(AJG_REG_STATUS, status);
+  if (status[AJG_STATUS_LOCKED]) tb_error("master reads STATUS.LOCKED");
+  fork
+    drop_frame_end();
+    drop_frame_end_b();
+  join
+  fork
+    repeat (2) next_frame(report_a);
+    repeat (2) next_frame_b(report_b);
+  join
+  if (mon_b.lock_drops != 0) tb_error($sformatf("partner dropped lock %0d times", mon_b.lock_drops));
+
+  // partner stopped, then started with its start E on a pulse, which
+  // locks it at once
+  target = mon_b.frames_closed + 1;
+  while (mon_b.frames_closed < target) @(posedge clk);
+  reg_write_b(AJG_REG_CTRL, lock_ctrl(LOCK_SLAVE, 0));
+  while (mon_b.running) @(posedge clk);
+  for (int polls = 0; polls < 400 && !status[AJG_STATUS_IDLE]; polls++) reg_read_b(AJG_REG_STATUS, status);
+  reg_read_b(AJG_REG_INT_STATUS, int_status);
+  $display("[%0d] partner stopped: STATUS 0x%08h INT_STATUS 0x%08h", cycle, status, int_status);
+  if (!status[AJG_STATUS_IDLE] || status[AJG_STATUS_RUNNING] || status[AJG_STATUS_LOCKED])
+    tb_error($sformatf("stopped partner: STATUS 0x%08h, expected IDLE without RUNNING or LOCKED", status));
+  reg_write_b(AJG_REG_INT_STATUS, 32'h7F);
+  len = frame_cycles(regs_a);
+  pulse = lock_pulses_a[$];
+  while (pulse < cycle + 16) pulse += len;
+  starts = mon_b.starts.size();
+  apb_b.write_at(AJG_REG_CTRL, lock_ctrl(LOCK_SLAVE, 1), pulse - 2);
+  $display("[%0d] partner ENABLE in cycle %0d, start E on the pulse in %0d", cycle, pulse - 2, pulse);
+  check_capture(pulse, starts, 2, "start on a pulse");
+  if (mon_b.starts[starts].first != pulse + 4 || !mon_b.starts[starts].locked)
+    tb_error($sformatf("partner frame after a start on a pulse: first cycle %0d, locked %0d", mon_b.starts[starts].first,
+                       mon_b.starts[starts].locked));
+  check_lock_b(1, 0, "started on a pulse");
+  drop_frame_end_b();
+  next_frame_b(report_b);
+endtask
+
+// Master disabled: the partner drops lock and runs free. One lone pulse
+// makes it hold for at most a frame. Then the master returns for good.
+task automatic test_lock_drop_recapture(int seed);
+  regfile_t regs_a, regs_b;
+  frame_report_t report_b;
+  longint pulse, first, when, len, drop_first, held_first, held_end;
+  int starts_before;
+  bit [31:0] status;
+
+  init_pair(seed, 1_500_000);
+  pair_memory(20, 120, 30, 70);
+  start_pair(seed, regs_a, regs_b, pulse);
+  check_capture(pulse, 0, 2, "first capture");
+  len = frame_cycles(regs_a);
+
+  // master disabled in the window of a frame
+  frame_start(mon.frames_started, first);
+  when = first + window_de_offset(active_regs, 10, 20) - 5;
+  mon.fill_allowed = 1;
+  apb.write_at(AJG_REG_CTRL, lock_ctrl(LOCK_MASTER, 0), when);
+  drop_first = first + len - 4;
+  $display("[%0d] master disabled in cycle %0d, partner expects its pulse in %0d", cycle, when, drop_first);
+  wait_until(drop_first + 8);
+  if (mon_b.lock_drops != 1 || mon_b.drop_cycles[0] != drop_first)
+    tb_error($sformatf("testbench predicts %0d lock drops, expected one in cycle %0d", mon_b.lock_drops, drop_first));
+  check_lock_b(0, 1, "master stopped");
+  drop_frame_end_b();
+  repeat (3) next_frame_b(report_b);
+  check_lock_b(0, 0, "running free");
+  poll_idle(400);
+  reg_write(AJG_REG_INT_STATUS, 32'h7F);
+
+  // a lone pulse: master enabled and disabled again within its first frame
+  frame_start_b(mon_b.frames_started, first);
+  when = first + len / 3 + test_rng.range(0, int'(len) / 3);
+  starts_before = mon_b.starts.size();
+  apb.write_at(AJG_REG_CTRL, lock_ctrl(LOCK_MASTER, 1), when);
+  wait_cycles(200);
+  reg_write(AJG_REG_CTRL, lock_ctrl(LOCK_MASTER, 0));
+  $display("[%0d] lone pulse in cycle %0d, master disabled again", cycle, when + 2);
+  while (mon_b.starts.size() < starts_before + 2) @(posedge clk);
+  held_first = mon_b.starts[starts_before].first;
+  held_end = mon_b.starts[starts_before].previous_end;
+  $display("[%0d] partner frame after the lone pulse starts in cycle %0d, %0d cycles after its frame end %0d%s", cycle,
+           held_first, held_first - held_end, held_end, mon_b.starts[starts_before].timed_out ? " (hold ran out)" : "");
+  if (!mon_b.starts[starts_before].timed_out || mon_b.starts[starts_before].locked)
+    tb_error($sformatf("partner did not hold and time out after the lone pulse (locked %0d, after hold %0d)",
+                       mon_b.starts[starts_before].locked, mon_b.starts[starts_before].after_hold));
+  if (held_first - held_end > len + 4)
+    tb_error($sformatf("partner held %0d cycles after a lone pulse, more than one frame (%0d)",
+                       held_first - held_end - 4, len));
+  check_lock_b(0, 0, "after the lone pulse");
+  mon.fill_allowed = 0;
+  poll_idle(400);
+  reg_write(AJG_REG_INT_STATUS, 32'h7F);
+
+  // master back for good
+  starts_before = mon_b.starts.size();
+  enable_a_clear(regs_a, pulse);
+  check_capture(pulse, starts_before, 3, "recapture");
+  check_lock_b(1, 0, "recaptured");
+  drop_frame_end_b();
+  repeat (2) next_frame_b(report_b);
+  if (mon_b.lock_drops != 1) tb_error($sformatf("partner dropped lock %0d times, expected once", mon_b.lock_drops));
+  reg_read(AJG_REG_STATUS, status);
+  if (status[AJG_STATUS_LOCKED]) tb_error("master reads STATUS.LOCKED");
+endtask
+
+// The master alone reset in mid-frame with reads outstanding
+task automatic test_lock_partner_reset(int seed);
+  regfile_t regs_a, regs_b;
+  frame_report_t report_a, report_b;
+  longint pulse, first, len, drop_first;
+  int starts_before;
+
+  init_pair(seed, 1_200_000);
+  pair_memory(40, 200, 30, 80);
+  start_pair(seed, regs_a, regs_b, pulse);
+  check_capture(pulse, 0, 2, "first capture");
+  len = frame_cycles(regs_a);
+
+  frame_start(mon.frames_started, first);
+  wait_until(first + window_de_offset(active_regs, 30, 12) + test_rng.range(0, 400));
+  for (int i = 0; i < 20000 && mem.total_outstanding < 4; i++) @(posedge clk);
+  if (mem.total_outstanding == 0) tb_error("lock_partner_reset: no read outstanding at reset");
+  drop_first = first + len - 4;
+  $display("[%0d] master reset with %0d reads outstanding, partner expects its pulse in %0d", cycle,
+           mem.total_outstanding, drop_first);
+  reset_block(test_rng.range(2, 40));
+  wait_until(drop_first + 8);
+  if (mon_b.lock_drops != 1 || mon_b.drop_cycles[0] != drop_first)
+    tb_error($sformatf("testbench predicts %0d lock drops, expected one in cycle %0d", mon_b.lock_drops, drop_first));
+  check_lock_b(0, 1, "master in reset");
+  drop_frame_end_b();
+  next_frame_b(report_b);
+
+  // master restarted at an arbitrary point of the partner's frame
+  wait_cycles(test_rng.range(0, int'(len)));
+  program_a(regs_a);
+  starts_before = mon_b.starts.size();
+  enable_a_clear(regs_a, pulse);
+  check_capture(pulse, starts_before, 3, "recapture after reset");
+  check_lock_b(1, 0, "recaptured");
+  fork
+    drop_frame_end();
+    drop_frame_end_b();
+  join
+  fork
+    repeat (2) next_frame(report_a);
+    repeat (2) next_frame_b(report_b);
+  join
+  if (mon_b.lock_drops != 1) tb_error($sformatf("partner dropped lock %0d times, expected once", mon_b.lock_drops));
+endtask
+
+// BAND DEADLINES FROM THE READ RECORD
+typedef struct {
+  longint complete;  // cycle the data became complete, -1 when never
+  longint deadline;
+  int     slack;
+  int     first_line;  // window line
+  int     blocks;
+  int     by_deadline;  // blocks arrived by the deadline
+} band_t;
+
+// Completion of every band of a LINEAR ARGB8888 frame at ROT 90 or 270
+// from the R handshakes of the reads issued from `from` on. A band is
+// complete BAND_COMPLETE cycles after its last block arrives.
+function automatic void band_times(input regfile_t regs, input longint first, input longint from,
+                                   output band_t bands[$]);
+  longint arrival[longint];
+  int src_x = regs[AJG_REG_SRC_X/4], src_y = regs[AJG_REG_SRC_Y/4];
+  int src_w = regs[AJG_REG_SRC_W/4], src_h = regs[AJG_REG_SRC_H/4];
+  int first_line = regs[AJG_REG_V_ACTIVE_START/4] + regs[AJG_REG_WIN_Y/4];
+  longint pitch = regs[AJG_REG_PITCH/4];
+  longint base = base_addr(regs);
+  int count = band_of_line(regs, out_h(regs) - 1) + 1;
+  bit rising = regs[AJG_REG_ROT/4][1:0] == 1 ? !regs[AJG_REG_ROT/4][AJG_ROT_MIRROR] :
+               regs[AJG_REG_ROT/4][AJG_ROT_MIRROR];
+  int start_coord = rising ? src_x : src_x + src_w - 1;
+
+  foreach (snoop.beats[i])
+    if (snoop.beats[i].ar_cycle >= from && !arrival.exists(snoop.beats[i].addr))
+      arrival[snoop.beats[i].addr] = snoop.beats[i].r_cycle;
+
+  bands.delete();
+  for (int b = 0; b < count; b++) begin
+    band_t band;
+    int grid = rising ? start_coord / 16 + b : start_coord / 16 - b;
+    int low = grid * 16 < src_x ? src_x : grid * 16;
+    int high = grid * 16 + 15 > src_x + src_w - 1 ? src_x + src_w - 1 : grid * 16 + 15;
+    longint last = -1;
+    bit missing = 0;
+    band.first_line = first_line_of_band(regs, b);
+    band.deadline = first + window_de_offset(regs, 0, band.first_line) - L_DEADLINE;
+    band.blocks = 0;
+    band.by_deadline = 0;
+    for (int y = src_y; y < src_y + src_h; y++)
+      for (longint block = (base + y * pitch + low * 4) / 32; block <= (base + y * pitch + high * 4 + 3) / 32; block++) begin
+        band.blocks++;
+        if (!arrival.exists(block * 32)) missing = 1;
+        else begin
+          if (arrival[block*32] > last) last = arrival[block*32];
+          if (arrival[block*32] + BAND_COMPLETE <= band.deadline) band.by_deadline++;
+        end
+      end
+    band.complete = missing ? -1 : last + BAND_COMPLETE;
+    band.slack = missing ? -1 : first_line + band.first_line - line_of_offset(regs, band.complete - first);
+    if (!missing && band.complete > band.deadline) band.slack = -1;
+    bands.push_back(band);
+  end
+endfunction
+
+// Compares a frame's outcome with the band times seen on R. Returns the
+// index of the first late band, or -1.
+function automatic int check_bands(input regfile_t regs, input frame_report_t report, input longint first,
+                                   input longint from, input string what);
+  band_t bands[$];
+  int late = -1;
+  int min_slack = 32'h7FFF;
+  band_times(regs, first, from, bands);
+  foreach (bands[b]) begin
+    if (late < 0 && (bands[b].complete < 0 || bands[b].complete > bands[b].deadline)) late = b;
+    if (late < 0 || late == b) if (bands[b].slack < min_slack) min_slack = bands[b].slack;
+  end
+  for (int b = 0; b < bands.size() && b < 4; b++)
+    $display("%s: band %0d from window line %0d complete in cycle %0d, deadline %0d, %0d of %0d blocks by then, %s %0d",
+             what, b, bands[b].first_line, bands[b].complete, bands[b].deadline, bands[b].by_deadline, bands[b].blocks,
+             "slack", bands[b].slack);
+  $display("%s: %0d bands, first late band %0d, R stalls %0d, testbench MIN_SLACK %0d FIRST_SLACK %0d", what,
+           bands.size(), late, snoop.stall_cycles, min_slack, bands[0].slack);
+  if (late >= 0) begin
+    longint last_ar = -1;
+    foreach (snoop.beats[i])
+      if (snoop.beats[i].ar_cycle >= from && snoop.beats[i].ar_cycle > last_ar) last_ar = snoop.beats[i].ar_cycle;
+    $display("%s: last read of the frame accepted on AR in cycle %0d, %0d cycles from the deadline of band %0d", what,
+             last_ar, last_ar - bands[late].deadline, late);
+  end
+
+  if (late < 0) begin
+    if (snoop.stall_cycles == 0 && (report.out.fill || report.int_status[AJG_INT_UNDERFLOW]))
+      tb_error($sformatf("%s: every band complete by its deadline on R, but the frame failed", what));
+    if (snoop.stall_cycles == 0 && (report.min_slack != min_slack || report.first_slack != bands[0].slack))
+      tb_error($sformatf("%s: MIN_SLACK %0d FIRST_SLACK %0d, expected %0d and %0d", what, report.min_slack,
+                         report.first_slack, min_slack, bands[0].slack));
+    if (report.min_slack > min_slack || report.first_slack > bands[0].slack)
+      tb_error($sformatf("%s: MIN_SLACK %0d FIRST_SLACK %0d above the bound %0d and %0d from R", what,
+                         report.min_slack, report.first_slack, min_slack, bands[0].slack));
+  end else if (snoop.stall_cycles == 0 && report.first_slack != bands[0].slack) begin
+    tb_error($sformatf("%s: FIRST_SLACK %0d, expected %0d", what, report.first_slack, bands[0].slack));
+  end
+  return late;
+endfunction
+
+// LINEAR eye frame at 90 degrees from SRC_X 15, whose band 0 is one
+// column wide. The prefetch lead is `lead` lines.
+function automatic regfile_t eye_linear_config(int src_x, int lead);
+  regfile_t regs;
+  for (int i = 0; i < REG_WORDS; i++) regs[i] = 0;
+  set_source(regs, FMT_ARGB8888, 0, 1, 0, src_x, 0, 2160, 2160);
+  set_timing(regs, 2200, 20, 2160, 2250, 42, 2160, 33, 50, 42 - lead, 10);
+  regs[AJG_REG_BG_COLOR/4] = 30'h0000_0040;
+  regs[AJG_REG_FILL_COLOR/4] = 30'h3FF0_03FF;
+  regs[AJG_REG_QOS_LEVEL/4] = 12'hF84;
+  regs[AJG_REG_QOS_WM/4] = 16'h0410;
+  return regs;
+endfunction
+
+// Lead for the LINEAR eye timing: lead plus first band height of 25 lines
+function automatic int note_lead(input regfile_t regs);
+  int height = 16 - band_skip(regs);
+  if (height > out_h(regs)) height = out_h(regs);
+  return 25 - height > 16 ? 25 - height : 16;
+endfunction
+
+task automatic test_eye_x15(int seed, bit short_lead);
+  regfile_t regs, next_regs;
+  frame_report_t report;
+  longint first, from;
+  bit [31:0] count;
+  int lead, late, underflows;
+
+  if (MAX_LINE < 2160) begin
+    tb_error($sformatf("eye tests need MAX_LINE 2160, built with %0d", MAX_LINE));
+    return;
+  end
+  init_bench(seed, 8_500_000);
+  mem.lat_min = 200;
+  mem.lat_max = 700;
+  mem.steal_pct = 60;
+  mem.arready_pct = 100;
+  regs = eye_linear_config(15, 16);
+  lead = note_lead(regs);
+  if (!short_lead) regs = eye_linear_config(15, lead);
+  fill_image(regs, 0, seed);
+  $display("eye: SRC_X 15, LINEAR, first band %0d line(s), prefetch lead %0d lines (%0d by the programming note)",
+           16 - band_skip(regs), 42 - regs[AJG_REG_PREFETCH_LINE/4], lead);
+  $display("eye: latency %0d to %0d, %0d%% of R cycles stolen", mem.lat_min, mem.lat_max, mem.steal_pct);
+  snoop.clear();
+  snoop.recording = 1;
+  mon.fill_allowed = short_lead;
+  start_block(regs);
+  frame_start(0, first);
+  from = first + line_offset(regs, regs[AJG_REG_PREFETCH_LINE/4]);
+
+  // the frame after the short lead gets the lead of the note
+  if (short_lead) begin
+    next_regs = eye_linear_config(15, lead);
+    wait_until(latch_cycle_of(first) + 100);
+    reg_write(AJG_REG_PREFETCH_LINE, next_regs[AJG_REG_PREFETCH_LINE/4]);
+    reg_write(AJG_REG_COMMIT, 1);
+  end
+
+  next_frame(report, short_lead);
+  $display("eye result: MIN_SLACK %0d lines, FIRST_SLACK %0d lines, delay %0d to %0d cycles, %0d reads, peak %0d outstanding",
+           report.min_slack, report.first_slack, report.out.delay_min, report.out.delay_max, mem.bursts_seen,
+           mem.max_total);
+  late = check_bands(regs, report, first, from, "eye frame 0");
+  snoop.recording = 0;
+  underflows = 0;
+  if (!short_lead) begin
+    if (report.int_status[AJG_INT_UNDERFLOW] || report.out.fill) tb_error("eye frame: underflow with the lead of the note");
+  end else if (report.out.fill || report.int_status[AJG_INT_UNDERFLOW]) begin
+    int want_y = regs[AJG_REG_WIN_Y/4] + first_line_of_band(regs, late < 0 ? 0 : late);
+    int fill_band = band_of_line(regs, report.out.fill_y - regs[AJG_REG_WIN_Y/4]);
+    underflows = 1;
+    $display("eye: frame failed, fill from (%0d, %0d) in band %0d", report.out.fill_x, report.out.fill_y, fill_band);
+    if (!report.out.fill || report.out.fill_x != regs[AJG_REG_WIN_X/4] ||
+        report.out.fill_y != regs[AJG_REG_WIN_Y/4] + first_line_of_band(regs, fill_band))
+      tb_error($sformatf("short lead: fill from (%0d, %0d), not from the first window slot of a band",
+                         report.out.fill ? report.out.fill_x : -1, report.out.fill ? report.out.fill_y : -1));
+    if (late < 0 && snoop.stall_cycles == 0)
+      tb_error("short lead: the frame failed with every band complete by its deadline on R");
+    else if (late >= 0 && (snoop.stall_cycles == 0 ? fill_band != late : fill_band > late))
+      tb_error($sformatf("short lead: fill from band %0d, band %0d was the first late on R (fill from line %0d)",
+                         fill_band, late, want_y));
+    if (!report.int_status[AJG_INT_UNDERFLOW] || report.int_status[AJG_INT_AXI_ERROR] ||
+        !report.status[AJG_STATUS_FRAME_FAILED])
+      tb_error($sformatf("short lead: INT_STATUS 0x%02h STATUS 0x%08h, expected UNDERFLOW and FRAME_FAILED",
+                         report.int_status, report.status));
+    if (report.min_slack != -1)
+      tb_error($sformatf("short lead: MIN_SLACK %0d, expected -1", report.min_slack));
+    reg_write(AJG_REG_INT_STATUS, 1 << AJG_INT_UNDERFLOW);
+  end else begin
+    $display("eye: short lead met every deadline");
+  end
+  reg_read(AJG_REG_UNDERFLOW_COUNT, count);
+  if (count[15:0] != underflows) tb_error($sformatf("UNDERFLOW_COUNT %0d, expected %0d", count[15:0], underflows));
+
+  if (short_lead) begin
+    mon.fill_allowed = 0;
+    frame_start(1, first);
+    snoop.clear();
+    snoop.recording = 1;
+    from = first + line_offset(next_regs, next_regs[AJG_REG_PREFETCH_LINE/4]);
+    next_frame(report);
+    $display("eye result, frame 1 with a %0d-line lead: MIN_SLACK %0d FIRST_SLACK %0d", lead, report.min_slack,
+             report.first_slack);
+    void'(check_bands(next_regs, report, first, from, "eye frame 1"));
+    snoop.recording = 0;
+    if (report.int_status[AJG_INT_UNDERFLOW]) tb_error("eye frame 1: INT_STATUS.UNDERFLOW set");
+    reg_read(AJG_REG_UNDERFLOW_COUNT, count);
+    if (count[15:0] != underflows)
+      tb_error($sformatf("UNDERFLOW_COUNT %0d after the clean frame, expected %0d", count[15:0], underflows));
+  end
+endtask
+
+// Active area on the frame's last line, latch on line 1, and commits of
+// BG_COLOR, WIN_X and BUF_SEL between frames
+task automatic test_active_last_line(int seed);
+  regfile_t regs[3];
+  frame_report_t report;
+  longint first, latch;
+  int nums[2] = '{1, 2};
+  int dens[2] = '{1, 3};
+  int cadence = seed % 2;
+
+  init_bench(seed, 600_000);
+  mem.lat_min = 20;
+  mem.lat_max = 80;
+  mem.steal_pct = 20;
+  for (int i = 0; i < 3; i++) begin
+    regs[i] = small_config(FMT_ARGB8888, (seed / 2) % 2, 1, 0);
+    set_timing(regs[i], 160, 16, 144, 80, 24, 56, nums[cadence], dens[cadence], 24, 1);
+    regs[i][AJG_REG_WIN_Y/4] = 16;
+  end
+  regs[0][AJG_REG_WIN_X/4] = 20;
+  regs[1][AJG_REG_WIN_X/4] = 80;
+  regs[1][AJG_REG_BG_COLOR/4] = 30'h1551_5A5A;
+  regs[1][AJG_REG_CTRL/4] = ctrl_value(0, 1);
+  regs[2][AJG_REG_WIN_X/4] = 0;
+  regs[2][AJG_REG_BG_COLOR/4] = 30'h2AAE_A5A5;
+  fill_image(regs[0], 0, seed);
+  fill_image(regs[1], 1, seed + 1000);
+  $display("active_last_line: H_TOTAL 160, active 16 + 144, V_TOTAL 80, active 24 + 56, cadence %0d/%0d, %s",
+           nums[cadence], dens[cadence], regs[0][AJG_REG_LAYOUT/4] ? "TILE32" : "LINEAR");
+  start_block(regs[0]);
+
+  // frame 1 settings committed early in frame 0
+  frame_start(0, first);
+  wait_until(latch_cycle_of(first) + 10);
+  reg_write(AJG_REG_BG_COLOR, regs[1][AJG_REG_BG_COLOR/4]);
+  reg_write(AJG_REG_WIN_X, regs[1][AJG_REG_WIN_X/4]);
+  reg_write(AJG_REG_CTRL, ctrl_value(1, 1));
+  reg_write(AJG_REG_COMMIT, 1);
+  next_frame(report);
+
+  // frame 2 settings written in frame 1, committed in the cycle before its latch
+  frame_start(1, first);
+  wait_until(latch_cycle_of(first) + 2);
+  if (active_regs[AJG_REG_WIN_X/4] != regs[1][AJG_REG_WIN_X/4]) tb_error("frame 1 settings not active");
+  reg_write(AJG_REG_BG_COLOR, regs[2][AJG_REG_BG_COLOR/4]);
+  reg_write(AJG_REG_WIN_X, regs[2][AJG_REG_WIN_X/4]);
+  reg_write(AJG_REG_CTRL, ctrl_value(1, 0));
+  next_frame(report);
+  if (report.out.crc_seen != report.out.crc_model) tb_error("frame 1 CRC differs from the model");
+  frame_start(2, first);
+  latch = latch_cycle_of(first);
+  apb.write_at(AJG_REG_COMMIT, 1, latch - 1);
+  next_frame(report);
+  if (active_regs[AJG_REG_WIN_X/4] != 0 || active_regs[AJG_REG_CTRL/4][AJG_CTRL_BUF_SEL])
+    tb_error("frame 2 settings not active");
+  next_frame(report);
+endtask
+
+// New timing committed while the generator is stopped, after reset and
+// after a disable, then ENABLE
+task automatic check_first_frame(input regfile_t regs, input longint enable_cycle, string what);
+  longint len = frame_cycles(regs);
+  int pulses = lock_pulses_a.size();
+  while (lock_pulses_a.size() < pulses + 2) @(posedge clk);
+  $display("[%0d] %s: H_TOTAL %0d cadence %0d/%0d, pulses in cycles %0d and %0d, frame %0d cycles", cycle, what,
+           regs[AJG_REG_H_TOTAL/4], regs[AJG_REG_CADENCE_NUM/4], regs[AJG_REG_CADENCE_DEN/4], lock_pulses_a[pulses],
+           lock_pulses_a[pulses+1], len);
+  if (lock_pulses_a[pulses] != enable_cycle + 2 || lock_pulses_a[pulses+1] - lock_pulses_a[pulses] != len)
+    tb_error($sformatf("%s: pulses in cycles %0d and %0d, expected %0d and %0d", what, lock_pulses_a[pulses],
+                       lock_pulses_a[pulses+1], enable_cycle + 2, enable_cycle + 2 + len));
+endtask
+
+function automatic regfile_t timing_variant(input regfile_t base, input int h_total, int num, int den);
+  regfile_t regs = base;
+  regs[AJG_REG_H_TOTAL/4] = h_total;
+  regs[AJG_REG_CADENCE_NUM/4] = num;
+  regs[AJG_REG_CADENCE_DEN/4] = den;
+  return regs;
+endfunction
+
+// Clears ENABLE once the last pair of a frame has left, before its end
+task automatic stop_in_blanking(string what);
+  int target = mon.frames_closed + 1;
+  while (mon.frames_closed < target) @(posedge clk);
+  reg_write(AJG_REG_CTRL, ctrl_value(0, 0));
+  $display("[%0d] %s: ENABLE cleared after the last active line", cycle, what);
+endtask
+
+// Waits for the generator to stop and clears the FRAME_END of its last frame
+task automatic wait_stopped();
+  while (mon.running) @(posedge clk);
+  wait_cycles(4);
+  reg_write(AJG_REG_INT_STATUS, 1 << AJG_INT_FRAME_END);
+endtask
+
+task automatic test_commit_while_stopped(int seed);
+  regfile_t base, regs[4];
+  frame_report_t report;
+  bit [31:0] status;
+
+  init_bench(seed, 900_000);
+  mem.lat_min = 20;
+  mem.lat_max = 100;
+  mem.steal_pct = 20;
+  base = small_config(FMT_ARGB8888, seed % 2, 1, 0);
+  regs[0] = timing_variant(base, 256, 3, 5);
+  regs[1] = timing_variant(base, 288, 2, 3);
+  regs[2] = timing_variant(base, 352, 3, 4);
+  regs[3] = timing_variant(base, 192, 1, 3);
+  fill_image(base, 0, seed);
+
+  // after reset: two commits while stopped, the second one counts
+  program_regs(regs[0]);
+  reg_write(AJG_REG_CTRL, 0);
+  commit_expect(1, "first commit after reset");
+  program_regs(regs[1]);
+  commit_expect(1, "second commit after reset");
+  reg_expect(AJG_REG_STATUS, 32'h4A, 32'h08, "stopped after reset");
+  wait_cycles(test_rng.range(1, 50));
+  reg_write(AJG_REG_CTRL, ctrl_value(1, 0));
+  fork
+    check_first_frame(regs[1], apb.last_done, "after reset");
+    clean_frames(2);
+  join
+
+  // after a disable
+  stop_in_blanking("first stop");
+  wait_stopped();
+  poll_idle(400);
+  reg_expect(AJG_REG_STATUS, 32'h4A, 32'h08, "stopped");
+  program_regs(regs[2]);
+  commit_expect(1, "commit after a disable");
+  reg_expect(AJG_REG_STATUS, 32'h02, 32'h00, "applied while stopped");
+  wait_cycles(test_rng.range(1, 50));
+  reg_write(AJG_REG_CTRL, ctrl_value(1, 0));
+  fork
+    check_first_frame(regs[2], apb.last_done, "after a disable");
+    clean_frames(2);
+  join
+
+  // committed while the last frame still runs, applied once RUNNING falls
+  stop_in_blanking("second stop");
+  program_regs(regs[3]);
+  commit_expect(1, "commit while stopping");
+  reg_expect(AJG_REG_STATUS, 32'h42, 32'h42, "pending while the last frame runs");
+  wait_stopped();
+  poll_idle(400);
+  reg_expect(AJG_REG_STATUS, 32'h4A, 32'h08, "applied once stopped");
+  reg_write(AJG_REG_CTRL, ctrl_value(1, 0));
+  fork
+    check_first_frame(regs[3], apb.last_done, "after a commit while stopping");
+    clean_frames(2);
+  join
+endtask
+
+// Accesses in the first cycle after the reset ends, in mid-traffic
+task automatic reset_with_access(bit write_first, int offset, bit [31:0] value, output bit [31:0] data);
+  longint release_cycle;
+  logic [31:0] rdata;
+  for (int i = 0; i < 20000 && mem.total_outstanding < 4; i++) @(posedge clk);
+  if (mem.total_outstanding == 0) tb_error("reset_first_access: no read outstanding at reset");
+  $display("[%0d] reset with %0d reads outstanding", cycle, mem.total_outstanding);
+  rst_n <= 0;
+  wait_cycles(3);
+  release_cycle = cycle + 3;
+  fork
+    apb.transfer(write_first, 12'(offset), value, 4'hF, 0, 16, rdata);
+    begin
+      wait_until(release_cycle - 1);
+      rst_n <= 1;
+      quiet_until = release_cycle + 2;
+      frames_at_reset = mon.frames_closed;
+    end
+  join
+  if (apb.last_done != release_cycle + 2)
+    tb_error($sformatf("APB %s through reset completed in cycle %0d, expected %0d", write_first ? "write" : "read",
+                       apb.last_done, release_cycle + 2));
+  data = rdata;
+endtask
+
+task automatic test_reset_first_access(int seed);
+  regfile_t regs;
+  frame_report_t report;
+  longint first, done;
+  bit [31:0] data;
+
+  init_bench(seed, 500_000);
+  mem.lat_min = 40;
+  mem.lat_max = 200;
+  mem.steal_pct = 30;
+  regs = small_config(FMT_ARGB8888, seed % 2, 1, 0);
+  fill_image(regs, 0, seed);
+  start_block(regs);
+  next_frame(report);
+
+  // write of ENABLE completing in the first cycle, then a read back to back
+  frame_start(1, first);
+  wait_until(first + window_de_offset(active_regs, 0, 20) + test_rng.range(0, 400));
+  reset_with_access(1, AJG_REG_CTRL, ctrl_value(1, 0), data);
+  done = apb.last_done;
+  reg_read(AJG_REG_CTRL, data);
+  if (apb.last_done != done + 2) tb_error($sformatf("read after the first write completed in cycle %0d", apb.last_done));
+  if (data !== ctrl_value(1, 0)) tb_error($sformatf("CTRL 0x%08h after a write in the first cycle, expected 0x1", data));
+  reg_read(AJG_REG_STATUS, data);
+  if (data !== 32'h8) tb_error($sformatf("STATUS 0x%08h with ENABLE set and no commit, expected 0x8", data));
+  wait_cycles(100);
+  reg_expect(AJG_REG_STATUS, 32'hFFFF_FFFF, 32'h8, "no start before a commit");
+  program_regs(regs);
+  commit_expect(1, "commit with ENABLE already set");
+  clean_frames(1);
+
+  // read in the first cycle, then a write and its read back
+  frame_start(mon.frames_started, first);
+  wait_until(first + line_offset(active_regs, active_regs[AJG_REG_PREFETCH_LINE/4]) + test_rng.range(20, 200));
+  reset_with_access(0, AJG_REG_STATUS, 0, data);
+  if (data !== 32'h8) tb_error($sformatf("STATUS read in the first cycle 0x%08h, expected 0x8", data));
+  done = apb.last_done;
+  reg_write(AJG_REG_INT_ENABLE, 1 << AJG_INT_FRAME_END);
+  if (apb.last_done != done + 2) tb_error($sformatf("write after the first read completed in cycle %0d", apb.last_done));
+  reg_expect(AJG_REG_INT_ENABLE, 32'hFFFF_FFFF, 1 << AJG_INT_FRAME_END, "INT_ENABLE after reset");
+  program_regs(regs);
+  reg_write(AJG_REG_CTRL, 0);
+  commit_expect(1, "restart");
+  irq_rises.delete();
+  reg_write(AJG_REG_CTRL, ctrl_value(1, 0));
+  next_frame(report);
+  if (irq_rises.size() == 0) tb_error("no FRAME_END interrupt with the INT_ENABLE written after reset");
+  clean_frames(1);
+endtask
