@@ -46,8 +46,7 @@ and the gap is listed in the known issues.
      - medium
      - the commit check requires LATCH_LINE >= 1 and H_TOTAL >= 128 pixels,
        so a line is longer than the output delay
-     - commit_checks; a test with the active area on the last line is not
-       yet written
+     - commit_checks, active_last_line
    * - ENABLE cleared, or an AXI error, while a read waits on AR with
        ARREADY low and the counts at zero: the bank goes free and IDLE
        rises with a read still to issue, whose beats later land in the next
@@ -62,8 +61,7 @@ and the gap is listed in the known issues.
      - high
      - a slave holds only after it has seen a pulse, for at most one frame
        time, and otherwise runs free
-     - not yet written: the lock tests need the second instance in the
-       testbench
+     - lock_drop_recapture, lock_partner_reset
    * - ROT 90 TILE32 with the crop origin off the 4-column grid: two reads
        per slab double the tag pressure and the first band misses its
        4-line target; the LINEAR budget assumed out-of-order return per ID
@@ -98,7 +96,9 @@ and the gap is listed in the known issues.
      - high
      - the specification's programming notes require prefetch lead plus
        first band height of at least 25 lines for LINEAR at the eye timing
-     - not yet written: a full-size LINEAR test at SRC_X 15
+     - eye_rot90_linear_argb_x15 (24-line lead, no underflow) and
+       eye_rot90_linear_argb_x15_short_lead (16-line lead, band 1 late and
+       the frame filled as specified)
    * - a commit made while the block is disabled cannot take effect before
        the first frame, which then starts with the old line length and
        cadence, or never starts after reset
@@ -106,4 +106,4 @@ and the gap is listed in the known issues.
      - while the timing generator is stopped an accepted commit is applied
        at once, and the generator starts only once a commit has been
        applied
-     - reenable, reset_midtraffic
+     - commit_while_stopped, disable_midframe, reset_midtraffic

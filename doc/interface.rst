@@ -468,6 +468,12 @@ stays low, and a pulse is a cycle with ``frame_lock_in`` high.
 * When a slave starts from the stopped state it is unlocked and behaves as
   above.
 
+A pulse in the four cycles between ``E`` and the next ``F`` counts for the
+frame that starts at ``F``, and pulses seen while the generator is stopped
+are not counted. When a hold runs out, the next frame starts four cycles
+after its end, and LOCK_LOST is not set. A slave that is disabled ends
+unlocked without setting LOCK_LOST.
+
 A master and a slave with the same registers therefore put their first
 active pixels on the same cycle once locked, and a slave locks within two
 frames of pulses starting. STATUS.LOCKED is set while a slave is locked
@@ -739,7 +745,8 @@ UNDERFLOW_COUNT. Every error beat sets INT_STATUS.AXI_ERROR. The first
 error beat while ERR_INFO.VALID is clear is captured in ERR_INFO and
 ERR_ADDR (the burst address, the response and the band), and VALID is set
 until it is written with 1. STATUS.FRAME_FAILED shows whether the last
-frame failed for any reason.
+frame failed for any reason. A frame during which ENABLE is cleared counts
+as failed, even when none of its pixels was filled.
 
 Clearing CTRL.ENABLE in a write that completes in cycle ``W`` stops new
 reads, lets the outstanding ones complete, and shows FILL_COLOR on every
