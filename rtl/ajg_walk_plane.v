@@ -307,10 +307,10 @@ module ajg_walk_plane (
   wire walk_it_tail = walk_it_tiles_left_q == {TILE_INDEX_W{1'b0}};
   wire walk_it_line_end = walk_it_lines_left_q == {AJG_COORD_W{1'b0}};
   wire walk_it_take = walk_it_valid_q && walk_run_ready;
-  // The step choice is registered with the slab phase to keep it off the offset adder.
-  reg walk_it_row_step_q;
-  wire [OFFSET_W-1:0] walk_it_line_step = walk_it_row_step_q ? walk_tile_row_step_f1 :
-      walk_line_step_f1;
+  // The next line's step is registered with the slab phase, so the offset adder takes it
+  // straight from a register.
+  reg [OFFSET_W-1:0] walk_it_step_q;
+  wire [OFFSET_W-1:0] walk_it_line_step = walk_it_step_q;
   wire [OFFSET_W-1:0] walk_it_line_next = walk_it_line_off_q + walk_it_line_step;
 
   always @(posedge clk or negedge rst_n) begin
@@ -323,21 +323,22 @@ module ajg_walk_plane (
       walk_it_tile_x_q     <= {AJG_COORD_W{1'b0}};
       walk_it_y_q          <= {AJG_COORD_W{1'b0}};
       walk_it_phase_q      <= 3'd0;
-      walk_it_row_step_q   <= 1'b0;
+      walk_it_step_q       <= {OFFSET_W{1'b0}};
       walk_it_head_q       <= 1'b0;
     end else if (walk_plane_flush) begin
       walk_it_valid_q <= 1'b0;
     end else if (walk_band_load) begin
-      walk_it_valid_q      <= 1'b1;
-      walk_it_line_off_q   <= walk_line_init_s4;
-      walk_it_tile_off_q   <= walk_line_init_s4;
+      walk_it_valid_q <= 1'b1;
+      walk_it_line_off_q <= walk_line_init_s4;
+      walk_it_tile_off_q <= walk_line_init_s4;
       walk_it_lines_left_q <= walk_lines_m1_s3;
       walk_it_tiles_left_q <= walk_tiles_m1_s3;
-      walk_it_tile_x_q     <= walk_tile_x_first_s3;
-      walk_it_y_q          <= walk_y_first_s3;
-      walk_it_phase_q      <= walk_slab_phase_s3;
-      walk_it_row_step_q   <= walk_plane_tiled && (walk_slab_phase_s3 == LAST_SLAB_OF_TILE);
-      walk_it_head_q       <= 1'b1;
+      walk_it_tile_x_q <= walk_tile_x_first_s3;
+      walk_it_y_q <= walk_y_first_s3;
+      walk_it_phase_q <= walk_slab_phase_s3;
+      walk_it_step_q       <= (walk_plane_tiled && (walk_slab_phase_s3 == LAST_SLAB_OF_TILE)) ?
+          walk_tile_row_step_f1 : walk_line_step_f1;
+      walk_it_head_q <= 1'b1;
     end else if (walk_it_take) begin
       if (!walk_it_tail) begin
         walk_it_tiles_left_q <= walk_it_tiles_left_q - 1'b1;
@@ -346,14 +347,15 @@ module ajg_walk_plane (
         walk_it_head_q       <= 1'b0;
       end else if (!walk_it_line_end) begin
         walk_it_lines_left_q <= walk_it_lines_left_q - 1'b1;
-        walk_it_line_off_q   <= walk_it_line_next;
-        walk_it_tile_off_q   <= walk_it_line_next;
+        walk_it_line_off_q <= walk_it_line_next;
+        walk_it_tile_off_q <= walk_it_line_next;
         walk_it_tiles_left_q <= walk_tiles_m1_s3;
-        walk_it_tile_x_q     <= walk_tile_x_first_s3;
-        walk_it_y_q          <= walk_it_y_q + (walk_plane_tiled ? MICRO_SIZE : ROW_STEP);
-        walk_it_phase_q      <= walk_it_phase_q + 1'b1;
-        walk_it_row_step_q   <= walk_plane_tiled && (walk_it_phase_q == NEXT_TO_LAST_SLAB);
-        walk_it_head_q       <= 1'b1;
+        walk_it_tile_x_q <= walk_tile_x_first_s3;
+        walk_it_y_q <= walk_it_y_q + (walk_plane_tiled ? MICRO_SIZE : ROW_STEP);
+        walk_it_phase_q <= walk_it_phase_q + 1'b1;
+        walk_it_step_q       <= (walk_plane_tiled && (walk_it_phase_q == NEXT_TO_LAST_SLAB)) ?
+            walk_tile_row_step_f1 : walk_line_step_f1;
+        walk_it_head_q <= 1'b1;
       end else begin
         walk_it_valid_q <= 1'b0;
       end
