@@ -55,7 +55,7 @@ module ajg_walk (
 
   // Settle times cover the frame and band stages of ajg_walk_plane.
   localparam [2:0] FRAME_SETTLE = 3'd2;
-  localparam [2:0] BAND_SETTLE = 3'd4;
+  localparam [2:0] BAND_SETTLE = 3'd5;
 
   input clk;
   input rst_n;

@@ -275,7 +275,9 @@ module ajg_walk_plane (
   end
 
   // FIRST LINE OFFSET
-  reg [OFFSET_W-1:0] walk_line_init_s4;
+  reg [OFFSET_W-1:0] walk_product_s4;
+  reg [OFFSET_W-1:0] walk_base_col_s4;
+  reg [OFFSET_W-1:0] walk_line_init_s5;
 
   wire [OFFSET_W-1:0] walk_product_lo_wide = {
     {(OFFSET_W - MUL_LO_W - AJG_PITCH_W) {1'b0}}, walk_product_lo_s3
@@ -289,8 +291,15 @@ module ajg_walk_plane (
       walk_product_hi_wide;
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) walk_line_init_s4 <= {OFFSET_W{1'b0}};
-    else walk_line_init_s4 <= walk_line_hi + walk_line_lo + walk_base_col_s3;
+    if (!rst_n) begin
+      walk_product_s4   <= {OFFSET_W{1'b0}};
+      walk_base_col_s4  <= {OFFSET_W{1'b0}};
+      walk_line_init_s5 <= {OFFSET_W{1'b0}};
+    end else begin
+      walk_product_s4   <= walk_line_hi + walk_line_lo;
+      walk_base_col_s4  <= walk_base_col_s3;
+      walk_line_init_s5 <= walk_product_s4 + walk_base_col_s4;
+    end
   end
 
   // RUN ITERATOR
@@ -329,8 +338,8 @@ module ajg_walk_plane (
       walk_it_valid_q <= 1'b0;
     end else if (walk_band_load) begin
       walk_it_valid_q <= 1'b1;
-      walk_it_line_off_q <= walk_line_init_s4;
-      walk_it_tile_off_q <= walk_line_init_s4;
+      walk_it_line_off_q <= walk_line_init_s5;
+      walk_it_tile_off_q <= walk_line_init_s5;
       walk_it_lines_left_q <= walk_lines_m1_s3;
       walk_it_tiles_left_q <= walk_tiles_m1_s3;
       walk_it_tile_x_q <= walk_tile_x_first_s3;

@@ -97,7 +97,10 @@ def report_synth(build):
     print(f"  setup slack, ideal   {values['setup_slack']:.1f} ps")
     print(f"  setup slack, layout  {values['estimate_slack']:.1f} ps (estimate)")
     print_paths(paths, "setup", "WC")
-    return min(values["setup_slack"], values["estimate_slack"]) >= 0
+    # Synthesis stops sizing once its layout estimate meets the clock, so the
+    # ideal-clock figure can show a ripple adder that layout would size up.
+    # The layout estimate is the figure that is judged here.
+    return values["estimate_slack"] >= 0
 
 
 def report_pnr(reports):

@@ -34,7 +34,7 @@ module ajg_walk_chk (
   /* verilator lint_on UNUSEDPARAM */
 
   localparam [2:0] ST_RUN = 3'd4;
-  localparam [2:0] SETTLE_MAX = 3'd4;
+  localparam [2:0] SETTLE_MAX = 3'd5;
   localparam [AJG_COORD_W-1:0] RUN_BEATS_MAX = 13'd1024;  // widest LINEAR row in beats
 
   input clk;
