@@ -1,0 +1,82 @@
+# Ajuga-DPU
+
+Ajuga-DPU is a rotating scanout engine for head-mounted display panels. It
+reads a linear or tiled frame buffer over AXI4, turns it by 0, 90, 180 or
+270 degrees with an optional mirror through a double-banked transpose
+buffer, converts it to 30-bit RGB and streams two pixels per clock at
+450 MHz with a fixed pipeline delay.
+
+```
+ APB4 ──► ajg_cfg ◄──────── status, CRC, errors ──────────────┐
+            │ active copy, latch                               │
+            ▼                                                  │
+ lock ◄──► ajg_tgen ── prefetch, deadlines, DE ──► ajg_trd, ajg_out, ajg_mon
+            band start ┌──────── bank free ◄──┐
+                       ▼                       │
+ AXI AR ◄── ajg_axr ◄─ ajg_walk       ajg_tbuf (2 banks x 8 sub-bank RAMs,
+ AXI R  ──► ajg_axr ─► ajg_tbw ─────►  ownership, outstanding counts)
+              ▲ QoS                        │ reads
+            ajg_mon ◄── slack, underflow ─ ajg_trd ─► ajg_cvt ─► ajg_out ─► pixels
+```
+
+The specification is `doc/interface.rst` (ports, registers, timing, formats,
+failures, reset). `doc/microarchitecture.rst` is the contract between the
+units, and `doc/design_review.rst` records the faults found in the plan.
+The register header for software is `sw/ajg_regs.h`.
+
+## Features
+
+Working and tested at the top level today:
+
+- ROT 0, 90, 180 and 270 with and without mirror, LINEAR and TILE32
+  layouts, RGB565, ARGB8888 and ARGB2101010, any crop origin, windows of
+  any height, background color
+- APB4 register file with shadow and active copies, every commit check,
+  atomic latch, page flip by BUF_SEL, interrupts and error capture
+- rational valid cadence, latch, prefetch and band deadlines, frame lock
+  master and slave
+- AXI4 read master with 64 tags over 8 IDs, out-of-order return across
+  IDs, QoS from the buffer slack, SLVERR and DECERR capture
+- skewed beat scatter, two-bank ownership with outstanding beat counts
+- underflow detection, fill color to the end of a failed frame, clean
+  restart, disable in mid-frame with drain, per-frame CRC-32
+
+The two-plane formats (NV12, P010) are specified and modelled but not yet
+built in the RTL; see the known issues.
+
+## Running
+
+`make check` is what CI runs: lint, the synthesis read, the model checks
+and the regression. The tools and which one runs each step are listed in
+`tools/README.rst`.
+
+| command | what it does |
+|---|---|
+| `make lint` | Verilator -Wall and slang on the MAX_LINE 2160 and 512 builds |
+| `make elab` | synthesis read of the whole design: no latch, loop, undriven or multiply driven net |
+| `make test TEST=rot90_small_linear SEED=1` | one test of `dv/tests/regress.list` |
+| `make regress` | every test of the list, in parallel |
+| `make model` | builds `model/ajg_ref` |
+| `make model-check` | the model's own checks (color matrix against double precision, ffmpeg rotation, CRC) |
+| `make synth` | full-size synthesis (MAX_LINE 2160) and timing at the slow corner |
+| `make pnr` | layout at a 512-pixel maximum line through OpenROAD-flow-scripts, then equivalence of the routed netlist |
+
+The reference model runs on its own and prints the expected frame CRC:
+
+```
+./model/ajg_ref --fmt p010 --layout linear --rot 270 --mirror --src 1080x1920 --crc
+```
+
+## Measured results
+
+| target | requirement | measured | make target |
+|---|---|---|---|
+| underflow, eye frame, ROT 90, ARGB8888, TILE32, latency 200 to 1,500, 60% of R stolen | none | none; minimum slack 9 lines at SRC_X 0, 3 and 24 | `make test TEST=eye_rot90_tile32_argb SEED=3` (and `_x3`, `_x24`) |
+| underflow, same in LINEAR, latency 200 to 700 | none | none; minimum slack 4 lines | `make test TEST=eye_rot90_linear_argb SEED=3` |
+| first band slack, prefetch 16 lines ahead, TILE32 | at least 4 lines | 9 lines (10 at SRC_X 24) | `make test TEST=eye_rot90_tile32_argb SEED=3` |
+| DE to pixel output | equal in every mode, at most 40 cycles | 16 cycles on every line of every test (32 from the slot's cadence cycle) | `make regress` |
+| CI run time | about 10 minutes | see below | `.ci/run` |
+
+## Known issues
+
+See `doc/known_issues.rst`.
