@@ -8,6 +8,9 @@ JOBS  ?= $(shell nproc)
 include tools/tools.mk
 include model/model.mk
 include syn/syn.mk
+include dv/mutants/mutants.mk
+include dv/coverage/coverage.mk
+include formal/formal.mk
 
 RTL_F := rtl/ajg.f
 CHK_F := rtl/checkers/ajg_chk.f

@@ -11,6 +11,7 @@ TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
 RANDOM_SOURCE = os.path.join(ROOT, "build", "mutants", "random_source.bin")
 
 SEED = b"ajuga-dpu mutants draw 1"
+SOURCE_COMMIT = ""
 UNITS = ["cfg", "tgen", "walk", "axr", "tbw", "tbuf", "trd", "cvt", "out", "mon"]
 PER_CLASS = 15
 PER_UNIT_MAX = 5
@@ -22,7 +23,7 @@ HEADER = """\
 # killed when its test fails on the copy. Rows are only added by later draws,
 # and a row leaves the table only when it no longer builds or its line is gone.
 # A survivor is marked "equivalent: reason" or "waived: reason" in the result
-# column (two waivers at most).
+# column (two waivers at most). An equivalence is proved by equiv/<id>.eqy.
 """
 
 # OPERATORS, IN THE ORDER THEY ARE TRIED
@@ -99,18 +100,35 @@ def classify(unit, name, target, code):
     return "control" if unit in CONTROL_UNITS else "data"
 
 
+def source_lines(path):
+    """Lines of a source file, as committed in SOURCE_COMMIT when that is set."""
+    if SOURCE_COMMIT:
+        text = subprocess.run(["git", "-C", ROOT, "show", "%s:%s" % (SOURCE_COMMIT, path)],
+                              capture_output=True, text=True, check=True).stdout
+        return text.splitlines(True)
+    with open(os.path.join(ROOT, path)) as handle:
+        return handle.readlines()
+
+
+def table_commit():
+    """The commit that added the table, whose RTL the draw was made from."""
+    result = subprocess.run(["git", "-C", ROOT, "log", "--diff-filter=A", "--format=%H", "--",
+                             os.path.relpath(TABLE, ROOT)], capture_output=True, text=True)
+    commits = result.stdout.split()
+    return commits[-1] if commits else ""
+
+
 def read_units():
     """Unit RTL files of rtl/ajg.f, in list order, with their unit names."""
     files = []
-    with open(FILE_LIST) as handle:
-        for entry in handle:
-            entry = entry.strip()
-            if not entry or entry.startswith(("+", "-", "//")):
-                continue
-            name = os.path.basename(entry)
-            for unit in UNITS:
-                if re.match(r"ajg_%s(_\w+)?\.v$" % unit, name):
-                    files.append((unit, os.path.join("rtl", entry)))
+    for entry in source_lines(os.path.relpath(FILE_LIST, ROOT)):
+        entry = entry.strip()
+        if not entry or entry.startswith(("+", "-", "//")):
+            continue
+        name = os.path.basename(entry)
+        for unit in UNITS:
+            if re.match(r"ajg_%s(_\w+)?\.v$" % unit, name):
+                files.append((unit, os.path.join("rtl", entry)))
     return files
 
 
@@ -290,8 +308,7 @@ def candidates():
     """Every candidate line as a dict, in file order."""
     found = []
     for unit, path in read_units():
-        with open(os.path.join(ROOT, path)) as handle:
-            lines = [text.rstrip("\n") for text in handle]
+        lines = [text.rstrip("\n") for text in source_lines(path)]
         code = strip_comments(lines)
         in_header = False
         skip_statement = False
@@ -430,30 +447,41 @@ def row_text(entry):
 
 
 def main():
-    found = candidates()
     if "--list" in sys.argv:
+        found = candidates()
         for entry in found:
             print("%-5s %-7s %s:%d\t%s\t%s\t[%s]" % (
                 entry["unit"], entry["class"], entry["file"], entry["line"],
                 entry["old"], entry["new"], entry["target"]))
         return 0
 
-    chosen = draw(found)
     if os.path.exists(TABLE):
+        # A drawn table is never redrawn. Its rows are checked against a draw
+        # from the RTL of the commit that added it. Rows may have left the
+        # table since, but none may differ.
+        global SOURCE_COMMIT
+        SOURCE_COMMIT = table_commit()
+        if not SOURCE_COMMIT:
+            print("draw: the table is not committed yet, so it cannot be checked", file=sys.stderr)
+            return 1
+        drawn = dict((entry["id"], row_text(entry).split("\t")[:7]) for entry in draw(candidates()))
         with open(TABLE) as handle:
             rows = [text.rstrip("\n").split("\t") for text in handle
                     if text.strip() and not text.startswith(("#", "id\t"))]
-        drawn = [row_text(entry).split("\t")[:7] for entry in chosen]
-        kept = [row[:7] for row in rows[:len(drawn)]]
-        if kept != drawn:
+        kept = [row for row in rows if row[0] in drawn]
+        if any(row[:7] != drawn[row[0]] for row in kept):
             print("draw: the table differs from a fresh draw of its rows", file=sys.stderr)
             return 1
-        print("draw: %d rows match the table" % len(drawn))
+        gone = sorted(set(drawn) - set(row[0] for row in rows))
+        print("draw: %d rows match a draw from %s%s" % (
+            len(kept), SOURCE_COMMIT[:7], ", left since: " + " ".join(gone) if gone else ""))
         return 0
     if "--check" in sys.argv:
         print("draw: no table to check", file=sys.stderr)
         return 1
 
+    found = candidates()
+    chosen = draw(found)
     with open(TABLE, "w") as handle:
         handle.write(HEADER)
         handle.write("\t".join(COLUMNS) + "\n")

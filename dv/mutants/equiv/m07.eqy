@@ -1,0 +1,21 @@
+[gold]
+read_slang -I @GOLD@/include @GOLD@/ajg_tgen.v --top ajg_tgen
+prep -top ajg_tgen
+
+[gate]
+read_slang -I @GATE@/include @GATE@/ajg_tgen.v --top ajg_tgen
+prep -top ajg_tgen
+
+[match *]
+gold-nomatch tgen_decide_q
+gate-nomatch tgen_decide_q
+gold-nomatch tgen_state_q
+gate-nomatch tgen_state_q
+
+[collect *]
+join *
+
+[strategy sby]
+use sby
+depth 5
+engine abc pdr
