@@ -60,7 +60,7 @@ task automatic reg_expect(int offset, bit [31:0] mask, bit [31:0] want, string w
 endtask
 
 // Writes every shadow register but CTRL from a register set
-task automatic program_regs(const ref regfile_t regs);
+task automatic program_regs(input regfile_t regs);
   for (int offset = AJG_REG_SRC0_BASE_LO; offset <= AJG_REG_QOS_WM; offset += 4)
     reg_write(offset, regs[offset/4]);
 endtask
@@ -158,7 +158,7 @@ task automatic init_bench(int seed, longint limit);
   @(posedge clk);
 endtask
 
-task automatic start_block(const ref regfile_t regs, input bit [31:0] int_enable = 0);
+task automatic start_block(input regfile_t regs, input bit [31:0] int_enable = 0);
   program_regs(regs);
   reg_write(AJG_REG_CTRL, regs[AJG_REG_CTRL/4] & 32'h32);
   reg_write(AJG_REG_INT_ENABLE, int_enable);

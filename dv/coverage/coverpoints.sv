@@ -1,0 +1,250 @@
+// Test plan cover points, bound into every ajg_top
+module ajg_top_cover (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        apb_psel,
+    input logic        apb_penable,
+    input logic        apb_pwrite,
+    input logic        apb_pready,
+    input logic [11:0] apb_paddr,
+    input logic [31:0] apb_pwdata,
+    input logic [ 3:0] apb_pstrb,
+    input logic        axi_arvalid,
+    input logic        axi_arready,
+    input logic [ 3:0] axi_arqos,
+    input logic        axi_rvalid,
+    input logic        axi_rready,
+    input logic [ 1:0] axi_rresp,
+    input logic        axi_rlast,
+    input logic        cfg_enable,
+    input logic [ 2:0] cfg_fmt,
+    input logic        cfg_layout,
+    input logic [ 1:0] cfg_rot,
+    input logic        cfg_mirror,
+    input logic [12:0] cfg_src_x,
+    input logic [12:0] cfg_src_y,
+    input logic [12:0] cfg_out_h,
+    input logic [12:0] cfg_v_active_start,
+    input logic [12:0] cfg_v_active,
+    input logic [ 3:0] cfg_qos_level0,
+    input logic [ 3:0] cfg_qos_level1,
+    input logic [ 3:0] cfg_qos_level2,
+    input logic        tgen_running,
+    input logic        tgen_latch,
+    input logic        tgen_locked,
+    input logic        tgen_lock_lost,
+    input logic [12:0] tgen_line,
+    input logic        tgen_band_due,
+    input logic [ 7:0] tgen_band_due_band,
+    input logic        tbuf_band_done,
+    input logic [ 7:0] tbuf_band_done_band,
+    input logic        mon_frame_done,
+    input logic        mon_frame_failed
+);
+
+  `include "ajg_defs.vh"
+  `include "ajg_regmap.vh"
+
+  // EVENTS
+  logic apb_write;
+  logic commit_write;
+  logic clean_frame;
+  logic in_active_lines;
+  logic error_beat;
+
+  assign apb_write = apb_psel && apb_penable && apb_pready && apb_pwrite;
+  assign commit_write = apb_write && {apb_paddr[11:2], 2'b00} == AJG_REG_COMMIT && apb_pstrb[0] && apb_pwdata[0];
+  assign clean_frame = mon_frame_done && !mon_frame_failed;
+  assign in_active_lines = tgen_line >= cfg_v_active_start && tgen_line - cfg_v_active_start < cfg_v_active;
+  assign error_beat = axi_rvalid && axi_rready && axi_rresp[1];
+
+  // HISTORY
+  logic       commit_write_q;
+  logic       enable_q;
+  logic       band_done_q;
+  logic [7:0] band_done_band_q;
+  logic       band_due_q;
+  logic [7:0] band_due_band_q;
+  logic       last_failed_q;  // the last frame to end failed
+  logic       lock_lost_q;  // lock was lost since reset
+  logic       locked_q;
+  int         outstanding;  // bursts accepted on AR and not yet ended by RLAST
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      commit_write_q <= 1'b0;
+      enable_q <= 1'b0;
+      band_done_q <= 1'b0;
+      band_done_band_q <= '0;
+      band_due_q <= 1'b0;
+      band_due_band_q <= '0;
+      last_failed_q <= 1'b0;
+      lock_lost_q <= 1'b0;
+      locked_q <= 1'b0;
+      outstanding <= 0;
+    end else begin
+      commit_write_q <= commit_write;
+      enable_q <= cfg_enable;
+      band_done_q <= tbuf_band_done;
+      band_done_band_q <= tbuf_band_done_band;
+      band_due_q <= tgen_band_due;
+      band_due_band_q <= tgen_band_due_band;
+      if (mon_frame_done) last_failed_q <= mon_frame_failed;
+      if (tgen_lock_lost) lock_lost_q <= 1'b1;
+      locked_q <= tgen_locked;
+      outstanding <= outstanding + int'(axi_arvalid && axi_arready) - int'(axi_rvalid && axi_rready && axi_rlast);
+    end
+  end
+
+  // COMMIT AGAINST THE LATCH
+  c_commit_before_latch :
+  cover property (@(posedge clk) disable iff (!rst_n) tgen_running && tgen_latch && commit_write_q);
+
+  c_commit_at_latch :
+  cover property (@(posedge clk) disable iff (!rst_n) tgen_running && tgen_latch && commit_write);
+
+  // AXI ERROR
+  // The error beat's own burst is one of the outstanding reads.
+  c_axi_error_outstanding :
+  cover property (@(posedge clk) disable iff (!rst_n) error_beat && outstanding > 1);
+
+  // BAND DEADLINE
+  c_band_done_before_deadline :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      tgen_band_due && band_done_q && band_done_band_q == tgen_band_due_band);
+
+  c_band_done_at_deadline :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      tgen_band_due && tbuf_band_done && tbuf_band_done_band == tgen_band_due_band);
+
+  c_band_done_after_deadline :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      band_due_q && tbuf_band_done && tbuf_band_done_band == band_due_band_q);
+
+  // OUTPUT HEIGHT
+  c_height_partial_band :
+  cover property (@(posedge clk) disable iff (!rst_n) clean_frame && cfg_out_h[3:0] != 4'd0);
+
+  // ORIENTATION
+  c_rot0 :
+  cover property (@(posedge clk) disable iff (!rst_n) clean_frame && cfg_rot == 2'd0 && !cfg_mirror);
+
+  c_rot0_mirror :
+  cover property (@(posedge clk) disable iff (!rst_n) clean_frame && cfg_rot == 2'd0 && cfg_mirror);
+
+  c_rot90 :
+  cover property (@(posedge clk) disable iff (!rst_n) clean_frame && cfg_rot == 2'd1 && !cfg_mirror);
+
+  c_rot90_mirror :
+  cover property (@(posedge clk) disable iff (!rst_n) clean_frame && cfg_rot == 2'd1 && cfg_mirror);
+
+  c_rot180 :
+  cover property (@(posedge clk) disable iff (!rst_n) clean_frame && cfg_rot == 2'd2 && !cfg_mirror);
+
+  c_rot180_mirror :
+  cover property (@(posedge clk) disable iff (!rst_n) clean_frame && cfg_rot == 2'd2 && cfg_mirror);
+
+  c_rot270 :
+  cover property (@(posedge clk) disable iff (!rst_n) clean_frame && cfg_rot == 2'd3 && !cfg_mirror);
+
+  c_rot270_mirror :
+  cover property (@(posedge clk) disable iff (!rst_n) clean_frame && cfg_rot == 2'd3 && cfg_mirror);
+
+  c_rot270_mirror_nv12_odd_origin :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      clean_frame && cfg_rot == 2'd3 && cfg_mirror && cfg_fmt == AJG_FMT_NV12 && (cfg_src_x[0] || cfg_src_y[0]));
+
+  // LAYOUT
+  c_layout_linear :
+  cover property (@(posedge clk) disable iff (!rst_n) clean_frame && cfg_layout == AJG_LAYOUT_LINEAR);
+
+  c_layout_tile32 :
+  cover property (@(posedge clk) disable iff (!rst_n) clean_frame && cfg_layout == AJG_LAYOUT_TILE32);
+
+  // PIXEL FORMAT
+  c_fmt_rgb565 :
+  cover property (@(posedge clk) disable iff (!rst_n) clean_frame && cfg_fmt == AJG_FMT_RGB565);
+
+  c_fmt_argb8888 :
+  cover property (@(posedge clk) disable iff (!rst_n) clean_frame && cfg_fmt == AJG_FMT_ARGB8888);
+
+  c_fmt_argb2101010 :
+  cover property (@(posedge clk) disable iff (!rst_n) clean_frame && cfg_fmt == AJG_FMT_ARGB2101010);
+
+  c_fmt_nv12 :
+  cover property (@(posedge clk) disable iff (!rst_n) clean_frame && cfg_fmt == AJG_FMT_NV12);
+
+  c_fmt_p010 :
+  cover property (@(posedge clk) disable iff (!rst_n) clean_frame && cfg_fmt == AJG_FMT_P010);
+
+  // QOS
+  // Counted only when the level's value differs from the other two, so the
+  // AR value identifies the level.
+  c_qos_level1 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      axi_arvalid && axi_arready && axi_arqos == cfg_qos_level1 && cfg_qos_level1 != cfg_qos_level0
+      && cfg_qos_level1 != cfg_qos_level2);
+
+  c_qos_level2 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      axi_arvalid && axi_arready && axi_arqos == cfg_qos_level2 && cfg_qos_level2 != cfg_qos_level0
+      && cfg_qos_level2 != cfg_qos_level1);
+
+  // FAILURE AND RECOVERY
+  c_fail_then_clean :
+  cover property (@(posedge clk) disable iff (!rst_n) clean_frame && last_failed_q);
+
+  c_disable_midframe :
+  cover property (@(posedge clk) disable iff (!rst_n) enable_q && !cfg_enable && tgen_running && in_active_lines);
+
+  // FRAME LOCK
+  c_lock_lost :
+  cover property (@(posedge clk) disable iff (!rst_n) tgen_lock_lost);
+
+  c_lock_recaptured :
+  cover property (@(posedge clk) disable iff (!rst_n) tgen_locked && !locked_q && lock_lost_q);
+
+endmodule
+
+bind ajg_top ajg_top_cover u_top_cover (
+    .clk                (clk),
+    .rst_n              (rst_sync_n),
+    .apb_psel           (apb_psel),
+    .apb_penable        (apb_penable),
+    .apb_pwrite         (apb_pwrite),
+    .apb_pready         (apb_pready),
+    .apb_paddr          (apb_paddr),
+    .apb_pwdata         (apb_pwdata),
+    .apb_pstrb          (apb_pstrb),
+    .axi_arvalid        (axi_arvalid),
+    .axi_arready        (axi_arready),
+    .axi_arqos          (axi_arqos),
+    .axi_rvalid         (axi_rvalid),
+    .axi_rready         (axi_rready),
+    .axi_rresp          (axi_rresp),
+    .axi_rlast          (axi_rlast),
+    .cfg_enable         (cfg_enable),
+    .cfg_fmt            (cfg_fmt),
+    .cfg_layout         (cfg_layout),
+    .cfg_rot            (cfg_rot),
+    .cfg_mirror         (cfg_mirror),
+    .cfg_src_x          (cfg_src_x),
+    .cfg_src_y          (cfg_src_y),
+    .cfg_out_h          (cfg_out_h),
+    .cfg_v_active_start (cfg_v_active_start),
+    .cfg_v_active       (cfg_v_active),
+    .cfg_qos_level0     (cfg_qos_level0),
+    .cfg_qos_level1     (cfg_qos_level1),
+    .cfg_qos_level2     (cfg_qos_level2),
+    .tgen_running       (tgen_running),
+    .tgen_latch         (tgen_latch),
+    .tgen_locked        (tgen_locked),
+    .tgen_lock_lost     (tgen_lock_lost),
+    .tgen_line          (tgen_line),
+    .tgen_band_due      (tgen_band_due),
+    .tgen_band_due_band (tgen_band_due_band),
+    .tbuf_band_done     (tbuf_band_done),
+    .tbuf_band_done_band(tbuf_band_done_band),
+    .mon_frame_done     (mon_frame_done),
+    .mon_frame_failed   (mon_frame_failed)
+);
