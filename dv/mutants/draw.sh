@@ -11,6 +11,7 @@ TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
 RANDOM_SOURCE = os.path.join(ROOT, "build", "mutants", "random_source.bin")
 
 SEED = b"ajuga-dpu mutants draw 1"
+ADD_SEED = b"ajuga-dpu mutants add "  # followed by the first new id
 SOURCE_COMMIT = ""
 UNITS = ["cfg", "tgen", "walk", "axr", "tbw", "tbuf", "trd", "cvt", "out", "mon"]
 PER_CLASS = 15
@@ -387,27 +388,32 @@ def candidates():
     return found
 
 
-def random_source():
-    """A fixed byte stream for shuf, made from SEED in counter mode."""
+def random_source(seed=SEED):
+    """A fixed byte stream for shuf, made from the seed in counter mode."""
     os.makedirs(os.path.dirname(RANDOM_SOURCE), exist_ok=True)
     with open(RANDOM_SOURCE, "wb") as handle:
         for block in range(4096):
-            handle.write(hashlib.sha256(SEED + block.to_bytes(4, "big")).digest())
+            handle.write(hashlib.sha256(seed + block.to_bytes(4, "big")).digest())
     return RANDOM_SOURCE
 
 
-def draw(found):
-    """Shuffle once with shuf, then take one line per unit and fill each class."""
+def shuffled(found, seed=SEED):
+    """Candidates in the order shuf gives them from the seed's byte stream."""
     keys = ["%s:%d" % (entry["file"], entry["line"]) for entry in found]
     by_key = dict(zip(keys, found))
     result = subprocess.run(
-        ["shuf", "--random-source=" + random_source()],
+        ["shuf", "--random-source=" + random_source(seed)],
         input="\n".join(keys) + "\n",
         capture_output=True,
         text=True,
         check=True,
     )
-    order = [by_key[key] for key in result.stdout.split()]
+    return [by_key[key] for key in result.stdout.split()]
+
+
+def draw(found):
+    """Shuffle once with shuf, then take one line per unit and fill each class."""
+    order = shuffled(found)
 
     chosen = []
     per_class = {"control": 0, "data": 0}
@@ -446,7 +452,122 @@ def row_text(entry):
     return "\t".join(fields)
 
 
+def table_rows():
+    with open(TABLE) as handle:
+        return [text.rstrip("\n").split("\t") for text in handle
+                if text.strip() and not text.startswith(("#", "id\t"))]
+
+
+def row_commit(row_id):
+    """The first commit whose table holds the row, or "" while it is uncommitted."""
+    result = subprocess.run(["git", "-C", ROOT, "log", "--reverse", "--format=%H", "-G",
+                             "^%s\t" % row_id, "--", os.path.relpath(TABLE, ROOT)],
+                            capture_output=True, text=True)
+    commits = result.stdout.split()
+    return commits[0] if commits else ""
+
+
+def current_places(row):
+    """Lines of the working RTL that hold the line a row was drawn on.
+
+    The drawn line is found by its text and its neighbours in the RTL of the
+    row's commit, because later edits move lines. A line that is gone gives
+    none, and a tie gives every line that ties.
+    """
+    path, number = row[2], int(row[3])
+    with open(os.path.join(ROOT, path)) as handle:
+        texts = handle.read().splitlines()
+    commit = row_commit(row[0])
+    if commit:
+        result = subprocess.run(["git", "-C", ROOT, "show", "%s:%s" % (commit, path)],
+                                capture_output=True, text=True)
+        drawn = result.stdout.splitlines() if result.returncode == 0 else []
+    else:
+        drawn = texts
+    if number > len(drawn):
+        return []
+
+    def score(place):
+        return sum(1 for step in range(-3, 4)
+                   if 0 <= place - 1 + step < len(texts) and 0 <= number - 1 + step < len(drawn)
+                   and texts[place - 1 + step] == drawn[number - 1 + step])
+
+    places = [index + 1 for index, text in enumerate(texts) if text == drawn[number - 1]]
+    if not places:
+        return []
+    best = max(score(place) for place in places)
+    return [place for place in places if score(place) == best]
+
+
+def add_rows(count):
+    """Draws count more rows from the working RTL and appends them to the table.
+
+    The rules are those of the first draw: units without a row come first,
+    the classes stay level and no unit passes PER_UNIT_MAX. Lines that the
+    table already holds are left out, and the byte stream for shuf is seeded
+    with the first new id, so a repeated add from the same table and RTL
+    draws the same rows.
+    """
+    rows = table_rows()
+    taken = set()
+    for row in rows:
+        for place in current_places(row):
+            taken.add((row[2], place))
+    found = [entry for entry in candidates() if (entry["file"], entry["line"]) not in taken]
+    first_number = max(int(row[0][1:]) for row in rows) + 1
+    order = shuffled(found, ADD_SEED + ("m%02d" % first_number).encode())
+
+    per_class = {"control": 0, "data": 0}
+    per_unit = dict((unit, 0) for unit in UNITS)
+    for row in rows:
+        per_class[row[4]] += 1
+        per_unit[row[1]] += 1
+    chosen = []
+
+    def take(entry):
+        chosen.append(entry)
+        per_class[entry["class"]] += 1
+        per_unit[entry["unit"]] += 1
+
+    for entry in order:
+        if len(chosen) < count and per_unit[entry["unit"]] == 0:
+            take(entry)
+    for entry in order:
+        if len(chosen) == count:
+            break
+        if entry in chosen or per_unit[entry["unit"]] >= PER_UNIT_MAX:
+            continue
+        if per_class[entry["class"]] <= min(per_class.values()):
+            take(entry)
+    if len(chosen) < count:
+        sys.exit("draw: only %d new candidates fit the rules" % len(chosen))
+
+    chosen.sort(key=lambda entry: (UNITS.index(entry["unit"]), entry["file"], entry["line"]))
+    with open(TABLE) as handle:
+        text = handle.read()
+    with open(TABLE, "a") as handle:
+        if text and not text.endswith("\n"):
+            handle.write("\n")
+        for number, entry in enumerate(chosen, start=first_number):
+            entry["id"] = "m%02d" % number
+            handle.write(row_text(entry) + "\n")
+            print("draw: added %s" % row_text(entry).rstrip("\t"))
+    print("draw: %d candidates not in the table, now %d control and %d data rows" % (
+        len(found), per_class["control"], per_class["data"]))
+    return 0
+
+
 def main():
+    if "--add" in sys.argv:
+        index = sys.argv.index("--add")
+        if index + 1 >= len(sys.argv) or not sys.argv[index + 1].isdigit():
+            print("draw: --add takes the number of rows to add", file=sys.stderr)
+            return 1
+        if not os.path.exists(TABLE):
+            print("draw: no table to add to", file=sys.stderr)
+            return 1
+        return add_rows(int(sys.argv[index + 1]))
+
     if "--list" in sys.argv:
         found = candidates()
         for entry in found:
@@ -465,16 +586,16 @@ def main():
             print("draw: the table is not committed yet, so it cannot be checked", file=sys.stderr)
             return 1
         drawn = dict((entry["id"], row_text(entry).split("\t")[:7]) for entry in draw(candidates()))
-        with open(TABLE) as handle:
-            rows = [text.rstrip("\n").split("\t") for text in handle
-                    if text.strip() and not text.startswith(("#", "id\t"))]
+        rows = table_rows()
         kept = [row for row in rows if row[0] in drawn]
         if any(row[:7] != drawn[row[0]] for row in kept):
             print("draw: the table differs from a fresh draw of its rows", file=sys.stderr)
             return 1
         gone = sorted(set(drawn) - set(row[0] for row in rows))
-        print("draw: %d rows match a draw from %s%s" % (
-            len(kept), SOURCE_COMMIT[:7], ", left since: " + " ".join(gone) if gone else ""))
+        added = len(rows) - len(kept)
+        print("draw: %d rows match a draw from %s%s%s" % (
+            len(kept), SOURCE_COMMIT[:7], ", left since: " + " ".join(gone) if gone else "",
+            ", %d added by later draws" % added if added else ""))
         return 0
     if "--check" in sys.argv:
         print("draw: no table to check", file=sys.stderr)
