@@ -19,3 +19,9 @@ ajg_tgen_chk.sv
 ajg_tgen_bind.sv
 ajg_mon_chk.sv
 ajg_mon_bind.sv
+ajg_tbuf_formal_chk.sv
+ajg_tbuf_formal_bind.sv
+ajg_tbw_formal_chk.sv
+ajg_tbw_formal_bind.sv
+ajg_axr_formal_chk.sv
+ajg_axr_formal_bind.sv
