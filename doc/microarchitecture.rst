@@ -182,10 +182,16 @@ Each bank is FREE, FILL, FULL or READ and has an outstanding beat count.
   FULL, and ``tbuf_band_done`` pulses with its band index.
 * ``trd_bank_take`` moves the FULL bank ``trd_bank`` to READ, and
   ``trd_bank_release`` moves the READ bank ``trd_bank`` to FREE.
-* While ``mon_abort`` is high, FULL and READ banks go to FREE, and a FILL
-  bank is marked as draining. A draining bank goes to FREE when its count
-  reaches zero, whatever ``mon_abort`` does by then, and never pulses
-  ``tbuf_band_done``.
+* While ``mon_abort`` is high, a FILL bank whose issued flag is clear is
+  marked as draining, because the walker issues nothing more. A fully
+  issued band still completes, since the bands ahead of the failing one
+  must reach the display.
+* While ``mon_flush`` is high, FULL and READ banks go to FREE and every
+  FILL bank is marked as draining. mon raises the flush once the first
+  filled slot has been popped, and for one cycle at the pop-stage start of
+  every frame, which clears any bank left from the previous frame.
+* A draining bank goes to FREE when its count reaches zero, whatever the
+  abort and flush do by then, and never pulses ``tbuf_band_done``.
 
 Only tbw writes a FILL bank and only trd reads a READ bank, so the two RAM
 ports of a bank never meet. A write enters a registered stage in tbuf and
@@ -229,8 +235,8 @@ FIFO and releases the bank after its last read. It reads only while the FIFO
 has space, and it is never paced by the display. For every ``tgen_de_win``
 it pops one pair, and ``trd_pix_valid`` rises ``AJG_TRD_LAT`` cycles after
 the DE. ``trd_pix_empty`` marks a pop that found the FIFO empty, which mon
-counts as an underflow. At ``tgen_frame_start`` and while ``mon_abort`` is
-high, trd empties its FIFO and forgets its bank.
+counts as an underflow. At the pop-stage start of a frame and while
+``mon_flush`` is high, trd empties its FIFO and forgets its bank.
 
 For RGB formats ``trd_pix_word0`` and ``trd_pix_word1`` are the stored words
 of pixels ``u`` and ``u + 1``. cvt unpacks them, and out picks the window
@@ -242,9 +248,9 @@ Monitor
 mon compares ``tgen_band_due`` with the bands reported by
 ``tbuf_band_done``. A band that is not done at its deadline, an empty pop or
 an AXI error fails the frame. From then to the next ``tgen_frame_start``
-``mon_abort`` is high, so the walker stops and the banks drain, and
-``mon_fill`` is high from the first window slot of the failing band (or from
-the empty pair) to the end of the frame. ``mon_fill`` is sampled by out with
+``mon_abort`` is high, so the walker stops, and ``mon_fill`` is high from
+the first window slot of the failing band (or from the empty pair) to the
+end of the frame. The flush follows the fill by the pop latency. ``mon_fill`` is sampled by out with
 the DE of a slot. Clearing ``cfg_enable`` fails the frame in the same way,
 with fill from the second cycle after the cycle in which ``cfg_enable`` is
 first seen low.
