@@ -29,7 +29,7 @@ LINT_SIZES := 2160 512
 
 all: check
 
-check: lint elab model-check regress
+check: lint elab model-check regress coverage formal mutants
 
 # TOOLS
 tool-check:

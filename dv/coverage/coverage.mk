@@ -6,7 +6,10 @@ COV_MAX_LINE := 512
 COV_TIMEOUT  := 1800
 COV_SOURCES  := dv/coverage/coverpoints.sv
 COV_FLAGS    := --binary --timing --assert --coverage-line --coverage-user \
-	-Wno-fatal -Wno-lint -Wno-style --top-module tb -GMAX_LINE=$(COV_MAX_LINE)
+	-Wno-fatal -Wno-lint -Wno-style --top-module tb -GMAX_LINE=$(COV_MAX_LINE) \
+	-MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+# The C++ of the test library compiles for many minutes when optimized, while
+# the short tests run nearly as fast unoptimized, so the build uses -O0.
 
 # A test passes when it exits 0 and prints its PASS line.
 cov_run_one = start=$$SECONDS; \
@@ -35,5 +38,6 @@ coverage: $(MODEL_SRCS)
 	  || { cat $(COV_DIR)/merge.log; exit 1; }
 	@python3 dv/coverage/summary.py --data $(COV_DIR)/merged.dat --files $(RTL_F) \
 	  --exclusions dv/coverage/exclusions.txt --cover-source $(COV_SOURCES) \
+	  --cover-waivers dv/coverage/cover_waivers.txt \
 	  --tests $(COV_RUN)/tests --results $(COV_RUN)/results > $(COV_DIR)/summary.txt; \
 	status=$$?; cat $(COV_DIR)/summary.txt; exit $$status

@@ -112,6 +112,7 @@ def main():
     parser.add_argument("--files", required=True)
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--cover-source", required=True)
+    parser.add_argument("--cover-waivers", required=True)
     parser.add_argument("--tests", required=True)
     parser.add_argument("--results", required=True)
     parser.add_argument("--root", default=".")
@@ -209,6 +210,18 @@ def main():
     for point in points:
         if point["t"] == "user" and point.get("page") == "v_user/ajg_top_cover":
             hits[point["o"]] = hits.get(point["o"], 0) + point["count"]
+    # A cover point that cannot be reached yet is waived with its reason.
+    waived = {}
+    with open(args.cover_waivers, encoding="utf-8") as source:
+        for text in source:
+            if not text.strip() or text.startswith("#"):
+                continue
+            name, _, reason = text.strip().partition(" ")
+            if not reason.strip():
+                failures.append(f"cover waiver {name} has no reason")
+            if name not in declared:
+                failures.append(f"cover waiver {name} names no declared cover point")
+            waived[name] = reason.strip()
     print("\nTest plan cover points")
     if not declared:
         failures.append(f"no cover points found in {args.cover_source}")
@@ -216,9 +229,16 @@ def main():
         if name not in hits:
             failures.append(f"cover point {name} is not in the data")
             print(f"  {'ABSENT':6} {name}")
+        elif hits[name]:
+            note = " (waived, but hit)" if name in waived else ""
+            print(f"  {'hit':6} {name} ({hits[name]}){note}")
+        elif name in waived:
+            print(f"  {'WAIVED':6} {name}: {waived[name]}")
         else:
-            print(f"  {'hit' if hits[name] else 'MISSED':6} {name} ({hits[name]})")
-    print(f"  {sum(1 for n in declared if hits.get(n))} of {len(declared)} hit")
+            failures.append(f"cover point {name} missed")
+            print(f"  {'MISSED':6} {name}")
+    print(f"  {sum(1 for n in declared if hits.get(n))} of {len(declared)} hit, "
+          f"{sum(1 for n in declared if n in waived and not hits.get(n))} waived")
 
     # VERDICT
     print()
