@@ -353,6 +353,31 @@ static unsigned widen5(unsigned c) { return (c << 5) | c; }
 static unsigned widen6(unsigned c) { return (c << 4) | (c >> 2); }
 static unsigned widen8(unsigned c) { return (c << 2) | (c >> 6); }
 
+int ajg_model_convert(int fmt, int csc_mode, int element, int cb, int cr)
+{
+    uint32_t word = (uint32_t)element;
+    unsigned luma;
+    int r, g, b;
+
+    switch ((unsigned)fmt) {
+    case AJG_FMT_RGB565:
+        return (int)pack_rgb(widen5((word >> 11) & 0x1F), widen6((word >> 5) & 0x3F),
+                             widen5(word & 0x1F));
+    case AJG_FMT_ARGB8888:
+        return (int)pack_rgb(widen8((word >> 16) & 0xFF), widen8((word >> 8) & 0xFF),
+                             widen8(word & 0xFF));
+    case AJG_FMT_ARGB2101010:
+        return (int)(word & AJG_COLOR_MASK);
+    case AJG_FMT_NV12:
+    case AJG_FMT_P010:
+        luma = fmt == AJG_FMT_NV12 ? (word & 0xFF) << 2 : (word >> 6) & 0x3FF;
+        ajg_csc((unsigned)csc_mode, (int)luma, cb, cr, &r, &g, &b);
+        return (int)pack_rgb((unsigned)r, (unsigned)g, (unsigned)b);
+    default:
+        return 0;  /* rejected at commit */
+    }
+}
+
 static unsigned clamp_index(int index, unsigned low, unsigned high)
 {
     if (index < (int)low)
@@ -383,11 +408,8 @@ static uint32_t yuv_pixel(unsigned fmt, unsigned x, unsigned y)
     unsigned i_high = (src_x + ajg_model_reg(AJG_REG_SRC_W) - 1) / 2;
     unsigned j_low = src_y / 2;
     unsigned j_high = (src_y + ajg_model_reg(AJG_REG_SRC_H) - 1) / 2;
-    uint32_t luma_element = ajg_element_read(0, x, y);
-    unsigned luma = fmt == AJG_FMT_NV12 ? luma_element << 2 : (luma_element >> 6) & 0x3FF;
     int i0, i1, jn, jf;
     unsigned cb[4], cr[4];
-    int r, g, b;
 
     /* chroma neighbours, MPEG-2 siting */
     if (x % 2 == 0) {
@@ -409,35 +431,19 @@ static uint32_t yuv_pixel(unsigned fmt, unsigned x, unsigned y)
     chroma_sample(fmt, clamp_index(i1, i_low, i_high), clamp_index(jn, j_low, j_high), &cb[2], &cr[2]);
     chroma_sample(fmt, clamp_index(i1, i_low, i_high), clamp_index(jf, j_low, j_high), &cb[3], &cr[3]);
 
-    ajg_csc(ajg_model_reg(AJG_REG_CSC_MODE), (int)luma,
-            (int)((3 * cb[0] + cb[1] + 3 * cb[2] + cb[3] + 4) >> 3),
-            (int)((3 * cr[0] + cr[1] + 3 * cr[2] + cr[3] + 4) >> 3),
-            &r, &g, &b);
-    return pack_rgb((unsigned)r, (unsigned)g, (unsigned)b);
+    return (uint32_t)ajg_model_convert((int)fmt, (int)ajg_model_reg(AJG_REG_CSC_MODE),
+                                       (int)ajg_element_read(0, x, y),
+                                       (int)((3 * cb[0] + cb[1] + 3 * cb[2] + cb[3] + 4) >> 3),
+                                       (int)((3 * cr[0] + cr[1] + 3 * cr[2] + cr[3] + 4) >> 3));
 }
 
 uint32_t ajg_source_pixel(unsigned x, unsigned y)
 {
     unsigned fmt = format();
-    uint32_t element;
 
-    switch (fmt) {
-    case AJG_FMT_RGB565:
-        element = ajg_element_read(0, x, y);
-        return pack_rgb(widen5((element >> 11) & 0x1F), widen6((element >> 5) & 0x3F),
-                        widen5(element & 0x1F));
-    case AJG_FMT_ARGB8888:
-        element = ajg_element_read(0, x, y);
-        return pack_rgb(widen8((element >> 16) & 0xFF), widen8((element >> 8) & 0xFF),
-                        widen8(element & 0xFF));
-    case AJG_FMT_ARGB2101010:
-        return ajg_element_read(0, x, y) & AJG_COLOR_MASK;
-    case AJG_FMT_NV12:
-    case AJG_FMT_P010:
+    if (two_plane(fmt))
         return yuv_pixel(fmt, x, y);
-    default:
-        return 0;  /* rejected at commit */
-    }
+    return (uint32_t)ajg_model_convert((int)fmt, 0, (int)ajg_element_read(0, x, y), 512, 512);
 }
 
 /* OUTPUT */

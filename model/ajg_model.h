@@ -21,6 +21,11 @@ unsigned int ajg_crc_pixel(unsigned int state, int pixel);
 /* Commit checks on the model's register values, as STATUS.REJECT_CAUSE */
 int ajg_model_reject_cause(int max_line);
 
+/* One pixel through the converter, from its plane 0 element as stored (an RGB
+   pixel or a luma sample) and its upsampled 10-bit Cb and Cr, which the RGB
+   formats ignore */
+int ajg_model_convert(int fmt, int csc_mode, int element, int cb, int cr);
+
 /* Drops the cached frame after any change to registers or memory */
 void ajg_model_invalidate(void);
 

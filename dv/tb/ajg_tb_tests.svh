@@ -12,6 +12,7 @@ typedef struct {
 
 localparam longint BUF0_BASE = 40'h01_0000_0000;
 localparam longint BUF1_BASE = 40'h01_0400_0000;
+localparam bit [31:0] ERR_INFO_KEPT = 32'h0000_FF03;  // RESP and BAND, which may outlive VALID
 
 ajg_rng test_rng;
 int frames_at_reset;
@@ -429,6 +430,29 @@ task automatic test_commit_checks(int seed);
   apb.write(AJG_REG_PLANE1_OFFSET, 32'hAABB_CCDD, 0, 4'b0101);
   reg_expect(AJG_REG_PLANE1_OFFSET, 32'hFFFF_FFFF, 32'h11BB_33DD, "PSTRB");
 
+  // full-word read-back after all ones, COMMIT last
+  for (int offset = 0; offset <= AJG_REG_QOS_WM; offset += 4)
+    if (is_mapped(offset) && offset != AJG_REG_COMMIT) reg_write(offset, 32'hFFFF_FFFF);
+  reg_write(AJG_REG_COMMIT, 32'hFFFF_FFFF);
+  for (int offset = 0; offset <= AJG_REG_QOS_WM; offset += 4) begin
+    bit [31:0] want;
+    if (!is_mapped(offset)) continue;
+    case (offset)
+      AJG_REG_ID: want = {AJG_ID_MAGIC, AJG_ID_VERSION};
+      AJG_REG_CAPS: want = 32'(MAX_LINE);
+      AJG_REG_STATUS:
+        want = (32'(mon.last_cause) << AJG_STATUS_CAUSE_LSB) | (1 << AJG_STATUS_COMMIT_REJECT) |
+               (1 << AJG_STATUS_IDLE);
+      AJG_REG_INT_STATUS: want = 1 << AJG_INT_COMMIT_REJECT;
+      default: want = rw_mask(offset);
+    endcase
+    reg_expect(offset, 32'hFFFF_FFFF, want, "all ones written");
+  end
+  if (mon.last_cause != 8'hFD) tb_error($sformatf("all ones: testbench predicts cause 0x%02h", mon.last_cause));
+  reg_write(AJG_REG_CTRL, 0);
+  reg_write(AJG_REG_INT_ENABLE, 0);
+  reg_write(AJG_REG_INT_STATUS, 32'h7F);
+
   // every cause alone, while stopped
   good = small_config(FMT_ARGB8888, 0, 1, 0);
   fill_image(good, 0, seed);
@@ -624,6 +648,9 @@ task automatic test_axi_error(int seed, bit tiled);
   int column, row, want_y;
 
   init_bench(seed, 400_000);
+  reg_expect(AJG_REG_ERR_INFO, 32'hFFFF_FFFF, 0, "ERR_INFO after reset");
+  reg_expect(AJG_REG_ERR_ADDR_LO, 32'hFFFF_FFFF, 0, "ERR_ADDR_LO after reset");
+  reg_expect(AJG_REG_ERR_ADDR_HI, 32'hFFFF_FFFF, 0, "ERR_ADDR_HI after reset");
   mem.lat_min = 60;
   mem.lat_max = 300;
   mem.steal_pct = 20;
@@ -655,17 +682,66 @@ task automatic test_axi_error(int seed, bit tiled);
   if (!report.status[AJG_STATUS_FRAME_FAILED]) tb_error("axi_error: STATUS.FRAME_FAILED clear");
   if (irq_rises.size() == 0 || irq_rises[0] <= mem.first_err_cycle)
     tb_error("axi_error: no interrupt after the error beat");
-  reg_expect(AJG_REG_ERR_INFO, 32'h8000_FF03, 32'h8000_0000 | (band << 8) | RESP_SLVERR, "ERR_INFO");
+  reg_expect(AJG_REG_ERR_INFO, 32'hFFFF_FFFF, 32'h8000_0000 | (band << 8) | RESP_SLVERR, "ERR_INFO");
   reg_expect(AJG_REG_ERR_ADDR_LO, 32'hFFFF_FFFF, mem.first_err_addr[31:0], "ERR_ADDR_LO");
   reg_expect(AJG_REG_ERR_ADDR_HI, 32'hFFFF_FFFF, 32'(mem.first_err_addr[39:32]), "ERR_ADDR_HI");
   reg_expect(AJG_REG_UNDERFLOW_COUNT, 32'hFFFF, 0, "no underflow counted");
   reg_write(AJG_REG_ERR_INFO, 32'h8000_0000);
-  reg_expect(AJG_REG_ERR_INFO, 32'h8000_0000, 0, "ERR_INFO.VALID cleared");
+  reg_expect(AJG_REG_ERR_INFO, ~ERR_INFO_KEPT, 0, "ERR_INFO.VALID cleared");
   reg_write(AJG_REG_INT_STATUS, 32'h7F);
   mon.fill_allowed = 0;
   next_frame(report);
   if (report.status[AJG_STATUS_FRAME_FAILED]) tb_error("axi_error: FRAME_FAILED after a clean frame");
-  reg_expect(AJG_REG_ERR_INFO, 32'h8000_0000, 0, "no error after recovery");
+  reg_expect(AJG_REG_ERR_INFO, ~ERR_INFO_KEPT, 0, "no error after recovery");
+
+  // DECERR in band 1 of frame 3, captured afresh once VALID is clear
+  axi_error_frame(regs, 3, 1, RESP_DECERR);
+  reg_write(AJG_REG_ERR_INFO, 32'hFFFF_FFFF);
+  reg_expect(AJG_REG_ERR_INFO, ~ERR_INFO_KEPT, 0, "ERR_INFO.VALID cleared after DECERR");
+  reg_write(AJG_REG_INT_STATUS, 32'h7F);
+  mon.fill_allowed = 0;
+  next_frame(report);
+  if (report.status[AJG_STATUS_FRAME_FAILED]) tb_error("axi_error: FRAME_FAILED after the DECERR frame");
+endtask
+
+// One frame with an error response on one block in the middle of a band.
+// ERR_INFO must hold exactly VALID, the band and the response.
+task automatic axi_error_frame(input regfile_t regs, input int index, input int band, input int resp);
+  frame_report_t report;
+  longint first, addr;
+  int column, row, want_y;
+  string what = resp == RESP_DECERR ? "DECERR" : "SLVERR";
+
+  column = regs[AJG_REG_SRC_X/4] / 16 * 16 + band * 16;
+  row = regs[AJG_REG_SRC_Y/4] + regs[AJG_REG_SRC_H/4] / 2;
+  addr = element_address(regs, column, row) / 32 * 32;
+  want_y = regs[AJG_REG_WIN_Y/4] + first_line_of_band(regs, band);
+  frame_start(index, first);
+  mem.first_err_cycle = -1;
+  mem.err_ranges.push_back('{addr, addr + 32, resp});
+  mon.fill_allowed = 1;
+  irq_rises.delete();
+  next_frame(report, 1);
+  mem.err_ranges.delete();
+  $display("axi_error: %s beat at 0x%010h in cycle %0d, burst 0x%010h, %0d reads outstanding", what, addr,
+           mem.first_err_cycle, mem.first_err_addr, mem.err_outstanding);
+  if (mem.first_err_cycle < 0) tb_error($sformatf("axi_error: the %s block was never read", what));
+  if (!report.out.fill || report.out.fill_x != regs[AJG_REG_WIN_X/4] || report.out.fill_y != want_y)
+    tb_error($sformatf("axi_error: %s fill from (%0d, %0d), expected from (%0d, %0d)", what,
+                       report.out.fill ? report.out.fill_x : -1, report.out.fill ? report.out.fill_y : -1,
+                       regs[AJG_REG_WIN_X/4], want_y));
+  if (!report.int_status[AJG_INT_AXI_ERROR] || report.int_status[AJG_INT_UNDERFLOW])
+    tb_error($sformatf("axi_error: %s INT_STATUS 0x%02h", what, report.int_status));
+  if (!report.status[AJG_STATUS_FRAME_FAILED])
+    tb_error($sformatf("axi_error: %s STATUS.FRAME_FAILED clear", what));
+  if (irq_rises.size() == 0 || irq_rises[0] <= mem.first_err_cycle)
+    tb_error($sformatf("axi_error: no interrupt after the %s beat", what));
+  reg_expect(AJG_REG_ERR_INFO, 32'hFFFF_FFFF, 32'h8000_0000 | (band << 8) | resp,
+             $sformatf("ERR_INFO after %s", what));
+  reg_expect(AJG_REG_ERR_ADDR_LO, 32'hFFFF_FFFF, mem.first_err_addr[31:0],
+             $sformatf("ERR_ADDR_LO after %s", what));
+  reg_expect(AJG_REG_ERR_ADDR_HI, 32'hFFFF_FFFF, 32'(mem.first_err_addr[39:32]),
+             $sformatf("ERR_ADDR_HI after %s", what));
 endtask
 
 // ENABLE cleared in mid-frame, idle, enabled again; then cleared and set
@@ -849,6 +925,241 @@ task automatic test_random(int seed, int fmt_set, int rot_set);
   clean_frames(3);
 endtask
 
+// QOS WATCH
+// Each AR must carry the level of a band being filled, taken at most
+// QOS_LEAD cycles before the request appeared. A band counts as being
+// filled from its first AR until BAND_COMPLETE cycles after its last beat.
+localparam int QOS_LEAD = 16;
+
+typedef struct {
+  int band;
+  int beats;
+} qos_burst_t;
+
+bit qos_watch = 0;
+bit qos_waiting = 0;
+longint qos_appear;
+int qos_seen[3];
+qos_burst_t qos_bursts[8][$];
+int qos_open[int];  // beats outstanding per band
+longint qos_done[int];  // R handshake of each band's last beat
+int qos_frames_seen;
+
+// Band of the plane 0 beat at addr
+function automatic int beat_band(const ref regfile_t regs, input longint addr);
+  int rot = regs[AJG_REG_ROT/4][1:0];
+  bit mirror = regs[AJG_REG_ROT/4][AJG_ROT_MIRROR];
+  int src_x = regs[AJG_REG_SRC_X/4], src_y = regs[AJG_REG_SRC_Y/4];
+  int src_w = regs[AJG_REG_SRC_W/4], src_h = regs[AJG_REG_SRC_H/4];
+  int bytes = element_bytes(regs[AJG_REG_FMT/4], 0);
+  longint pitch = regs[AJG_REG_PITCH/4];
+  longint offset = addr - base_addr(regs);
+  longint x, y;
+  int first, coord;
+  bit rising;
+
+  if (!regs[AJG_REG_LAYOUT/4][0]) begin
+    y = offset / pitch;
+    x = (offset % pitch) / bytes;
+  end else begin
+    longint rest = offset % (32 * pitch);
+    longint in_tile = rest % (1024 * bytes);
+    longint in_micro = in_tile % (16 * bytes);
+    y = (offset / (32 * pitch)) * 32 + (in_tile / (128 * bytes)) * 4 + in_micro / (4 * bytes);
+    x = (rest / (1024 * bytes)) * 32 + ((in_tile % (128 * bytes)) / (16 * bytes)) * 4 +
+        (in_micro % (4 * bytes)) / bytes;
+  end
+  case (rot)
+    0: begin first = src_y; rising = 1; end
+    1: begin first = mirror ? src_x + src_w - 1 : src_x; rising = !mirror; end
+    2: begin first = src_y + src_h - 1; rising = 0; end
+    default: begin first = mirror ? src_x : src_x + src_w - 1; rising = mirror; end
+  endcase
+  coord = rot % 2 ? int'(x) : int'(y);
+  return rising ? coord / 16 - first / 16 : first / 16 - coord / 16;
+endfunction
+
+function automatic int qos_level_of(const ref regfile_t regs, input int band, input longint c);
+  int wm1 = regs[AJG_REG_QOS_WM/4][7:0], wm2 = regs[AJG_REG_QOS_WM/4][15:8];
+  int left = regs[AJG_REG_V_ACTIVE_START/4] + regs[AJG_REG_WIN_Y/4] + first_line_of_band(regs, band) -
+             mon.line_at(c);
+  return left < wm2 ? 2 : left < wm1 ? 1 : 0;
+endfunction
+
+function automatic void qos_check_ar();
+  bit [3:0] levels[3];
+  bit [2:0] allowed = 0;
+  int bands[$];
+  int seen = -1;
+  int band = beat_band(active_regs, axi_araddr);
+
+  for (int i = 0; i < 3; i++) levels[i] = active_regs[AJG_REG_QOS_LEVEL/4][4*i+:4];
+  for (int i = 2; i >= 0; i--) if (axi_arqos == levels[i]) seen = i;
+  if (seen < 0) begin
+    tb_error($sformatf("QoS: ARQOS %0d in cycle %0d is none of the levels %0d, %0d, %0d", axi_arqos, cycle,
+                       levels[0], levels[1], levels[2]));
+    return;
+  end
+  qos_seen[seen]++;
+
+  bands.push_back(band);
+  foreach (qos_open[b]) if (qos_open[b] > 0) bands.push_back(b);
+  foreach (qos_done[b]) if (qos_done[b] + BAND_COMPLETE >= qos_appear - QOS_LEAD) bands.push_back(b);
+  foreach (bands[i]) begin
+    allowed[qos_level_of(active_regs, bands[i], qos_appear - QOS_LEAD)] = 1;
+    allowed[qos_level_of(active_regs, bands[i], qos_appear)] = 1;
+  end
+  if (!allowed[seen])
+    tb_error($sformatf("QoS: LEVEL%0d on the read of band %0d at 0x%010h in cycle %0d (on AR from %0d, line %0d), levels allowed 0b%03b",
+                       seen, band, axi_araddr, cycle, qos_appear, mon.line_at(qos_appear), allowed));
+endfunction
+
+always @(posedge clk) begin : qos_step
+  qos_burst_t burst;
+  if (!rst_n || !qos_watch) begin
+    qos_waiting = 0;
+    for (int id = 0; id < 8; id++) qos_bursts[id].delete();
+    qos_open.delete();
+    qos_done.delete();
+  end else begin
+    if (mon.frames_started != qos_frames_seen) qos_done.delete();
+    qos_frames_seen = mon.frames_started;
+    if (axi_arvalid === 1'b1 && !qos_waiting) qos_appear = cycle;
+    if (axi_arvalid === 1'b1 && axi_arready === 1'b1) begin
+      qos_check_ar();
+      burst.band = beat_band(active_regs, axi_araddr);
+      burst.beats = axi_arlen + 1;
+      qos_bursts[axi_arid].push_back(burst);
+      qos_open[burst.band] = (qos_open.exists(burst.band) ? qos_open[burst.band] : 0) + burst.beats;
+    end
+    qos_waiting = axi_arvalid === 1'b1 && axi_arready !== 1'b1;
+    if (axi_rvalid === 1'b1 && axi_rready === 1'b1 && qos_bursts[axi_rid].size() > 0) begin
+      burst = qos_bursts[axi_rid][0];
+      qos_open[burst.band]--;
+      if (qos_open[burst.band] == 0) qos_done[burst.band] = cycle;
+      qos_bursts[axi_rid][0].beats--;
+      if (qos_bursts[axi_rid][0].beats == 0) void'(qos_bursts[axi_rid].pop_front());
+    end
+  end
+end
+
+// A frame at each level, then one with random watermarks. The small frame
+// fetches its bands 16 to 35 lines ahead of their first window lines, so a
+// watermark of 40 or more covers every read and one of 12 or less none. The
+// three levels differ, so ARQOS names the level.
+task automatic test_qos_levels(int seed);
+  regfile_t regs;
+  longint first;
+  int level[3], wm1[4], wm2[4];
+
+  init_bench(seed, 600_000);
+  mem.lat_min = 20;
+  mem.lat_max = 120;
+  mem.steal_pct = 20;
+  mem.arready_pct = 80;
+  regs = small_config(FMT_ARGB8888, seed % 2, 1, 0);
+  level[0] = test_rng.range(0, 4);
+  level[1] = level[0] + test_rng.range(1, 5);
+  level[2] = level[1] + test_rng.range(1, 5);
+  wm1[0] = test_rng.range(40, 60);
+  wm2[0] = test_rng.range(0, 12);
+  wm1[1] = test_rng.range(0, 60);
+  wm2[1] = test_rng.range(40, 60);
+  wm1[2] = 0;
+  wm2[2] = 0;
+  wm2[3] = test_rng.range(14, 30);
+  wm1[3] = wm2[3] + test_rng.range(0, 30);
+  regs[AJG_REG_QOS_LEVEL/4] = (level[2] << 8) | (level[1] << 4) | level[0];
+  regs[AJG_REG_QOS_WM/4] = (wm2[0] << 8) | wm1[0];
+  $display("qos_levels: %s, LEVEL0 %0d LEVEL1 %0d LEVEL2 %0d, first window line %0d",
+           regs[AJG_REG_LAYOUT/4] ? "TILE32" : "LINEAR", level[0], level[1], level[2],
+           regs[AJG_REG_V_ACTIVE_START/4] + regs[AJG_REG_WIN_Y/4]);
+  fill_image(regs, 0, seed);
+  qos_seen = '{0, 0, 0};
+  qos_watch = 1;
+  start_block(regs);
+
+  for (int frame = 0; frame < 4; frame++) begin
+    int seen_before[3] = qos_seen;
+    frame_start(frame, first);
+    wait_until(latch_cycle_of(first) + 2);
+    $display("qos_levels: frame %0d, WM1 %0d WM2 %0d", frame, active_regs[AJG_REG_QOS_WM/4][7:0],
+             active_regs[AJG_REG_QOS_WM/4][15:8]);
+    if (frame < 3) begin
+      reg_write(AJG_REG_QOS_WM, (wm2[frame+1] << 8) | wm1[frame+1]);
+      commit_expect(1, "watermarks for the next frame");
+    end
+    clean_frames(1);
+    $display("qos_levels: frame %0d, %0d reads at LEVEL0, %0d at LEVEL1, %0d at LEVEL2", frame,
+             qos_seen[0] - seen_before[0], qos_seen[1] - seen_before[1], qos_seen[2] - seen_before[2]);
+  end
+  qos_watch = 0;
+  for (int i = 0; i < 3; i++)
+    if (qos_seen[i] == 0) tb_error($sformatf("qos_levels: LEVEL%0d never seen on AR", i));
+endtask
+
+// Active area and window both starting at slot 0 of the line
+task automatic test_window_at_slot0(int seed);
+  regfile_t regs;
+  int rot;
+  bit mirror, tiled;
+
+  init_bench(seed, 400_000);
+  mem.lat_min = 20;
+  mem.lat_max = 120;
+  mem.steal_pct = 30;
+  mem.arready_pct = 70;
+  rot = test_rng.range(0, 3);
+  mirror = test_rng.chance(50);
+  tiled = test_rng.chance(50);
+  regs = small_config(FMT_ARGB8888, tiled, rot, mirror);
+  regs[AJG_REG_H_ACTIVE_START/4] = 0;
+  regs[AJG_REG_WIN_X/4] = 0;
+  $display("window_at_slot0: ROT %0d MIRROR %0d %s", rot * 90, mirror, tiled ? "TILE32" : "LINEAR");
+  fill_image(regs, 0, seed);
+  start_block(regs);
+  clean_frames(3);
+endtask
+
+// UNDERFLOW_COUNT cleared by a write after an underflow, twice
+task automatic test_underflow_count_clear(int seed);
+  regfile_t regs;
+  frame_report_t report;
+  longint first, deadline, blocks[$];
+  bit [31:0] value;
+
+  init_bench(seed, 600_000);
+  mem.lat_min = 10;
+  mem.lat_max = 30;
+  regs = small_config(FMT_ARGB8888, 0, 1, 0);
+  fill_image(regs, 0, seed);
+  start_block(regs);
+  next_frame(report);
+  band0_blocks(regs, blocks);
+
+  for (int round = 0; round < 2; round++) begin
+    frame_start(1 + 2 * round, first);
+    deadline = first + window_de_offset(active_regs, 0, 0) - L_DEADLINE;
+    mem.watch_blocks(blocks, deadline + test_rng.range(20, 200));
+    mon.fill_allowed = 1;
+    next_frame(report, 1);
+    if (!report.out.fill || !report.int_status[AJG_INT_UNDERFLOW] || !report.status[AJG_STATUS_FRAME_FAILED])
+      tb_error($sformatf("underflow_count_clear: frame %0d not failed by underflow (fill %0d, INT_STATUS 0x%02h)",
+                         1 + 2 * round, report.out.fill, report.int_status));
+    reg_expect(AJG_REG_UNDERFLOW_COUNT, 32'hFFFF_FFFF, 1, "UNDERFLOW_COUNT after an underflow");
+    reg_write(AJG_REG_INT_STATUS, 1 << AJG_INT_UNDERFLOW);
+    mon.fill_allowed = 0;
+    next_frame(report);
+    reg_expect(AJG_REG_UNDERFLOW_COUNT, 32'hFFFF_FFFF, 1, "UNDERFLOW_COUNT after a clean frame");
+    value = test_rng.next();
+    $display("underflow_count_clear: UNDERFLOW_COUNT written with 0x%08h", value);
+    reg_write(AJG_REG_UNDERFLOW_COUNT, value);
+    reg_expect(AJG_REG_UNDERFLOW_COUNT, 32'hFFFF_FFFF, 0, "UNDERFLOW_COUNT after a write");
+  end
+  next_frame(report);
+  reg_expect(AJG_REG_UNDERFLOW_COUNT, 32'hFFFF_FFFF, 0, "UNDERFLOW_COUNT after the last clean frame");
+endtask
+
 // DISPATCH
 task automatic run_test(string name, int seed);
   int src_x = 0;
@@ -884,6 +1195,9 @@ task automatic run_test(string name, int seed);
     "active_last_line": test_active_last_line(seed);
     "commit_while_stopped": test_commit_while_stopped(seed);
     "reset_first_access": test_reset_first_access(seed);
+    "qos_levels": test_qos_levels(seed);
+    "window_at_slot0": test_window_at_slot0(seed);
+    "underflow_count_clear": test_underflow_count_clear(seed);
     default: tb_error($sformatf("no test named %s", name));
   endcase
   wait_cycles(10);

@@ -1,0 +1,285 @@
+// Random pixel testbench for the converter
+module tb_cvt;
+
+  localparam int LATENCY = 8;  // trd_pix_valid to cvt_pix_valid
+  localparam int GAP = LATENCY + 4;  // idle cycles around a settings change
+  localparam int FORMATS = 5;
+  localparam int MODES = 4;
+  localparam int ROUNDS = 2;  // visits of every format and matrix pair
+  localparam int REPORT_LIMIT = 10;
+  localparam int NEUTRAL = 512;
+
+  localparam int FMT_RGB565 = 0;
+  localparam int FMT_ARGB8888 = 1;
+  localparam int FMT_ARGB2101010 = 2;
+  localparam int FMT_NV12 = 3;
+  localparam int FMT_P010 = 4;
+
+  import "DPI-C" function int ajg_model_convert(
+    int fmt,
+    int csc_mode,
+    int element,
+    int cb,
+    int cr
+  );
+
+  // DUT PORTS
+  logic         clk = 1'b0;
+  logic         rst_n = 1'b1;
+  logic [  2:0] cfg_fmt = '0;
+  logic [  1:0] cfg_csc_mode = '0;
+  logic         trd_pix_valid = 1'b0;
+  logic         trd_pix_empty = 1'b0;
+  logic [ 31:0] trd_pix_word0 = '0;
+  logic [ 31:0] trd_pix_word1 = '0;
+  logic [127:0] trd_pix_chroma0 = '0;
+  logic [127:0] trd_pix_chroma1 = '0;
+  logic         cvt_pix_valid;
+  logic         cvt_pix_empty;
+  logic [ 29:0] cvt_pix0;
+  logic [ 29:0] cvt_pix1;
+
+  always #5 clk = ~clk;
+
+  ajg_cvt u_dut (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .cfg_fmt        (cfg_fmt),
+      .cfg_csc_mode   (cfg_csc_mode),
+      .trd_pix_valid  (trd_pix_valid),
+      .trd_pix_empty  (trd_pix_empty),
+      .trd_pix_word0  (trd_pix_word0),
+      .trd_pix_word1  (trd_pix_word1),
+      .trd_pix_chroma0(trd_pix_chroma0),
+      .trd_pix_chroma1(trd_pix_chroma1),
+      .cvt_pix_valid  (cvt_pix_valid),
+      .cvt_pix_empty  (cvt_pix_empty),
+      .cvt_pix0       (cvt_pix0),
+      .cvt_pix1       (cvt_pix1)
+  );
+
+  // RANDOM NUMBERS
+  // A private xorshift generator gives the same traffic in every simulator.
+  int unsigned rng_state;
+
+  function automatic int unsigned rnd();
+    rng_state ^= rng_state << 13;
+    rng_state ^= rng_state >> 17;
+    rng_state ^= rng_state << 5;
+    return rng_state;
+  endfunction
+
+  function automatic bit chance(int unsigned percent);
+    return (rnd() % 100) < percent;
+  endfunction
+
+  function automatic int unsigned pick(int unsigned low, int unsigned high);
+    return low + rnd() % (high - low + 1);
+  endfunction
+
+  // SCOREBOARD STATE
+  typedef struct {
+    bit        valid;
+    bit        empty;
+    bit [31:0] word[2];
+    bit [29:0] pixel[2];
+    int        fmt;
+    int        mode;
+    longint    cycle;  // edge at which the DUT took the input
+  } pair_t;
+
+  pair_t pipe[$];  // one entry per edge, oldest first
+  longint cycle = 0;
+  int failures = 0;
+  int checked[FORMATS][MODES];
+  int pixels = 0;
+  int empty_pairs = 0;
+  int dropped = 0;  // pairs in flight when a reset came
+  int count_reset = 0;
+  int segments = 0;
+
+  // KNOBS
+  bit traffic = 1'b0;
+  int segment_fmt = FMT_RGB565;
+  int unsigned p_valid = 100;
+  int unsigned p_empty = 5;
+
+  function automatic string fmt_name(int fmt);
+    case (fmt)
+      FMT_RGB565: return "RGB565";
+      FMT_ARGB8888: return "ARGB8888";
+      FMT_ARGB2101010: return "ARGB2101010";
+      FMT_NV12: return "NV12";
+      FMT_P010: return "P010";
+      default: return $sformatf("FMT %0d", fmt);
+    endcase
+  endfunction
+
+  task automatic fail(input string text);
+    failures++;
+    if (failures <= REPORT_LIMIT) $error("cycle %0d: %s", cycle, text);
+  endtask
+
+  // STIMULUS
+  // Stored words carry the element in their low bits. NV12 luma sits in
+  // bits 7:0 and P010 luma in bits 15:6, with random bits 5:0 below it.
+  function automatic bit [31:0] random_word(int fmt);
+    case (fmt)
+      FMT_RGB565, FMT_P010: return {16'h0, 16'(rnd())};
+      FMT_NV12: return {24'h0, 8'(rnd())};
+      default: return rnd();
+    endcase
+  endfunction
+
+  // Chroma is held at 512 in the chroma plane's element layout, because the
+  // converter takes Cb and Cr as 512 until the reader supplies them. The RGB
+  // formats have no chroma plane and get noise.
+  function automatic bit [127:0] chroma_words(int fmt);
+    case (fmt)
+      FMT_NV12: return {4{32'h0000_8080}};
+      FMT_P010: return {4{32'h8000_8000}};
+      default: return {rnd(), rnd(), rnd(), rnd()};
+    endcase
+  endfunction
+
+  task automatic drive();
+    bit valid;
+    valid = traffic && chance(p_valid);
+    trd_pix_valid <= valid;
+    trd_pix_empty <= valid && chance(p_empty);
+    trd_pix_word0 <= random_word(segment_fmt);
+    trd_pix_word1 <= random_word(segment_fmt);
+    trd_pix_chroma0 <= chroma_words(segment_fmt);
+    trd_pix_chroma1 <= chroma_words(segment_fmt);
+  endtask
+
+  // CHECK OF ONE EDGE
+  task automatic check(input pair_t due);
+    logic [29:0] seen[2];
+    seen[0] = cvt_pix0;
+    seen[1] = cvt_pix1;
+
+    if (!due.valid) begin
+      if (cvt_pix_valid !== 1'b0)
+        fail($sformatf("cvt_pix_valid %b with no pair taken %0d cycles before", cvt_pix_valid, LATENCY));
+      return;
+    end
+    if (cvt_pix_valid !== 1'b1) begin
+      fail($sformatf("pair taken in cycle %0d: cvt_pix_valid %b %0d cycles later", due.cycle, cvt_pix_valid, LATENCY));
+      return;
+    end
+    if (cvt_pix_empty !== due.empty)
+      fail($sformatf("pair taken in cycle %0d: cvt_pix_empty %b, trd_pix_empty was %b", due.cycle, cvt_pix_empty,
+                     due.empty));
+    if (due.empty) begin
+      empty_pairs++;
+      return;
+    end
+    for (int i = 0; i < 2; i++) begin
+      if (seen[i] !== due.pixel[i])
+        fail($sformatf("%s CSC_MODE %0d word%0d 0x%08h taken in cycle %0d: cvt_pix%0d 0x%08h, expected 0x%08h",
+                       fmt_name(due.fmt), due.mode, i, due.word[i], due.cycle, i, seen[i], due.pixel[i]));
+      checked[due.fmt][due.mode]++;
+      pixels++;
+    end
+  endtask
+
+  // MONITOR AND DRIVER
+  always @(posedge clk) begin : step
+    pair_t now;
+    cycle++;
+
+    now.valid = rst_n && trd_pix_valid;
+    now.empty = trd_pix_empty;
+    now.word[0] = trd_pix_word0;
+    now.word[1] = trd_pix_word1;
+    now.fmt = int'(cfg_fmt);
+    now.mode = int'(cfg_csc_mode);
+    now.cycle = cycle;
+    if (now.valid && !now.empty)
+      for (int i = 0; i < 2; i++)
+        now.pixel[i] = 30'(ajg_model_convert(now.fmt, now.mode, int'(now.word[i]), NEUTRAL, NEUTRAL));
+
+    // Reset empties the pipeline, so every pair in flight is lost.
+    if (!rst_n)
+      foreach (pipe[i])
+        if (pipe[i].valid) begin
+          pipe[i].valid = 1'b0;
+          dropped++;
+        end
+    pipe.push_back(now);
+
+    if (pipe.size() > LATENCY) check(pipe.pop_front());
+    else if (cvt_pix_valid !== 1'b0)
+      fail($sformatf("cvt_pix_valid %b in the first %0d cycles", cvt_pix_valid, LATENCY));
+
+    drive();
+  end
+
+  // SEQUENCE
+  // Settings change only with the pipeline empty, as the active copy does
+  // between frames.
+  task automatic run_segment(input int fmt, input int mode, input bit reset_inside);
+    int unsigned length;
+    int unsigned reset_at;
+
+    @(negedge clk);
+    cfg_fmt = 3'(fmt);
+    cfg_csc_mode = 2'(mode);
+    segment_fmt = fmt;
+    p_valid = chance(30) ? 100 : pick(40, 100);
+    p_empty = pick(0, 10);
+    length = pick(100, 200);
+    reset_at = pick(LATENCY + 2, length - LATENCY);
+    repeat (2) @(negedge clk);
+
+    traffic = 1'b1;
+    for (int unsigned n = 0; n < length; n++) begin
+      if (reset_inside && n == reset_at) begin
+        rst_n = 1'b0;
+        count_reset++;
+        repeat (pick(1, 4)) @(negedge clk);
+        rst_n = 1'b1;
+      end
+      @(negedge clk);
+    end
+    traffic = 1'b0;
+    repeat (GAP) @(negedge clk);
+    segments++;
+  endtask
+
+  initial begin
+    int unsigned seed;
+    int order[$];
+    int reset_segment;
+
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    rng_state = seed * 32'h2545f491 + 32'h6b43a9b5;
+    if (rng_state == 0) rng_state = 1;
+    foreach (checked[f, m]) checked[f][m] = 0;
+
+    #2 rst_n = 1'b0;
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (2) @(negedge clk);
+
+    // every pair of format and matrix, in a random order each round
+    for (int round = 0; round < ROUNDS; round++)
+      for (int k = 0; k < FORMATS * MODES; k++) order.insert(pick(0, order.size()), k);
+    reset_segment = pick(0, order.size() - 1);
+    foreach (order[i]) run_segment(order[i] / MODES, order[i] % MODES, i == reset_segment);
+
+    for (int f = 0; f < FORMATS; f++)
+      for (int m = 0; m < MODES; m++)
+        if (checked[f][m] == 0) fail($sformatf("no pixel of %s checked with CSC_MODE %0d", fmt_name(f), m));
+    if (empty_pairs == 0) fail("no empty pop was checked");
+    if (dropped == 0) fail("the reset found no pair in flight");
+
+    $display("seed %0d: %0d pixels checked, %0d empty pops, %0d segments, %0d reset with %0d pairs in flight", seed,
+             pixels, empty_pairs, segments, count_reset, dropped);
+    if (failures == 0) $display("PASS");
+    else $display("FAIL: %0d errors", failures);
+    $finish;
+  end
+
+endmodule
