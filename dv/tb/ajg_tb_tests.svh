@@ -1014,14 +1014,18 @@ function automatic void qos_check_ar();
                        seen, band, axi_araddr, cycle, qos_appear, mon.line_at(qos_appear), allowed));
 endfunction
 
+function automatic void qos_clear();
+  qos_waiting = 0;
+  for (int id = 0; id < 8; id++) qos_bursts[id].delete();
+  qos_open.delete();
+  qos_done.delete();
+endfunction
+
 always @(posedge clk) begin : qos_step
   qos_burst_t burst;
-  if (!rst_n || !qos_watch) begin
-    qos_waiting = 0;
-    for (int id = 0; id < 8; id++) qos_bursts[id].delete();
-    qos_open.delete();
-    qos_done.delete();
-  end else begin
+  if (qos_watch && !rst_n) begin
+    qos_clear();
+  end else if (qos_watch) begin
     if (mon.frames_started != qos_frames_seen) qos_done.delete();
     qos_frames_seen = mon.frames_started;
     if (axi_arvalid === 1'b1 && !qos_waiting) qos_appear = cycle;
@@ -1076,6 +1080,7 @@ task automatic test_qos_levels(int seed);
            regs[AJG_REG_V_ACTIVE_START/4] + regs[AJG_REG_WIN_Y/4]);
   fill_image(regs, 0, seed);
   qos_seen = '{0, 0, 0};
+  qos_clear();
   qos_watch = 1;
   start_block(regs);
 
