@@ -103,6 +103,7 @@ module ajg_mon (
   reg mon_fail_q;
   reg mon_pref_q;
   reg [MON_NEXT_W-1:0] mon_next_band_q;
+  reg mon_ahead_q;  // the band after the next one is already done
   reg mon_underflow_q;
   reg [MON_FS_W-1:0] mon_fs_pipe_q;
   reg mon_pop_cur_q;  // empty pops now belong to this frame
@@ -154,7 +155,12 @@ module ajg_mon (
 
   // FAILURE EVENTS
   wire [MON_NEXT_W-1:0] mon_due_band = {1'b0, tgen_band_due_band};
+  // Two bands fill at once, so the second can complete before the first.
+  wire [MON_NEXT_W-1:0] mon_after_next = mon_next_band_q + {{(MON_NEXT_W - 1) {1'b0}}, 1'b1};
+  wire mon_done_next = tbuf_band_done && ({1'b0, tbuf_band_done_band} == mon_next_band_q);
+  wire mon_done_after = tbuf_band_done && ({1'b0, tbuf_band_done_band} == mon_after_next);
   wire mon_due_done = (mon_next_band_q > mon_due_band)
+      || (mon_ahead_q && (mon_after_next == mon_due_band))
       || (tbuf_band_done && (tbuf_band_done_band == tgen_band_due_band));
   wire mon_miss = tgen_band_due && !mon_due_done;
   wire mon_pop_empty = trd_pix_valid && trd_pix_empty;
@@ -229,6 +235,7 @@ module ajg_mon (
       mon_fail_q <= 1'b0;
       mon_pref_q <= 1'b0;
       mon_next_band_q <= {MON_NEXT_W{1'b0}};
+      mon_ahead_q <= 1'b0;
       mon_underflow_q <= 1'b0;
       mon_arm_q <= 1'b0;
       mon_arm_band_q <= {AJG_BAND_W{1'b0}};
@@ -239,12 +246,17 @@ module ajg_mon (
         mon_fail_q <= mon_dis_q;
         mon_pref_q <= 1'b0;
         mon_next_band_q <= {MON_NEXT_W{1'b0}};
+        mon_ahead_q <= 1'b0;
       end else begin
         mon_dis_frame_q <= mon_dis_frame_q || mon_dis_q;
         mon_fail_q <= mon_fail_q || mon_fail_event;
         mon_pref_q <= mon_pref_q || tgen_prefetch;
-        if (tbuf_band_done) begin
-          mon_next_band_q <= mon_next_band_q + {{(MON_NEXT_W - 1) {1'b0}}, 1'b1};
+        if (mon_done_next) begin
+          mon_next_band_q <= mon_ahead_q ? mon_after_next + {{(MON_NEXT_W - 1) {1'b0}}, 1'b1} :
+              mon_after_next;
+          mon_ahead_q <= 1'b0;
+        end else if (mon_done_after) begin
+          mon_ahead_q <= 1'b1;
         end
       end
 

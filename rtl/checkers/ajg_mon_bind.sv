@@ -30,5 +30,6 @@ bind ajg_mon ajg_mon_chk u_mon_chk (
     .mon_de_start       (mon_de_start),
     .mon_first_fail     (mon_first_fail),
     .mon_first_underflow(mon_first_underflow),
-    .mon_next_band_q    (mon_next_band_q)
+    .mon_next_band_q    (mon_next_band_q),
+    .mon_ahead_q        (mon_ahead_q)
 );

@@ -31,7 +31,8 @@ module ajg_mon_chk (
     input logic        mon_de_start,
     input logic        mon_first_fail,
     input logic        mon_first_underflow,
-    input logic [ 8:0] mon_next_band_q
+    input logic [ 8:0] mon_next_band_q,
+    input logic        mon_ahead_q
 );
 
   // The QoS register loads its first level one cycle after reset.
@@ -42,13 +43,16 @@ module ajg_mon_chk (
   end
 
   // BANDS DONE
+  // Bands fill two at a time, so a band can complete one ahead of the next.
   a_done_in_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-      tbuf_band_done |-> ({1'b0, tbuf_band_done_band} == mon_next_band_q));
+      tbuf_band_done |-> ({1'b0, tbuf_band_done_band} == mon_next_band_q) ||
+      ({1'b0, tbuf_band_done_band} == mon_next_band_q + 9'd1));
 
   a_done_once :
   assert property (@(posedge clk) disable iff (!rst_n)
-      tbuf_band_done |-> ({1'b0, tbuf_band_done_band} >= mon_next_band_q));
+      tbuf_band_done |-> ({1'b0, tbuf_band_done_band} >= mon_next_band_q) &&
+      !(mon_ahead_q && {1'b0, tbuf_band_done_band} == mon_next_band_q + 9'd1));
 
   a_done_in_frame :
   assert property (@(posedge clk) disable iff (!rst_n)
