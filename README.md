@@ -44,11 +44,14 @@ Working and tested at the top level today:
 The two-plane formats (NV12, P010) are specified and modelled but not yet
 built in the RTL; see the known issues.
 
+`make pnr` runs the layout at a 512-pixel maximum line (MAX_LINE 512) to
+keep the run to minutes, and `make synth` synthesizes the full size.
+
 ## Running
 
-`make check` is what CI runs: lint, the synthesis read, the model checks
-and the regression. The tools and which one runs each step are listed in
-`tools/README.rst`.
+`make check` is what CI runs: lint, the synthesis read, the model checks,
+the regression, coverage, the formal proofs and the mutants. The tools and
+which one runs each step are listed in `tools/README.rst`.
 
 | command | what it does |
 |---|---|
@@ -58,6 +61,9 @@ and the regression. The tools and which one runs each step are listed in
 | `make regress` | every test of the list, in parallel |
 | `make model` | builds `model/ajg_ref` |
 | `make model-check` | the model's own checks (color matrix against double precision, ffmpeg rotation, CRC) |
+| `make coverage` | line and branch coverage of the RTL over the small tests, and the test plan's cover points |
+| `make formal` | proofs of bank ownership, beat balance, the bank mapping and the tag rings |
+| `make mutants` | the table of deliberate test bugs in `dv/mutants/mutants.tsv`, each applied to a copy of the RTL and run against its test |
 | `make synth` | full-size synthesis (MAX_LINE 2160) and timing at the slow corner |
 | `make pnr` | layout at a 512-pixel maximum line through OpenROAD-flow-scripts, then equivalence of the routed netlist |
 
@@ -75,7 +81,12 @@ The reference model runs on its own and prints the expected frame CRC:
 | underflow, same in LINEAR, latency 200 to 700 | none | none; minimum slack 4 lines | `make test TEST=eye_rot90_linear_argb SEED=3` |
 | first band slack, prefetch 16 lines ahead, TILE32 | at least 4 lines | 9 lines (10 at SRC_X 24) | `make test TEST=eye_rot90_tile32_argb SEED=3` |
 | DE to pixel output | equal in every mode, at most 40 cycles | 16 cycles on every line of every test (32 from the slot's cadence cycle) | `make regress` |
-| CI run time | about 10 minutes | see below | `.ci/run` |
+| line and branch coverage | 90% | 97.3% of lines, 99.1% of branches; 26 of 29 cover points hit, the 3 two-plane ones waived | `make coverage` |
+| formal proofs | bank ownership, nothing lost or duplicated, mapping, tags | all proved in full (no bounded proof) | `make formal` |
+| mutants | 30, at most two waived | 30 rows: 24 killed, 4 proved equivalent, 2 waived | `make mutants` |
+| clock, full size (MAX_LINE 2160) | 450 MHz at the slow corner | met with 43 ps to spare by the synthesizer's layout estimate (ideal-clock figure -48 ps, see the known issues); about 61,500 cells, 48 RAM macros | `make synth` |
+| layout at a 512-pixel maximum line | routed, no DRC, no negative slack at WC and BC, equivalent to the RTL | routed with no router DRC violation, worst setup +326 ps (WC), worst hold +5.5 ps (BC), on the RTL before the last timing fixes; equivalence undecided, see the known issues | `make pnr` |
+| CI run time on 8 cores | about half an hour | CI_TIME | `.ci/run` |
 
 ## Known issues
 
