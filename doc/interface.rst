@@ -698,16 +698,17 @@ Band slack
 The slack of band ``b`` is the frame line of its first window line minus
 the frame line in which its data became complete. A band that misses its
 deadline has slack -1. MIN_SLACK is the smallest slack of the bands of the
-last frame and FIRST_SLACK the slack of its band 0. Bands after a failure
-are not counted, and a frame with no band counted reads 0x7FFF.
+last frame and FIRST_SLACK the slack of its band 0. Bands that complete
+after the frame has failed are not counted, and a frame with no band
+counted reads 0x7FFF.
 
 Quality of service
 ------------------
 
 ``axi_arqos`` is LEVEL0 while no band is being filled. While one is, with
-``left`` the frame line of its first window line minus the current frame
-line, it is LEVEL2 when ``left < WM2``, LEVEL1 when ``left < WM1``, and
-LEVEL0 otherwise. The level is taken a few cycles before the request
+``left`` the frame line of the first window line of the earliest band not
+yet complete minus the current frame line, it is LEVEL2 when
+``left < WM2``, LEVEL1 when ``left < WM1``, and LEVEL0 otherwise. The level is taken a few cycles before the request
 appears on AR and is held with it.
 
 AXI reads
