@@ -86,7 +86,7 @@ The reference model runs on its own and prints the expected frame CRC:
 | mutants | 30, at most two waived | 30 rows: 24 killed, 4 proved equivalent, 2 waived | `make mutants` |
 | clock, full size (MAX_LINE 2160) | 450 MHz at the slow corner | met with 43 ps to spare by the synthesizer's layout estimate (ideal-clock figure -48 ps, see the known issues); about 61,500 cells, 48 RAM macros | `make synth` |
 | layout at a 512-pixel maximum line | routed, no DRC, no negative slack at WC and BC, equivalent to the RTL | routed with no router DRC violation, worst setup +326 ps (WC), worst hold +5.5 ps (BC), on the RTL before the last timing fixes; equivalence undecided, see the known issues | `make pnr` |
-| CI run time on 8 cores | about half an hour | 11 min 39 s for `make check` in a clean clone | `.ci/run` |
+| CI run time on 8 cores | about half an hour | 13 min for `.ci/run` in a clean clone, package installs included | `.ci/run` |
 
 ## Known issues
 
