@@ -198,7 +198,7 @@ zero unless given.
      - STATUS
      - RO
      - 0 ACTIVE_BUF, 1 COMMIT_PENDING, 2 COMMIT_REJECTED, 3 IDLE
-       (reset 1), 4 LOCKED, 5 FRAME_FAILED, 6 RUNNING, 23:16
+       (reset 1), 4 LOCKED, 5 FRAME_FAILED, 6 RUNNING, 24:16
        REJECT_CAUSE
    * - 0x014
      - INT_STATUS
@@ -212,7 +212,7 @@ zero unless given.
    * - 0x01C
      - ERR_INFO
      - RO, bit 31 W1C
-     - 1:0 RESP, 15:8 BAND, 31 VALID
+     - 1:0 RESP, 15:8 BAND, 16 OLD_FRAME, 31 VALID
    * - 0x020
      - ERR_ADDR_LO
      - RO
@@ -387,6 +387,8 @@ check sets its bit of REJECT_CAUSE.
        is a multiple of 64 for LINEAR and of 128 for TILE32
    * - 7
      - LOCK_MODE is not 3
+   * - 8
+     - OUT_H is at most 4,080
 
 The minimum H_TOTAL of 128 pixels makes every line at least 64 cycles long,
 longer than the output delay D, so LATCH_LINE >= 1 guarantees that the last
@@ -745,7 +747,15 @@ An underflow sets INT_STATUS.UNDERFLOW and counts once a frame in
 UNDERFLOW_COUNT. Every error beat sets INT_STATUS.AXI_ERROR. The first
 error beat while ERR_INFO.VALID is clear is captured in ERR_INFO and
 ERR_ADDR (the burst address, the response and the band), and VALID is set
-until it is written with 1. STATUS.FRAME_FAILED shows whether the last
+until it is written with 1.
+
+Every read belongs to the frame whose fetch issued it. A read that is
+waiting on AR or has beats still to return in the first cycle ``F`` of a
+frame belongs to an older frame, which happens only after a failure or a
+disable. Its beats are still
+consumed, and an error on one of them sets INT_STATUS.AXI_ERROR and is
+captured as above with ERR_INFO.OLD_FRAME set and BAND giving the band of
+the older frame. It never fails, fills or counts in the current frame. STATUS.FRAME_FAILED shows whether the last
 frame failed for any reason. A frame during which ENABLE is cleared counts
 as failed, even when none of its pixels was filled.
 

@@ -126,8 +126,140 @@ beat go to eight different sub-banks:
 
 The reader takes two words of one line at ``u`` and ``u + 1``, which are
 always in different sub-banks. A beat of RGB565 carries 16 pixels and is
-written in two cycles of up to 8 words. The luma and chroma regions of the
-two-plane formats are added with those formats.
+written in two cycles of up to 8 words.
+
+Two-plane regions
+-----------------
+
+For NV12 and P010 a bank holds a luma region and a chroma region. Every
+word has a region line and a position along it, and lies at word index
+``base + line * stride + pos`` of the bank, in sub-bank
+``(pos + a * line) % 8`` at address ``index >> 3``. Bases and strides are
+multiples of 8, and ``pos`` stays below the stride, so no two words share
+a location. Positions count in source order from the crop edge, whatever
+the rotation and mirror, and the reader walks them in either direction.
+``PS`` is ``MAX_LINE / 2 + 1`` rounded up to a multiple of 8 (1,088 at
+full size, 264 at MAX_LINE 512). The constants are in
+``rtl/include/ajg_bank.vh``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - region
+     - orientation
+     - line
+     - position
+     - base
+     - stride
+   * - luma
+     - transposed
+     - ``(x % 16) >> 1``, 0 to 7
+     - ``y - SRC_Y``
+     - 0
+     - MAX_LINE
+   * - luma
+     - not transposed
+     - ``y % 16``
+     - ``(x >> 1) - (SRC_X >> 1)``
+     - 0
+     - PS
+   * - chroma
+     - transposed
+     - ``i - 8g + 1``, 1 to 9
+     - ``j - (SRC_Y >> 1)``
+     - ``16 * PS``
+     - PS
+   * - chroma
+     - not transposed
+     - ``j - 8g + 1``, 0 to 9
+     - ``i - (SRC_X >> 1)``
+     - ``16 * PS``
+     - PS
+
+Here ``(x, y)`` is an absolute luma position, ``(i, j)`` an absolute chroma
+element and ``g`` the band's group (``walk_req_group``). A luma word holds
+the samples of columns ``2m`` (bits 15:0) and ``2m + 1`` (bits 31:16) of
+one row, so both come from one beat and the RAM needs no write mask. An
+NV12 sample sits in bits 7:0 of its half with zeros above, and a P010
+sample is its 16 stored bits. A chroma word is one element as stored: NV12
+Cb in 7:0 and Cr in 15:8 with zeros above, P010 Cb in 15:0 and Cr in
+31:16. The whole region needs ``26 * PS`` words, within the
+``16 * MAX_LINE`` of a bank.
+
+tbw writes a luma word when its row is in the crop, one of its two columns
+is in the crop and its band coordinate is in the band. It writes a chroma
+element when it lies in the crop's chroma range (``SRC_X >> 1`` to
+``(SRC_X + SRC_W - 1) >> 1`` in ``i``, and the same in ``j``) and its line
+is 0 to 9 (1 to 9 when transposed). Everything else in a beat is dropped.
+
+A P010 beat is written in one cycle. An NV12 beat always takes two, bytes
+0 to 15 in the first and 16 to 31 in the second, whether or not a half
+holds a word for the band. The words of one cycle then form a block of
+lines by positions, both consecutive, and the skew keeps them apart:
+
+.. list-table::
+   :header-rows: 1
+
+   * - region
+     - layout
+     - orientation
+     - words of a cycle, lines by positions
+     - a
+   * - luma
+     - LINEAR
+     - transposed
+     - 8 by 1
+     - 1
+   * - luma
+     - LINEAR
+     - not transposed
+     - 1 by 8
+     - 0
+   * - luma
+     - TILE32
+     - transposed
+     - 2 by 4
+     - 4
+   * - luma
+     - TILE32
+     - not transposed
+     - 4 by 2
+     - 2
+   * - chroma
+     - LINEAR
+     - transposed
+     - 8 by 1
+     - 1
+   * - chroma
+     - LINEAR
+     - not transposed
+     - 1 by 8
+     - 0
+   * - chroma
+     - TILE32
+     - transposed
+     - 4 by 2
+     - 2
+   * - chroma
+     - TILE32
+     - not transposed
+     - 2 by 4
+     - 4
+
+In every read cycle of a two-plane frame the reader reads one aligned
+block of 8 positions (one address) of one region line, so its reads never
+meet on a sub-bank whatever the skew. The formal mapping proof covers
+every row of both tables: no two words at one location, no sub-bank twice
+in a scatter cycle, and no sub-bank twice in a read cycle.
+
+Each output line reads three region lines: its luma line and the two
+chroma lines that its pixels filter between. These are the chroma
+columns ``i0`` and ``i1`` of the line's ``x`` when transposed, and the
+chroma rows ``jn`` and ``jf`` of the line's ``y`` otherwise, with the
+same index rules and clamping as the interface specification's
+upsampling rule (the two are equal where a clamp or an even ``x`` makes
+them so). The reader keeps a window of blocks of each, and for every pair
+it takes each pixel's luma sample and its four chroma elements.
 
 Request descriptors
 -------------------
@@ -160,10 +292,25 @@ crosses a 4 KB boundary and belongs to exactly one band.
    * - walk_req_last
      - the band's last request
 
+For the chroma plane ``walk_req_x`` and ``walk_req_y`` count chroma
+elements, and ``walk_req_group`` is still the band's luma group ``g``. The
+walker fetches chroma columns ``8g`` to ``8g + 8`` of every crop chroma row
+for a transposed band, and chroma rows ``8g - 1`` to ``8g + 8`` of every
+crop chroma column otherwise, both clamped to the crop's chroma range, and
+alternates luma and chroma requests while both planes have some left.
+``walk_req_last`` marks the band's last request of either plane.
+
 Beat ``k`` of a request carries the bytes from ``walk_req_addr + 32 * k``.
 axr stores the descriptor with the tag and hands it back with every beat on
 ``axr_beat_*``, with ``axr_beat_index`` set to ``k``. Beats with SLVERR or
 DECERR are scattered and counted like any other.
+
+axr marks every tag in use, or request held for AR, as old in the cycle
+of ``tgen_frame_start``. An error beat of an old read raises
+``axr_err_valid`` with ``axr_err_old``. cfg captures it with OLD_FRAME,
+and mon ignores it. Such a read can only be left from a frame that failed
+or was disabled, whose banks are draining, so its beats need nothing
+more.
 
 Outstanding counts and ownership
 --------------------------------
@@ -239,8 +386,15 @@ counts as an underflow. At the pop-stage start of a frame and while
 ``mon_flush`` is high, trd empties its FIFO and forgets its bank.
 
 For RGB formats ``trd_pix_word0`` and ``trd_pix_word1`` are the stored words
-of pixels ``u`` and ``u + 1``. cvt unpacks them, and out picks the window
-pixel, BG_COLOR or FILL_COLOR and computes the CRC.
+of pixels ``u`` and ``u + 1``. For NV12 and P010 they carry the pixels'
+luma samples in bits 15:0 (NV12 in 7:0) with zeros above, and
+``trd_pix_chroma0`` and ``trd_pix_chroma1`` carry each pixel's four chroma
+words as stored, already clamped to the crop: ``C(i0, jn)`` in bits 31:0,
+``C(i0, jf)`` in 63:32, ``C(i1, jn)`` in 95:64 and ``C(i1, jf)`` in
+127:96. The chroma buses are zero for RGB formats. cvt unpacks every
+sample to 10 bits, weights the four elements 3, 1, 3 and 1, and applies
+the color matrix within its fixed depth, and out picks the window pixel,
+BG_COLOR or FILL_COLOR and computes the CRC.
 
 Monitor
 -------

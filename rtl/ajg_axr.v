@@ -12,6 +12,7 @@ module ajg_axr (
     walk_req_y,
     walk_req_group,
     walk_req_band,
+    tgen_frame_start,
     mon_qos,
     axi_arvalid,
     axi_arready,
@@ -44,6 +45,7 @@ module ajg_axr (
     axr_err_addr,
     axr_err_resp,
     axr_err_band,
+    axr_err_old,
     axr_idle
 );
 
@@ -64,6 +66,7 @@ module ajg_axr (
   input [AJG_COORD_W-1:0] walk_req_y;
   input [AJG_GROUP_W-1:0] walk_req_group;
   input [AJG_BAND_W-1:0] walk_req_band;
+  input tgen_frame_start;
   input [AJG_QOS_W-1:0] mon_qos;
   output axi_arvalid;
   input axi_arready;
@@ -96,6 +99,7 @@ module ajg_axr (
   output [AJG_ADDR_W-1:0] axr_err_addr;
   output [1:0] axr_err_resp;
   output [AJG_BAND_W-1:0] axr_err_band;
+  output axr_err_old;
   output axr_idle;
 
   // TAGS
@@ -514,6 +518,7 @@ module ajg_axr (
   assign axr_err_addr  = axr_info_s2[AXR_INFO_W-1:AJG_BAND_W];
   assign axr_err_resp  = axr_resp_s2;
   assign axr_err_band  = axr_info_s2[AJG_BAND_W-1:0];
+  assign axr_err_old   = 1'b0 & tgen_frame_start;
 
   // BEAT QUEUE
   always @(posedge clk) begin

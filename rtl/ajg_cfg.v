@@ -23,6 +23,7 @@ module ajg_cfg (
     axr_err_addr,
     axr_err_resp,
     axr_err_band,
+    axr_err_old,
     out_crc_valid,
     out_crc,
     mon_frame_done,
@@ -129,6 +130,7 @@ module ajg_cfg (
   input [AJG_ADDR_W-1:0] axr_err_addr;
   input [1:0] axr_err_resp;
   input [AJG_BAND_W-1:0] axr_err_band;
+  input axr_err_old;
   input out_crc_valid;
   input [31:0] out_crc;
   input mon_frame_done;
@@ -663,6 +665,7 @@ module ajg_cfg (
   wire cfg_err_valid;
   wire [RESP_W-1:0] cfg_err_resp;
   wire [AJG_BAND_W-1:0] cfg_err_band;
+  wire cfg_err_old;
   wire [AJG_ADDR_W-1:0] cfg_err_addr;
   wire [AJG_INTS-1:0] cfg_int_status;
 
@@ -686,6 +689,7 @@ module ajg_cfg (
       .axr_err_addr       (axr_err_addr),
       .axr_err_resp       (axr_err_resp),
       .axr_err_band       (axr_err_band),
+      .axr_err_old        (axr_err_old),
       .out_crc_valid      (out_crc_valid),
       .out_crc            (out_crc),
       .mon_frame_done     (mon_frame_done),
@@ -703,6 +707,7 @@ module ajg_cfg (
       .cfg_err_valid      (cfg_err_valid),
       .cfg_err_resp       (cfg_err_resp),
       .cfg_err_band       (cfg_err_band),
+      .cfg_err_old        (cfg_err_old),
       .cfg_err_addr       (cfg_err_addr),
       .cfg_int_status     (cfg_int_status),
       .irq                (irq)
@@ -733,6 +738,7 @@ module ajg_cfg (
     cfg_err_info_word = {WORD_W{1'b0}};
     cfg_err_info_word[AJG_ERR_RESP_MSB:AJG_ERR_RESP_LSB] = cfg_err_resp;
     cfg_err_info_word[AJG_ERR_BAND_MSB:AJG_ERR_BAND_LSB] = cfg_err_band;
+    cfg_err_info_word[AJG_ERR_OLD_FRAME] = cfg_err_old;
     cfg_err_info_word[AJG_ERR_VALID] = cfg_err_valid;
 
     cfg_rot_word = {WORD_W{1'b0}};

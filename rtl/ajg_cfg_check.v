@@ -41,6 +41,7 @@ module ajg_cfg_check (
   localparam TILE_PITCH_W = 7;  // TILE32 pitch on 128 bytes
   localparam SUM_W = AJG_COORD_W + 1;
   localparam [AJG_COORD_W-1:0] MAX_OUT_W = MAX_LINE[AJG_COORD_W-1:0];
+  localparam [AJG_COORD_W-1:0] MAX_OUT_H = AJG_MAX_OUT_H[AJG_COORD_W-1:0];
   localparam [AJG_COORD_W-1:0] MIN_H_TOTAL = AJG_MIN_H_TOTAL;
   localparam [AJG_COORD_W-1:0] MIN_H_ACTIVE = 2;
   localparam [1:0] LOCK_RESERVED = 2'd3;
@@ -107,6 +108,8 @@ module ajg_cfg_check (
         || (cfg_check_out_w > MAX_OUT_W);
 
     cfg_check_cause_d[AJG_CHECK_OUT_H] = (cfg_check_out_h == {AJG_COORD_W{1'b0}});
+
+    cfg_check_cause_d[AJG_CHECK_OUT_H_MAX] = (cfg_check_out_h > MAX_OUT_H);
 
     cfg_check_cause_d[AJG_CHECK_WINDOW] = cfg_shadow_win_x[0]
         || (cfg_check_win_right > {1'b0, cfg_shadow_h_active})

@@ -16,6 +16,7 @@ module ajg_cfg_status (
     axr_err_addr,
     axr_err_resp,
     axr_err_band,
+    axr_err_old,
     out_crc_valid,
     out_crc,
     mon_frame_done,
@@ -33,6 +34,7 @@ module ajg_cfg_status (
     cfg_err_valid,
     cfg_err_resp,
     cfg_err_band,
+    cfg_err_old,
     cfg_err_addr,
     cfg_int_status,
     irq
@@ -67,6 +69,7 @@ module ajg_cfg_status (
   input [AJG_ADDR_W-1:0] axr_err_addr;
   input [RESP_W-1:0] axr_err_resp;
   input [AJG_BAND_W-1:0] axr_err_band;
+  input axr_err_old;
   input out_crc_valid;
   input [WORD_W-1:0] out_crc;
   input mon_frame_done;
@@ -84,6 +87,7 @@ module ajg_cfg_status (
   output cfg_err_valid;
   output [RESP_W-1:0] cfg_err_resp;
   output [AJG_BAND_W-1:0] cfg_err_band;
+  output cfg_err_old;
   output [AJG_ADDR_W-1:0] cfg_err_addr;
   output [AJG_INTS-1:0] cfg_int_status;
   output irq;
@@ -154,6 +158,7 @@ module ajg_cfg_status (
   reg cfg_err_valid_q;
   reg [RESP_W-1:0] cfg_err_resp_q;
   reg [AJG_BAND_W-1:0] cfg_err_band_q;
+  reg cfg_err_old_q;
   reg [AJG_ADDR_W-1:0] cfg_err_addr_q;
 
   wire cfg_err_capture = axr_err_valid && !cfg_err_valid_q;
@@ -163,12 +168,14 @@ module ajg_cfg_status (
       cfg_err_valid_q <= 1'b0;
       cfg_err_resp_q  <= {RESP_W{1'b0}};
       cfg_err_band_q  <= {AJG_BAND_W{1'b0}};
+      cfg_err_old_q   <= 1'b0;
       cfg_err_addr_q  <= {AJG_ADDR_W{1'b0}};
     end else begin
       cfg_err_valid_q <= cfg_err_capture || (cfg_err_valid_q && !cfg_err_clear);
       if (cfg_err_capture) begin
         cfg_err_resp_q <= axr_err_resp;
         cfg_err_band_q <= axr_err_band;
+        cfg_err_old_q  <= axr_err_old;
         cfg_err_addr_q <= axr_err_addr;
       end
     end
@@ -214,6 +221,7 @@ module ajg_cfg_status (
   assign cfg_err_valid       = cfg_err_valid_q;
   assign cfg_err_resp        = cfg_err_resp_q;
   assign cfg_err_band        = cfg_err_band_q;
+  assign cfg_err_old         = cfg_err_old_q;
   assign cfg_err_addr        = cfg_err_addr_q;
   assign cfg_int_status      = cfg_int_status_q;
   assign irq                 = cfg_irq_q;

@@ -29,6 +29,7 @@ module ajg_mon (
     trd_pix_empty,
     axr_err_valid,
     axr_err_band,
+    axr_err_old,
     mon_qos,
     mon_abort,
     mon_flush,
@@ -78,6 +79,7 @@ module ajg_mon (
   input trd_pix_empty;
   input axr_err_valid;
   input [AJG_BAND_W-1:0] axr_err_band;
+  input axr_err_old;
   output [AJG_QOS_W-1:0] mon_qos;
   output mon_abort;
   output mon_flush;
@@ -165,7 +167,7 @@ module ajg_mon (
   wire mon_miss = tgen_band_due && !mon_due_done;
   wire mon_pop_empty = trd_pix_valid && trd_pix_empty;
   wire mon_pop_fail = mon_pop_empty && mon_pop_cur_q && !tgen_frame_start;
-  wire mon_err = axr_err_valid && (mon_pref_q || tgen_prefetch);
+  wire mon_err = axr_err_valid && !axr_err_old && (mon_pref_q || tgen_prefetch);
   wire mon_fail_event = mon_miss || mon_pop_fail || mon_err || mon_dis_q;
   wire mon_first_fail = mon_fail_event && !mon_fail_q;
   wire mon_first_underflow = mon_first_fail && (mon_miss || mon_pop_fail);

@@ -150,6 +150,7 @@ module ajg_top #(
   wire [             AJG_ADDR_W-1:0] axr_err_addr;
   wire [                        1:0] axr_err_resp;
   wire [             AJG_BAND_W-1:0] axr_err_band;
+  wire                               axr_err_old;
   wire                               axr_idle;
 
   // TRANSPOSE BUFFER WRITE
@@ -230,6 +231,7 @@ module ajg_top #(
       .axr_err_addr      (axr_err_addr),
       .axr_err_resp      (axr_err_resp),
       .axr_err_band      (axr_err_band),
+      .axr_err_old       (axr_err_old),
       .out_crc_valid     (out_crc_valid),
       .out_crc           (out_crc),
       .mon_frame_done    (mon_frame_done),
@@ -372,6 +374,7 @@ module ajg_top #(
       .walk_req_y    (walk_req_y),
       .walk_req_group(walk_req_group),
       .walk_req_band (walk_req_band),
+      .tgen_frame_start(tgen_frame_start),
       .mon_qos       (mon_qos),
       .axi_arvalid   (axi_arvalid),
       .axi_arready   (axi_arready),
@@ -404,6 +407,7 @@ module ajg_top #(
       .axr_err_addr  (axr_err_addr),
       .axr_err_resp  (axr_err_resp),
       .axr_err_band  (axr_err_band),
+      .axr_err_old   (axr_err_old),
       .axr_idle      (axr_idle)
   );
 
@@ -580,6 +584,7 @@ module ajg_top #(
       .trd_pix_empty      (trd_pix_empty),
       .axr_err_valid      (axr_err_valid),
       .axr_err_band       (axr_err_band),
+      .axr_err_old        (axr_err_old),
       .mon_qos            (mon_qos),
       .mon_abort          (mon_abort),
       .mon_flush          (mon_flush),

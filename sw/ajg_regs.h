@@ -88,7 +88,7 @@ enum ajg_lock_mode {
 #define AJG_STATUS_FRAME_FAILED       0x00000020u
 #define AJG_STATUS_RUNNING            0x00000040u
 #define AJG_STATUS_REJECT_CAUSE_SHIFT 16
-#define AJG_STATUS_REJECT_CAUSE_MASK  0x00FF0000u
+#define AJG_STATUS_REJECT_CAUSE_MASK  0x01FF0000u
 #define AJG_STATUS_RESET              AJG_STATUS_IDLE
 
 /* REJECT_CAUSE bits, one per commit check */
@@ -100,8 +100,10 @@ enum ajg_reject_cause {
     AJG_REJECT_TIMING = 0x10,
     AJG_REJECT_CODES  = 0x20,
     AJG_REJECT_ALIGN  = 0x40,
-    AJG_REJECT_LOCK   = 0x80
+    AJG_REJECT_LOCK   = 0x80,
+    AJG_REJECT_OUT_H_MAX = 0x100
 };
+#define AJG_MAX_OUT_H 4080u  /* tallest output window */
 
 /* INT_STATUS and INT_ENABLE */
 enum ajg_int {
@@ -120,6 +122,7 @@ enum ajg_int {
 #define AJG_ERR_INFO_RESP_MASK  0x00000003u
 #define AJG_ERR_INFO_BAND_SHIFT 8
 #define AJG_ERR_INFO_BAND_MASK  0x0000FF00u
+#define AJG_ERR_INFO_OLD_FRAME  0x00010000u
 #define AJG_ERR_INFO_VALID      0x80000000u
 #define AJG_ERR_ADDR_HI_MASK    0x000000FFu
 

@@ -23,6 +23,8 @@ localparam AJG_BANK_LINES = 16;
 localparam AJG_AXI_ID_W  = 3;
 localparam AJG_TAG_W     = 6;    // {id, slot}
 localparam AJG_CNT_W     = 13;   // outstanding beats of one bank
+localparam AJG_MAX_OUT_H = 4080; // the last band index fits AJG_BAND_W
+localparam AJG_CHROMA_LINES = 10; // chroma lines of a band in the bank
 
 // PIPELINE CONSTANTS
 localparam AJG_D          = 16;  // DE to pixel output, every mode

@@ -69,7 +69,7 @@ localparam AJG_STATUS_LOCKED         = 4;
 localparam AJG_STATUS_FRAME_FAILED   = 5;
 localparam AJG_STATUS_RUNNING        = 6;
 localparam AJG_STATUS_CAUSE_LSB      = 16;
-localparam AJG_STATUS_CAUSE_MSB      = 23;
+localparam AJG_STATUS_CAUSE_MSB      = 24;
 
 // COMMIT CHECK CAUSES, bit positions within STATUS.REJECT_CAUSE
 localparam AJG_CHECK_OUT_W    = 0;
@@ -80,7 +80,8 @@ localparam AJG_CHECK_TIMING   = 4;
 localparam AJG_CHECK_CODES    = 5;
 localparam AJG_CHECK_ALIGN    = 6;
 localparam AJG_CHECK_LOCK     = 7;
-localparam AJG_CHECKS         = 8;
+localparam AJG_CHECK_OUT_H_MAX = 8;
+localparam AJG_CHECKS         = 9;
 
 // INTERRUPT BITS
 localparam AJG_INT_FRAME_END    = 0;
@@ -97,6 +98,7 @@ localparam AJG_ERR_RESP_LSB  = 0;
 localparam AJG_ERR_RESP_MSB  = 1;
 localparam AJG_ERR_BAND_LSB  = 8;
 localparam AJG_ERR_BAND_MSB  = 15;
+localparam AJG_ERR_OLD_FRAME = 16;
 localparam AJG_ERR_VALID     = 31;
 
 // ROT FIELDS
