@@ -80,6 +80,7 @@ The reference model runs on its own and prints the expected frame CRC:
 | underflow, eye frame, ROT 90, ARGB8888, TILE32, latency 200 to 1,500, 60% of R stolen | none | none; minimum slack 9 lines at SRC_X 0, 3 and 24 | `make test TEST=eye_rot90_tile32_argb SEED=3` (and `_x3`, `_x24`) |
 | underflow, same in LINEAR, latency 200 to 700 | none | none; minimum slack 4 lines | `make test TEST=eye_rot90_linear_argb SEED=3` |
 | first band slack, prefetch 16 lines ahead, TILE32 | at least 4 lines | 9 lines (10 at SRC_X 24) | `make test TEST=eye_rot90_tile32_argb SEED=3` |
+| frame lock of two instances | lock within two frames, then first active pixels on the same cycle | locked from the slave's second frame in every case, at most 53,746 cycles (1.9 frames of 28,164) after the first pulse, then 0 cycles between the first active pairs of every locked frame; the same after a lost lock and after a reset of the master | `make test TEST=lock_pair SEED=13` (and 14, `lock_drop_recapture` 15 and 16, `lock_partner_reset` 17 and 18) |
 | DE to pixel output | equal in every mode, at most 40 cycles | 16 cycles on every line of every test (32 from the slot's cadence cycle) | `make regress` |
 | line and branch coverage | 90% | 97.3% of lines, 99.1% of branches; 26 of 29 cover points hit, the 3 two-plane ones waived | `make coverage` |
 | formal proofs | bank ownership, nothing lost or duplicated, mapping, tags | all proved in full (no bounded proof) | `make formal` |
