@@ -4,7 +4,8 @@ Design review
 The plan was reviewed before any RTL was written by reviewers who had only
 the requirements and the plan. They worked concrete cases through it and
 reported faults they could show. A second reading of the plan later added
-three cases. Every row below held against the plan, and the plan and the
+three cases, and a review of the two-plane buffer plan, the old-frame read
+rule and the output height limit added six more. Every row below held against the plan, and the plan and the
 specification were changed as shown. The last column names the test or run
 that covers the row. A row whose test is not yet in the regression says so,
 and the gap is listed in the known issues.
@@ -107,3 +108,45 @@ and the gap is listed in the known issues.
        at once, and the generator starts only once a commit has been
        applied
      - commit_while_stopped, disable_midframe, reset_midtraffic
+   * - NV12 or P010 at ROT 90 in LINEAR layout at the eye timing: each band
+       takes a single-beat read per source row in each plane, about 3,240
+       reads, which 64 reads in flight at 200 to 700 cycles turn into 17 to
+       17.5 lines for a 16-line band
+     - medium
+     - none in the design, because the reads in flight are fixed by the
+       requirements. The programming notes state the line time such a frame
+       needs, and the miss is listed in the known issues
+     - eye_rot90_linear_nv12, eye_rot90_linear_p010
+   * - NV12 or P010 at ROT 90 in TILE32 with a one-column first band (SRC_X
+       15 or 47): band 0 still takes a read per micro-tile row, and band 1
+       completes 18 to 21 lines after prefetch, past its deadline at 17
+     - medium
+     - the programming notes ask for prefetch lead plus first band height of
+       at least 23 lines for two-plane TILE32 at ROT 90 and 270
+     - not yet written
+   * - MAX_LINE below 72: the chroma region ends past the bank (at MAX_LINE
+       64 the pair stride is 40 and the chroma region ends at word 1,040 of
+       1,024)
+     - low
+     - MAX_LINE must be at least 72, and a smaller value stops elaboration
+     - lint of the top level at MAX_LINE 64 fails as intended; the mapping
+       proof runs at 72 and above
+   * - an error beat handshaken just before a frame start is reported to
+       the monitor and the register block after it, and is charged to the
+       new frame with the old frame's band
+     - medium
+     - a read's old-frame mark is taken at its R handshake together with
+       any frame start between the handshake and the report
+     - unit/axr, axi_error_old_frame
+   * - a walker offer still waiting for the read master when a failed frame
+       ends is taken in the next frame and escapes the old-frame mark
+     - medium
+     - the walker withdraws its offer when the abort rises and offers
+       nothing from the frame start until prefetch, and a request taken in
+       the frame start cycle is marked old
+     - walker checker assertion, axi_error_old_frame
+   * - software clears ERR_INFO.VALID in the cycle in which an error is
+       captured: the specification gave no outcome, and the error was lost
+     - low
+     - the capture wins and VALID stays set with the new fields
+     - not yet written

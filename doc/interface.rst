@@ -22,8 +22,8 @@ Parameters
      - meaning
    * - MAX_LINE
      - 2160
-     - longest output line in pixels, a multiple of 8 (512 in the layout
-       build)
+     - longest output line in pixels, a multiple of 8 and at least 72
+       (512 in the layout build)
 
 Ports
 -----
@@ -747,7 +747,9 @@ An underflow sets INT_STATUS.UNDERFLOW and counts once a frame in
 UNDERFLOW_COUNT. Every error beat sets INT_STATUS.AXI_ERROR. The first
 error beat while ERR_INFO.VALID is clear is captured in ERR_INFO and
 ERR_ADDR (the burst address, the response and the band), and VALID is set
-until it is written with 1.
+until it is written with 1. An error beat is taken into ERR_INFO two cycles after its R
+handshake. When that cycle is the cycle ``W`` of a write that clears VALID,
+the error is captured and VALID stays set.
 
 Every read belongs to the frame whose fetch issued it. A read that is
 waiting on AR or has beats still to return in the first cycle ``F`` of a
@@ -797,4 +799,11 @@ Programming notes
   first band leaves little time before the second band is due, because the
   fetch of a transposed LINEAR band takes about as long whatever its width.
   At the eye timing in LINEAR layout, the prefetch lead in lines plus the
-  height of the first band should be at least 25 lines.
+  height of the first band should be at least 25 lines. For NV12 and P010
+  in TILE32 layout at ROT 90 and 270 the sum should be at least 23 lines.
+* NV12 and P010 at ROT 90 and 270 in LINEAR layout take one read for every
+  source row of a band in each plane, so a band of 2,160 rows takes about
+  3,240 reads. With 64 reads in flight and a read latency of 200 to 700
+  cycles this takes about 29,000 cycles, more than the 26,667 cycles of 16
+  lines at the eye timing. Such a frame needs lines of at least 1,850
+  cycles, or the TILE32 layout.

@@ -161,7 +161,8 @@ module ajg_cfg_status (
   reg cfg_err_old_q;
   reg [AJG_ADDR_W-1:0] cfg_err_addr_q;
 
-  wire cfg_err_capture = axr_err_valid && !cfg_err_valid_q;
+  // An error that meets the clear of VALID is kept rather than lost.
+  wire cfg_err_capture = axr_err_valid && (!cfg_err_valid_q || cfg_err_clear);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -54,6 +54,15 @@ module ajg_top #(
 
   localparam SB_AW = $clog2(2 * MAX_LINE);
 
+  // PARAMETER CHECK
+  // The two-plane regions need 26 pair strides of words in a bank, which fits from
+  // MAX_LINE 72 on. Any other value stops elaboration on a missing module.
+  generate
+    if ((MAX_LINE < 72) || (MAX_LINE % AJG_SUBBANKS != 0)) begin : g_max_line_unsupported
+      ajg_max_line_unsupported u_stop ();
+    end
+  endgenerate
+
   // RESET
   wire                               rst_sync_n;
 

@@ -38,6 +38,7 @@ bind ajg_cfg ajg_cfg_chk #(
     .count_clear    (cfg_wr_underflow_count),
     .underflow_count(cfg_underflow_count),
     .frame_count    (cfg_frame_count),
+    .err_clear      (cfg_err_clear),
     .err_valid      (cfg_err_valid),
     .err_addr       (cfg_err_addr)
 );

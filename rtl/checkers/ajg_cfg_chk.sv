@@ -23,13 +23,13 @@ module ajg_cfg_chk #(
     input logic                mon_underflow,
     input logic                irq,
     input logic                cfg_valid,
-    input logic [         7:0] check_cause,
+    input logic [         8:0] check_cause,
     input logic                commit_accept,
     input logic                commit_reject,
     input logic                apply,
     input logic                pending,
     input logic                rejected,
-    input logic [         7:0] reject_cause,
+    input logic [         8:0] reject_cause,
     input logic [ACTIVE_W-1:0] active,
     input logic [ACTIVE_W-1:0] active_next,
     input logic [         6:0] int_status,
@@ -38,6 +38,7 @@ module ajg_cfg_chk #(
     input logic                count_clear,
     input logic [        15:0] underflow_count,
     input logic [        31:0] frame_count,
+    input logic                err_clear,
     input logic                err_valid,
     input logic [        39:0] err_addr
 );
@@ -212,7 +213,8 @@ module ajg_cfg_chk #(
   ) + 32'd1);
 
   a_err_held :
-  assert property (@(posedge clk) disable iff (!rst_n) err_valid |=> $stable(err_addr));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      err_valid && !(err_clear && axr_err_valid) |=> $stable(err_addr));
 
   a_err_captured :
   assert property (@(posedge clk) disable iff (!rst_n) axr_err_valid |=> err_valid);
