@@ -135,8 +135,9 @@ and the gap is listed in the known issues.
        the monitor and the register block after it, and is charged to the
        new frame with the old frame's band
      - medium
-     - a read's old-frame mark is taken at its R handshake together with
-       any frame start between the handshake and the report
+     - a beat is old when its read was taken before the frame start and
+       its R handshake falls in the frame's first cycle or later, and the
+       monitor counts an error only after the current frame's prefetch
      - unit/axr, axi_error_old_frame
    * - a walker offer still waiting for the read master when a failed frame
        ends is taken in the next frame and escapes the old-frame mark

@@ -747,15 +747,16 @@ An underflow sets INT_STATUS.UNDERFLOW and counts once a frame in
 UNDERFLOW_COUNT. Every error beat sets INT_STATUS.AXI_ERROR. The first
 error beat while ERR_INFO.VALID is clear is captured in ERR_INFO and
 ERR_ADDR (the burst address, the response and the band), and VALID is set
-until it is written with 1. An error beat is taken into ERR_INFO two cycles after its R
-handshake. When that cycle is the cycle ``W`` of a write that clears VALID,
+until it is written with 1. An error beat whose R handshake is in cycle ``R`` is taken into ERR_INFO in
+cycle ``R + 3``. When a write that clears VALID completes in that cycle,
 the error is captured and VALID stays set.
 
 Every read belongs to the frame whose fetch issued it. A read that is
 waiting on AR or has beats still to return in the first cycle ``F`` of a
 frame belongs to an older frame, which happens only after a failure or a
-disable. Its beats are still
-consumed, and an error on one of them sets INT_STATUS.AXI_ERROR and is
+disable. Its beats whose R handshake is in cycle ``F`` or later are old
+beats. Its beats are still
+consumed, and an error on an old beat sets INT_STATUS.AXI_ERROR and is
 captured as above with ERR_INFO.OLD_FRAME set and BAND giving the band of
 the older frame. It never fails, fills or counts in the current frame. STATUS.FRAME_FAILED shows whether the last
 frame failed for any reason. A frame during which ENABLE is cleared counts

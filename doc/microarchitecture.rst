@@ -305,9 +305,12 @@ axr stores the descriptor with the tag and hands it back with every beat on
 ``axr_beat_*``, with ``axr_beat_index`` set to ``k``. Beats with SLVERR or
 DECERR are scattered and counted like any other.
 
-axr marks every tag in use, or request held for AR, as old in the cycle
-of ``tgen_frame_start``. An error beat of an old read raises
-``axr_err_valid`` with ``axr_err_old``. cfg captures it with OLD_FRAME,
+A read taken from the walker in or before the cycle of
+``tgen_frame_start`` is old for every beat whose R handshake falls in that
+cycle or later. axr keeps one old bit for each tag, set by the frame start
+and cleared when the tag is allocated, and reports an error beat
+three cycles after its R handshake, with
+``axr_err_old`` set for an old beat. cfg captures it with OLD_FRAME,
 and mon ignores it. Such a read can only be left from a frame that failed
 or was disabled, whose banks are draining, so its beats need nothing
 more.

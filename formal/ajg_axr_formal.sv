@@ -6,9 +6,11 @@ module ajg_axr_formal (
     input logic [2:0] walk_req_len,
     input logic watch_request,
     input logic [5:0] tag_pick,
+    input logic tgen_frame_start,
     input logic axi_arready,
     input logic axi_rvalid,
     input logic [2:0] axi_rid,
+    input logic [1:0] axi_rresp,
     input logic axi_rlast,
     input logic tbw_beat_ready
 );
@@ -25,6 +27,8 @@ module ajg_axr_formal (
   logic axr_beat_valid;
   logic [2:0] axr_beat_index;
   logic axr_beat_bank;
+  logic axr_err_valid;
+  logic axr_err_old;
 
   // Every descriptor field except the bank is held at zero, and the bank
   // marks the one watched read. The unit moves descriptors without looking
@@ -33,51 +37,53 @@ module ajg_axr_formal (
 
   // UNIT
   ajg_axr u_axr (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .walk_req_valid(walk_req_valid),
-      .axr_req_ready (axr_req_ready),
-      .walk_req_addr (40'd0),
-      .walk_req_len  (walk_req_len),
-      .walk_req_bank (walk_req_bank),
-      .walk_req_plane(1'b0),
-      .walk_req_x    (13'd0),
-      .walk_req_y    (13'd0),
-      .walk_req_group(9'd0),
-      .walk_req_band (8'd0),
-      .mon_qos       (4'd0),
-      .axi_arvalid   (axi_arvalid),
-      .axi_arready   (axi_arready),
-      .axi_araddr    (),
-      .axi_arid      (axi_arid),
-      .axi_arlen     (axi_arlen),
-      .axi_arsize    (),
-      .axi_arburst   (),
-      .axi_arlock    (),
-      .axi_arcache   (),
-      .axi_arprot    (),
-      .axi_arqos     (),
-      .axi_rvalid    (axi_rvalid),
-      .axi_rready    (axi_rready),
-      .axi_rid       (axi_rid),
-      .axi_rdata     (256'd0),
-      .axi_rresp     (2'b00),
-      .axi_rlast     (axi_rlast),
-      .axr_beat_valid(axr_beat_valid),
-      .tbw_beat_ready(tbw_beat_ready),
-      .axr_beat_data (),
-      .axr_beat_resp (),
-      .axr_beat_index(axr_beat_index),
-      .axr_beat_bank (axr_beat_bank),
-      .axr_beat_plane(),
-      .axr_beat_x    (),
-      .axr_beat_y    (),
-      .axr_beat_group(),
-      .axr_err_valid (),
-      .axr_err_addr  (),
-      .axr_err_resp  (),
-      .axr_err_band  (),
-      .axr_idle      ()
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .walk_req_valid  (walk_req_valid),
+      .axr_req_ready   (axr_req_ready),
+      .walk_req_addr   (40'd0),
+      .walk_req_len    (walk_req_len),
+      .walk_req_bank   (walk_req_bank),
+      .walk_req_plane  (1'b0),
+      .walk_req_x      (13'd0),
+      .walk_req_y      (13'd0),
+      .walk_req_group  (9'd0),
+      .walk_req_band   (8'd0),
+      .tgen_frame_start(tgen_frame_start),
+      .mon_qos         (4'd0),
+      .axi_arvalid     (axi_arvalid),
+      .axi_arready     (axi_arready),
+      .axi_araddr      (),
+      .axi_arid        (axi_arid),
+      .axi_arlen       (axi_arlen),
+      .axi_arsize      (),
+      .axi_arburst     (),
+      .axi_arlock      (),
+      .axi_arcache     (),
+      .axi_arprot      (),
+      .axi_arqos       (),
+      .axi_rvalid      (axi_rvalid),
+      .axi_rready      (axi_rready),
+      .axi_rid         (axi_rid),
+      .axi_rdata       (256'd0),
+      .axi_rresp       (axi_rresp),
+      .axi_rlast       (axi_rlast),
+      .axr_beat_valid  (axr_beat_valid),
+      .tbw_beat_ready  (tbw_beat_ready),
+      .axr_beat_data   (),
+      .axr_beat_resp   (),
+      .axr_beat_index  (axr_beat_index),
+      .axr_beat_bank   (axr_beat_bank),
+      .axr_beat_plane  (),
+      .axr_beat_x      (),
+      .axr_beat_y      (),
+      .axr_beat_group  (),
+      .axr_err_valid   (axr_err_valid),
+      .axr_err_addr    (),
+      .axr_err_resp    (),
+      .axr_err_band    (),
+      .axr_err_old     (axr_err_old),
+      .axr_idle        ()
   );
 
   // UNIT STATE
@@ -231,6 +237,36 @@ module ajg_axr_formal (
     end
   end
 
+  // OLD FRAME
+  // A frame start in or after the acceptance cycle of the watched read makes
+  // its beats from that cycle on old. The unit marks the tag two cycles late.
+  wire watch_start = tgen_frame_start && (watch_take || watch_live);
+  logic watch_old;  // a frame start since the acceptance, this cycle excluded
+  logic watch_marked;  // the same, two cycles late
+  logic [1:0] start_d;
+  logic [1:0] watch_start_d;
+  logic [2:0] watch_err_d;
+  logic [2:0] watch_err_old_d;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      watch_old <= 1'b0;
+      watch_marked <= 1'b0;
+      start_d <= '0;
+      watch_start_d <= '0;
+      watch_err_d <= '0;
+      watch_err_old_d <= '0;
+    end else begin
+      watch_old <= watch_old || watch_start;
+      watch_marked <= watch_marked || watch_start_d[1];
+      start_d <= {start_d[0], tgen_frame_start};
+      watch_start_d <= {watch_start_d[0], watch_start};
+      watch_err_d <= {watch_err_d[1:0], watch_beat && axi_rresp[1]};
+      watch_err_old_d <= {
+        watch_err_old_d[1:0], watch_beat && axi_rresp[1] && (watch_old || tgen_frame_start)
+      };
+    end
+  end
+
   // ANY ONE TAG
   logic [5:0] tag;
   always_ff @(posedge clk) if (!started_q) tag <= tag_pick;
@@ -260,6 +296,9 @@ module ajg_axr_formal (
       if (beat_take) a_beat_returned : assert (queue_count != 0);
       if (beat_take) a_beat_descriptor : assert (axr_beat_bank == queue_head[3]);
       if (beat_take) a_beat_index : assert (axr_beat_index == queue_head[2:0]);
+      if (watch_err_d[2])
+        a_watch_err_old : assert (axr_err_valid && axr_err_old == watch_err_old_d[2]);
+      if (!axr_err_valid) a_old_pulse : assert (!axr_err_old);
     end
   end
 
@@ -270,6 +309,8 @@ module ajg_axr_formal (
       cover (beat_take && queue_head[3] && queue_head[2:0] == watch_len && watch_len == 3'd1);
       c_out_of_order :
       cover (watch_state == WATCH_ISSUED && r_fire && axi_rid != watch_id && watch_beats != 0);
+      c_watch_err_old : cover (watch_err_d[2] && watch_err_old_d[2]);
+      c_watch_err_new : cover (watch_err_d[2] && !watch_err_old_d[2] && watch_old);
     end
   end
 
@@ -427,6 +468,23 @@ module ajg_axr_formal (
         h_watch_window :
         assert (in_window(watch_tag, head_now[watch_tag[5:3]], count_q[watch_tag[5:3]]));
       if (acc_valid) h_acc_marker : assert (u_axr.axr_acc_desc_s1[DESC_BANK_BIT] == watch_new);
+
+      // Old marks
+      h_mark_pipe : assert (u_axr.axr_mark_q == start_d);
+      h_watch_old : assert (watch_old == (watch_marked || (|watch_start_d)));
+      if (watch_state == WATCH_IDLE)
+        h_watch_idle_marks : assert (!watch_old && !watch_marked && watch_start_d == 0);
+      if (watch_new) h_watch_new_marks : assert (!watch_marked && !watch_start_d[1]);
+      if (watch_live) h_watch_start_d0 : assert (watch_start_d[0] == start_d[0]);
+      if (watch_owned) h_watch_start_d1 : assert (watch_start_d[1] == start_d[1]);
+      if (watch_err_d[0])
+        h_watch_err_s0 : assert (watch_beat_d[0] && s0_valid && u_axr.axr_resp_s0[1]);
+      if (watch_err_d[1]) begin
+        h_watch_err_s1 : assert (watch_beat_d[1] && u_axr.axr_resp_s1[1]);
+        h_watch_err_old_s1 : assert (watch_err_old_d[1] == (watch_marked || start_d[1]));
+      end
+      if (!watch_err_d[1]) h_watch_err_old_clear : assert (!watch_err_old_d[1]);
+      if (watch_owned) h_watch_marked : assert (u_axr.axr_old_q[watch_tag] == watch_marked);
 
       // Beats between the R handshake and tbw
       h_queue_count :

@@ -159,6 +159,11 @@ module ajg_axr (
   reg [AXR_DESC_W-1:0] axr_desc_mem[0:AXR_TAGS-1];
   reg [AXR_INFO_W-1:0] axr_info_mem[0:AXR_TAGS-1];
 
+  // OLD READS
+  reg [AXR_TAGS-1:0] axr_old_q;  // read taken up to the last frame start
+  reg [AXR_TAGS-1:0] axr_old_d;
+  reg [1:0] axr_mark_q;  // frame start, delayed to line up with stage 1
+
   // AR PATH
   reg [AXR_AR_ENTRY_W-1:0] axr_ar_mem[0:AXR_AR_DEPTH-1];
   reg [AXR_AR_PTR_W-1:0] axr_ar_wr_ptr_q;
@@ -199,6 +204,7 @@ module ajg_axr (
 
   reg axr_valid_s2;
   reg axr_err_valid_s2;
+  reg axr_err_old_s2;
   reg [AXR_DESC_W-1:0] axr_desc_s2;
   reg [AXR_INFO_W-1:0] axr_info_s2;
   reg [AJG_LEN_W-1:0] axr_index_s2;
@@ -339,6 +345,28 @@ module ajg_axr (
     if (axr_acc_valid_s1) begin
       axr_desc_mem[axr_acc_tag_s1] <= axr_acc_desc_s1;
       axr_info_mem[axr_acc_tag_s1] <= {axr_acc_addr_s1, axr_acc_band_s1};
+    end
+  end
+
+  // OLD MARKS
+  // A frame start marks every tag and each allocation clears its own tag, so
+  // only reads taken up to the frame start stay marked. The mark is applied
+  // two cycles late, when beats that reached R in the frame start cycle meet
+  // it in stage 1, and a beat that reached R earlier is not old.
+  always @(*) begin
+    axr_old_d = axr_mark_q[1] ? {AXR_TAGS{1'b1}} : axr_old_q;
+    if (axr_acc_valid_s1) begin
+      axr_old_d[axr_acc_tag_s1] = 1'b0;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      axr_mark_q <= 2'b00;
+      axr_old_q  <= {AXR_TAGS{1'b0}};
+    end else begin
+      axr_mark_q <= {axr_mark_q[0], tgen_frame_start};
+      axr_old_q  <= axr_old_d;
     end
   end
 
@@ -495,9 +523,11 @@ module ajg_axr (
     if (!rst_n) begin
       axr_valid_s2     <= 1'b0;
       axr_err_valid_s2 <= 1'b0;
+      axr_err_old_s2   <= 1'b0;
     end else begin
       axr_valid_s2     <= axr_valid_s1;
       axr_err_valid_s2 <= axr_valid_s1 & axr_resp_s1[1];
+      axr_err_old_s2   <= axr_valid_s1 & axr_resp_s1[1] & (axr_old_q[axr_tag_s1] | axr_mark_q[1]);
     end
   end
 
@@ -518,7 +548,7 @@ module ajg_axr (
   assign axr_err_addr  = axr_info_s2[AXR_INFO_W-1:AJG_BAND_W];
   assign axr_err_resp  = axr_resp_s2;
   assign axr_err_band  = axr_info_s2[AJG_BAND_W-1:0];
-  assign axr_err_old   = 1'b0 & tgen_frame_start;
+  assign axr_err_old   = axr_err_old_s2;
 
   // BEAT QUEUE
   always @(posedge clk) begin

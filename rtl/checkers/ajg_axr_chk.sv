@@ -15,9 +15,11 @@ module ajg_axr_chk (
     input logic [  3:0] axi_arcache,
     input logic [  2:0] axi_arprot,
     input logic [  3:0] axi_arqos,
+    input logic         tgen_frame_start,
     input logic         axi_rvalid,
     input logic         axi_rready,
     input logic [  2:0] axi_rid,
+    input logic [  1:0] axi_rresp,
     input logic         axi_rlast,
     input logic         axr_beat_valid,
     input logic         tbw_beat_ready,
@@ -31,6 +33,7 @@ module ajg_axr_chk (
     input logic [  8:0] axr_beat_group,
     input logic         axr_err_valid,
     input logic [  1:0] axr_err_resp,
+    input logic         axr_err_old,
     input logic         axr_idle,
     input logic [  7:0] pick,
     input logic [  7:0] free,
@@ -56,21 +59,61 @@ module ajg_axr_chk (
   localparam int AR_DEPTH = 4;
   localparam int AR_CAP = 5;
   localparam int OUT_DEPTH = 8;
+  localparam int ERR_LAT = 3;  // R handshake to axr_err_valid
 
-  logic            ar_fire;
-  logic            r_fire;
-  logic [     3:0] issued          [IDS];  // reads sent on AR and not yet ended by RLAST
-  logic [TAGS-1:0] in_flight;
-  logic            r_orphan;
-  logic            tag_reused;
-  logic            tag_missing;
-  logic [     6:0] reads_open;
-  logic [    31:0] issue_stamp     [IDS];  // accept order of the newest read of each ID
-  logic [    31:0] accept_count;
-  logic            pick_not_oldest;
+  logic               ar_fire;
+  logic               r_fire;
+  logic [        3:0] issued          [IDS];  // reads sent on AR and not yet ended by RLAST
+  logic [   TAGS-1:0] in_flight;
+  logic               r_orphan;
+  logic               tag_reused;
+  logic               tag_missing;
+  logic [        6:0] reads_open;
+  logic [       31:0] issue_stamp     [IDS];  // accept order of the newest read of each ID
+  logic [       31:0] accept_count;
+  logic               pick_not_oldest;
+
+  logic [  SLOTS-1:0] read_old        [IDS];  // per ID, in acceptance order
+  logic [        2:0] old_head        [IDS];
+  logic [        2:0] old_tail        [IDS];
+  logic               beat_old;
+  logic [ERR_LAT-1:0] err_pipe;
+  logic [ERR_LAT-1:0] err_old_pipe;
 
   assign ar_fire = axi_arvalid && axi_arready;
   assign r_fire  = axi_rvalid && axi_rready;
+
+  // OLD READS
+  // Reads of one ID return in acceptance order, so a ring per ID, filled at
+  // acceptance and emptied at RLAST, tells which read a beat belongs to. A
+  // read is old from a frame start in or after its acceptance cycle, and
+  // its beats are old from that frame start on.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int id = 0; id < IDS; id++) begin
+        read_old[id] <= '0;
+        old_head[id] <= '0;
+        old_tail[id] <= '0;
+      end
+      err_pipe <= '0;
+      err_old_pipe <= '0;
+    end else begin
+      for (int id = 0; id < IDS; id++) begin
+        for (int slot = 0; slot < SLOTS; slot++) begin
+          if (tgen_frame_start) read_old[id][slot] <= 1'b1;
+        end
+        if (walk_req_valid && axr_req_ready && pick[id]) begin
+          read_old[id][old_tail[id]] <= tgen_frame_start;
+          old_tail[id] <= old_tail[id] + 3'd1;
+        end
+        if (r_fire && axi_rlast && axi_rid == 3'(id)) old_head[id] <= old_head[id] + 3'd1;
+      end
+      err_pipe <= {err_pipe[ERR_LAT-2:0], r_fire && axi_rresp[1]};
+      err_old_pipe <= {err_old_pipe[ERR_LAT-2:0], r_fire && axi_rresp[1] && beat_old};
+    end
+  end
+
+  assign beat_old = read_old[axi_rid][old_head[axi_rid]] || tgen_frame_start;
 
   // SHADOW BOOKKEEPING
   always_ff @(posedge clk or negedge rst_n) begin
@@ -226,6 +269,20 @@ module ajg_axr_chk (
   assert property (@(posedge clk) disable iff (!rst_n) axr_err_valid |-> axr_err_resp == 2'b10 || axr_err_resp == 2'b11)
   else $error("error pulse with an OKAY response");
 
+  a_err_beat :
+  assert property (@(posedge clk) disable iff (!rst_n) axr_err_valid == err_pipe[ERR_LAT-1])
+  else
+    $error(
+        "error pulse %b, error beat %0d cycles before %b",
+        axr_err_valid,
+        ERR_LAT,
+        err_pipe[ERR_LAT-1]
+    );
+
+  a_err_old :
+  assert property (@(posedge clk) disable iff (!rst_n) axr_err_old == err_old_pipe[ERR_LAT-1])
+  else $error("axr_err_old %b, expected %b", axr_err_old, err_old_pipe[ERR_LAT-1]);
+
   // IDLE
   a_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -250,5 +307,11 @@ module ajg_axr_chk (
   cover property (@(posedge clk) disable iff (!rst_n) ar_pending == 3'(AR_CAP));
   c_out_full :
   cover property (@(posedge clk) disable iff (!rst_n) rcredit == 4'(OUT_DEPTH));
+  c_err_old :
+  cover property (@(posedge clk) disable iff (!rst_n) axr_err_valid && axr_err_old);
+  c_frame_start_busy :
+  cover property (@(posedge clk) disable iff (!rst_n) tgen_frame_start && reads_open != 0);
+  c_err_at_frame_start :
+  cover property (@(posedge clk) disable iff (!rst_n) tgen_frame_start && r_fire && axi_rresp[1]);
 
 endmodule

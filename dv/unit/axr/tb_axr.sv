@@ -19,6 +19,7 @@ module tb_axr;
   logic [ 12:0] walk_req_y = '0;
   logic [  8:0] walk_req_group = '0;
   logic [  7:0] walk_req_band = '0;
+  logic         tgen_frame_start = 1'b0;
   logic [  3:0] mon_qos = '0;
   logic         axi_arvalid;
   logic         axi_arready = 1'b0;
@@ -51,56 +52,59 @@ module tb_axr;
   logic [ 39:0] axr_err_addr;
   logic [  1:0] axr_err_resp;
   logic [  7:0] axr_err_band;
+  logic         axr_err_old;
   logic         axr_idle;
 
   always #5 clk = ~clk;
 
   ajg_axr u_dut (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .walk_req_valid(walk_req_valid),
-      .axr_req_ready (axr_req_ready),
-      .walk_req_addr (walk_req_addr),
-      .walk_req_len  (walk_req_len),
-      .walk_req_bank (walk_req_bank),
-      .walk_req_plane(walk_req_plane),
-      .walk_req_x    (walk_req_x),
-      .walk_req_y    (walk_req_y),
-      .walk_req_group(walk_req_group),
-      .walk_req_band (walk_req_band),
-      .mon_qos       (mon_qos),
-      .axi_arvalid   (axi_arvalid),
-      .axi_arready   (axi_arready),
-      .axi_araddr    (axi_araddr),
-      .axi_arid      (axi_arid),
-      .axi_arlen     (axi_arlen),
-      .axi_arsize    (axi_arsize),
-      .axi_arburst   (axi_arburst),
-      .axi_arlock    (axi_arlock),
-      .axi_arcache   (axi_arcache),
-      .axi_arprot    (axi_arprot),
-      .axi_arqos     (axi_arqos),
-      .axi_rvalid    (axi_rvalid),
-      .axi_rready    (axi_rready),
-      .axi_rid       (axi_rid),
-      .axi_rdata     (axi_rdata),
-      .axi_rresp     (axi_rresp),
-      .axi_rlast     (axi_rlast),
-      .axr_beat_valid(axr_beat_valid),
-      .tbw_beat_ready(tbw_beat_ready),
-      .axr_beat_data (axr_beat_data),
-      .axr_beat_resp (axr_beat_resp),
-      .axr_beat_index(axr_beat_index),
-      .axr_beat_bank (axr_beat_bank),
-      .axr_beat_plane(axr_beat_plane),
-      .axr_beat_x    (axr_beat_x),
-      .axr_beat_y    (axr_beat_y),
-      .axr_beat_group(axr_beat_group),
-      .axr_err_valid (axr_err_valid),
-      .axr_err_addr  (axr_err_addr),
-      .axr_err_resp  (axr_err_resp),
-      .axr_err_band  (axr_err_band),
-      .axr_idle      (axr_idle)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .walk_req_valid  (walk_req_valid),
+      .axr_req_ready   (axr_req_ready),
+      .walk_req_addr   (walk_req_addr),
+      .walk_req_len    (walk_req_len),
+      .walk_req_bank   (walk_req_bank),
+      .walk_req_plane  (walk_req_plane),
+      .walk_req_x      (walk_req_x),
+      .walk_req_y      (walk_req_y),
+      .walk_req_group  (walk_req_group),
+      .walk_req_band   (walk_req_band),
+      .tgen_frame_start(tgen_frame_start),
+      .mon_qos         (mon_qos),
+      .axi_arvalid     (axi_arvalid),
+      .axi_arready     (axi_arready),
+      .axi_araddr      (axi_araddr),
+      .axi_arid        (axi_arid),
+      .axi_arlen       (axi_arlen),
+      .axi_arsize      (axi_arsize),
+      .axi_arburst     (axi_arburst),
+      .axi_arlock      (axi_arlock),
+      .axi_arcache     (axi_arcache),
+      .axi_arprot      (axi_arprot),
+      .axi_arqos       (axi_arqos),
+      .axi_rvalid      (axi_rvalid),
+      .axi_rready      (axi_rready),
+      .axi_rid         (axi_rid),
+      .axi_rdata       (axi_rdata),
+      .axi_rresp       (axi_rresp),
+      .axi_rlast       (axi_rlast),
+      .axr_beat_valid  (axr_beat_valid),
+      .tbw_beat_ready  (tbw_beat_ready),
+      .axr_beat_data   (axr_beat_data),
+      .axr_beat_resp   (axr_beat_resp),
+      .axr_beat_index  (axr_beat_index),
+      .axr_beat_bank   (axr_beat_bank),
+      .axr_beat_plane  (axr_beat_plane),
+      .axr_beat_x      (axr_beat_x),
+      .axr_beat_y      (axr_beat_y),
+      .axr_beat_group  (axr_beat_group),
+      .axr_err_valid   (axr_err_valid),
+      .axr_err_addr    (axr_err_addr),
+      .axr_err_resp    (axr_err_resp),
+      .axr_err_band    (axr_err_band),
+      .axr_err_old     (axr_err_old),
+      .axr_idle        (axr_idle)
   );
 
   // RANDOM NUMBERS
@@ -147,6 +151,7 @@ module tb_axr;
     logic [39:0] addr;
     logic [1:0]  resp;
     logic [7:0]  band;
+    bit          old;
   } err_t;
 
   req_t current;
@@ -156,6 +161,11 @@ module tb_axr;
   logic [1:0] beat_expect[longint];
   err_t err_q[$];
   logic [3:0] qos_log[longint];
+
+  // Reads taken from the walker whose RLAST has not been seen, and the reads
+  // that a frame start found there or that were taken in its cycle.
+  bit open_read[int unsigned];
+  bit old_read[int unsigned];
 
   longint cycle = 0;
   int unsigned serial_next = 1;
@@ -170,6 +180,18 @@ module tb_axr;
   int count_beat = 0;
   int count_err = 0;
   int count_reset = 0;
+  int count_frame_start = 0;
+  int count_busy_start = 0;  // frame starts with reads open
+  int count_accept_at_start = 0;  // requests taken in a frame start cycle
+  int count_err_old = 0;
+  int count_err_new = 0;  // error beats of reads taken after a frame start
+  int count_err_at_start = 0;  // error beats on R in a frame start cycle
+  int count_err_before_start = 0;  // error beats on R in the three cycles before one
+  longint last_err_cycle = -100;
+  longint last_start_cycle = -1;
+  longint next_start = 0;
+  longint start_cycles[$];
+  int count_err_edge_accept = 0;  // error beats of reads taken within two cycles of a frame start
   int failures = 0;
   bit draining = 1'b0;
   bit reset_check = 1'b0;
@@ -181,6 +203,21 @@ module tb_axr;
   int unsigned p_tbw = 100;
   int unsigned lat_low = 1;
   int unsigned lat_high = 10;
+
+  function automatic bit near_start(longint at);
+    foreach (start_cycles[i])
+    if (at >= start_cycles[i] - 2 && at <= start_cycles[i] + 2) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // Frame starts come at random gaps, now and then on consecutive cycles.
+  function automatic int unsigned frame_gap();
+    int unsigned roll;
+    roll = pick(0, 9);
+    if (roll == 0) return pick(1, 3);
+    if (roll < 3) return pick(10, 200);
+    return pick(300, 2500);
+  endfunction
 
   task automatic fail(input string text);
     failures++;
@@ -265,7 +302,11 @@ module tb_axr;
     end
     id = ready_ids[rnd()%ready_ids.size()];
     burst = slave_q[id][0];
+    // Error responses are frequent around a frame start, so that beats on
+    // both sides of it carry errors, and on reads taken close to one.
     roll = pick(0, 99);
+    if (next_start - cycle <= 4 || cycle - last_start_cycle <= 2) roll = roll / 8;
+    if (near_start(req_table[burst.serial].accept_cycle)) roll = roll / 4;
     resp = (roll < 4) ? 2'b10 : (roll < 7) ? 2'b11 : (roll < 9) ? 2'b01 : 2'b00;
     axi_rvalid <= 1'b1;
     axi_rid <= 3'(id);
@@ -283,6 +324,9 @@ module tb_axr;
       for (int i = 0; i < IDS; i++) slave_q[i].delete();
       beat_expect.delete();
       err_q.delete();
+      open_read.delete();
+      old_read.delete();
+      tgen_frame_start <= 1'b0;
       open_accepted = 0;
       open_ar = 0;
       accept_run = 0;
@@ -294,6 +338,7 @@ module tb_axr;
       if (axi_arvalid || axi_rready || axr_req_ready || axr_beat_valid) begin
         fail("channel open in reset");
       end
+      if (axr_err_valid || axr_err_old) fail("error pulse in reset");
     end else begin
       qos_log[cycle] = mon_qos;
 
@@ -302,11 +347,25 @@ module tb_axr;
         if (!axr_idle || axi_arvalid || axr_beat_valid) fail("not idle after reset");
       end
 
+      // Frame start: every read open now is old, and so is one taken in
+      // this cycle.
+      if (tgen_frame_start) begin
+        count_frame_start++;
+        if (open_read.size() != 0) count_busy_start++;
+        if (cycle - last_err_cycle <= 3) count_err_before_start++;
+        foreach (open_read[serial]) old_read[serial] = 1'b1;
+        last_start_cycle = cycle;
+        start_cycles.push_back(cycle);
+      end
+
       // Walker handshake
       if (walk_req_valid && axr_req_ready) begin
         current.accept_cycle = cycle;
         ar_expect_q.push_back(current);
         req_table[current.serial] = current;
+        open_read[current.serial] = 1'b1;
+        old_read[current.serial]  = tgen_frame_start;
+        if (tgen_frame_start) count_accept_at_start++;
         open_accepted++;
         count_req++;
         accept_run++;
@@ -363,9 +422,17 @@ module tb_axr;
           error.addr = req_table[burst.serial].addr;
           error.resp = axi_rresp;
           error.band = req_table[burst.serial].band;
+          error.old  = old_read[burst.serial];
           err_q.push_back(error);
+          if (error.old) count_err_old++;
+          else if (last_start_cycle >= 0) count_err_new++;
+          if (tgen_frame_start) count_err_at_start++;
+          if (near_start(req_table[burst.serial].accept_cycle)) count_err_edge_accept++;
+          last_err_cycle = cycle;
         end
         if (axi_rlast) begin
+          open_read.delete(burst.serial);
+          old_read.delete(burst.serial);
           void'(slave_q[axi_rid].pop_front());
           open_ar--;
           open_accepted--;
@@ -416,18 +483,22 @@ module tb_axr;
           err_t expected;
           expected = err_q.pop_front();
           if (axr_err_addr !== expected.addr || axr_err_resp !== expected.resp ||
-              axr_err_band !== expected.band) begin
+              axr_err_band !== expected.band || axr_err_old !== expected.old) begin
             fail($sformatf(
-                 "error %h %0d %0d, expected %h %0d %0d",
+                 "error %h %0d %0d old %b, expected %h %0d %0d old %b",
                  axr_err_addr,
                  axr_err_resp,
                  axr_err_band,
+                 axr_err_old,
                  expected.addr,
                  expected.resp,
-                 expected.band
+                 expected.band,
+                 expected.old
                  ));
           end
         end
+      end else if (axr_err_old !== 1'b0) begin
+        fail("axr_err_old without an error pulse");
       end
 
       // Next cycle
@@ -440,6 +511,12 @@ module tb_axr;
       if (!axi_rvalid || axi_rready) drive_r();
       tbw_beat_ready <= chance(p_tbw);
       if (chance(3)) mon_qos <= 4'(rnd());
+      if (!draining && cycle + 1 >= next_start) begin
+        tgen_frame_start <= 1'b1;
+        next_start = cycle + 1 + longint'(frame_gap());
+      end else begin
+        tgen_frame_start <= 1'b0;
+      end
     end
   end
 
@@ -473,6 +550,7 @@ module tb_axr;
     p_tbw = 100;
     lat_low = 1;
     lat_high = 12;
+    next_start = longint'(pick(100, 1000));
 
     #2 rst_n = 1'b0;
     apply_reset(4);
@@ -492,11 +570,24 @@ module tb_axr;
     if (count_err == 0) fail("no error beat was seen");
     if (peak_accept_run < 32) fail($sformatf("longest accept run %0d", peak_accept_run));
     if (peak_beat_run < 32) fail($sformatf("longest beat run %0d", peak_beat_run));
+    if (count_busy_start == 0) fail("no frame start found reads open");
+    if (count_accept_at_start == 0) fail("no request was taken in a frame start cycle");
+    if (count_err_old == 0) fail("no error beat of an old read was seen");
+    if (count_err_new == 0) fail("no error beat of a new read was seen after a frame start");
+    if (count_err_at_start == 0) fail("no error beat came in a frame start cycle");
+    if (count_err_before_start == 0) fail("no error beat came just before a frame start");
+    if (count_err_edge_accept == 0) fail("no error beat of a read taken next to a frame start");
 
     $display("seed %0d: %0d requests, %0d beats, %0d error beats, %0d resets", seed, count_req,
              count_beat, count_err, count_reset);
     $display("peak open reads %0d, longest accept run %0d, longest beat run %0d", peak_open,
              peak_accept_run, peak_beat_run);
+    $display("%0d frame starts, %0d with reads open, %0d with a request taken", count_frame_start,
+             count_busy_start, count_accept_at_start);
+    $display("error beats: %0d old, %0d new, %0d in a frame start cycle, %0d just before one",
+             count_err_old, count_err_new, count_err_at_start, count_err_before_start);
+    $display("%0d error beats of reads taken within two cycles of a frame start",
+             count_err_edge_accept);
     if (failures == 0) $display("PASS");
     else $display("FAIL: %0d errors", failures);
     $finish;
