@@ -27,6 +27,19 @@ module ajg_cvt (
   localparam COEF_W = 15;  // coefficient with a zero sign bit
   localparam LUMA_W = 16;  // stored luma sample
 
+  // CHROMA FILTER
+  localparam ELEMENTS = 4;  // chroma elements behind one pixel
+  localparam SAMPLES_W = ELEMENTS * COMP_W;
+  localparam FILTER_W = COMP_W + 3;  // weights sum to 8
+  localparam FILTER_PAD = FILTER_W - COMP_W;
+  localparam [FILTER_W-1:0] FILTER_ROUND = 13'd4;
+
+  // CHROMA ELEMENT FIELDS
+  localparam NV12_CB_LSB = 0;
+  localparam NV12_CR_LSB = 8;
+  localparam P010_CB_LSB = 6;
+  localparam P010_CR_LSB = 22;
+
   // COLOR MATRICES, 12 fractional bits
   localparam [COEF_W-1:0] KY_LIMITED = 15'd4783;
   localparam [COEF_W-1:0] KY_FULL = 15'd4096;
@@ -47,7 +60,6 @@ module ajg_cvt (
   localparam [COEF_W-1:0] KGV_2020_FULL = 15'd2340;
   localparam [COEF_W-1:0] KBU_2020_FULL = 15'd7706;
   localparam [COMP_W-1:0] Y_OFFSET_LIMITED = 10'd64;
-  localparam [COMP_W-1:0] CHROMA_OFFSET = 10'd512;
 
   input clk;
   input rst_n;
@@ -55,7 +67,7 @@ module ajg_cvt (
   input [1:0] cfg_csc_mode;
   input trd_pix_valid;
   input trd_pix_empty;
-  // Alpha bits are dropped, and chroma is taken as 512 until the reader supplies it.
+  // Alpha, the bits above an NV12 element and the low bits of P010 chroma are dropped.
   /* verilator lint_off UNUSEDSIGNAL */
   input [AJG_WORD_W-1:0] trd_pix_word0;
   input [AJG_WORD_W-1:0] trd_pix_word1;
@@ -70,6 +82,7 @@ module ajg_cvt (
   // FRAME SETTINGS
   reg [2:0] cvt_fmt_q;
   reg cvt_yuv_q;
+  reg cvt_nv12_q;
   reg [COMP_W-1:0] cvt_y_offset_q;
   reg [COEF_W-1:0] cvt_ky_q;
   reg [COEF_W-1:0] cvt_krv_q;
@@ -81,6 +94,7 @@ module ajg_cvt (
     if (!rst_n) begin
       cvt_fmt_q      <= AJG_FMT_ARGB8888;
       cvt_yuv_q      <= 1'b0;
+      cvt_nv12_q     <= 1'b0;
       cvt_y_offset_q <= Y_OFFSET_LIMITED;
       cvt_ky_q       <= KY_LIMITED;
       cvt_krv_q      <= KRV_709_LIMITED;
@@ -88,8 +102,9 @@ module ajg_cvt (
       cvt_kgv_q      <= KGV_709_LIMITED;
       cvt_kbu_q      <= KBU_709_LIMITED;
     end else begin
-      cvt_fmt_q <= cfg_fmt;
-      cvt_yuv_q <= (cfg_fmt == AJG_FMT_NV12) || (cfg_fmt == AJG_FMT_P010);
+      cvt_fmt_q  <= cfg_fmt;
+      cvt_yuv_q  <= (cfg_fmt == AJG_FMT_NV12) || (cfg_fmt == AJG_FMT_P010);
+      cvt_nv12_q <= cfg_fmt == AJG_FMT_NV12;
       case (cfg_csc_mode)
         AJG_CSC_709_FULL: begin
           cvt_y_offset_q <= {COMP_W{1'b0}};
@@ -168,16 +183,71 @@ module ajg_cvt (
     end
   endfunction
 
-  // STAGE 1 INPUT
+  function [COMP_W-1:0] unpack_chroma;
+    input nv12;
+    input [7:0] sample8;
+    input [COMP_W-1:0] sample10;
+    begin
+      unpack_chroma = nv12 ? {sample8, 2'b00} : sample10;
+    end
+  endfunction
+
+  // Samples from bit 0: C(i0, jn), C(i0, jf), C(i1, jn), C(i1, jf)
+  function [COMP_W-1:0] upsample;
+    input [SAMPLES_W-1:0] samples;
+    reg [FILTER_W-1:0] near;
+    reg [FILTER_W-1:0] far;
+    // The rounding bits are dropped by the shift.
+    /* verilator lint_off UNUSEDSIGNAL */
+    reg [FILTER_W-1:0] sum;
+    /* verilator lint_on UNUSEDSIGNAL */
+    begin
+      near = {{FILTER_PAD{1'b0}}, samples[0+:COMP_W]} +
+          {{FILTER_PAD{1'b0}}, samples[2*COMP_W+:COMP_W]};
+      far = {{FILTER_PAD{1'b0}}, samples[COMP_W+:COMP_W]} +
+          {{FILTER_PAD{1'b0}}, samples[3*COMP_W+:COMP_W]};
+      sum = (near << 1) + near + far + FILTER_ROUND;
+      upsample = sum[FILTER_W-1:FILTER_PAD];
+    end
+  endfunction
+
+  // STAGE 1 INPUT AND CHROMA UNPACK
   reg [AJG_COLOR_W-1:0] cvt_word0_s1;
   reg [AJG_COLOR_W-1:0] cvt_word1_s1;
+  reg [SAMPLES_W-1:0] cvt_cb0_s1;
+  reg [SAMPLES_W-1:0] cvt_cb1_s1;
+  reg [SAMPLES_W-1:0] cvt_cr0_s1;
+  reg [SAMPLES_W-1:0] cvt_cr1_s1;
+  integer k;
 
   always @(posedge clk) begin
     cvt_word0_s1 <= trd_pix_word0[AJG_COLOR_W-1:0];
     cvt_word1_s1 <= trd_pix_word1[AJG_COLOR_W-1:0];
+    for (k = 0; k < ELEMENTS; k = k + 1) begin
+      cvt_cb0_s1[k*COMP_W+:COMP_W] <= unpack_chroma(
+          cvt_nv12_q,
+          trd_pix_chroma0[k*AJG_WORD_W+NV12_CB_LSB+:8],
+          trd_pix_chroma0[k*AJG_WORD_W+P010_CB_LSB+:COMP_W]
+      );
+      cvt_cr0_s1[k*COMP_W+:COMP_W] <= unpack_chroma(
+          cvt_nv12_q,
+          trd_pix_chroma0[k*AJG_WORD_W+NV12_CR_LSB+:8],
+          trd_pix_chroma0[k*AJG_WORD_W+P010_CR_LSB+:COMP_W]
+      );
+      cvt_cb1_s1[k*COMP_W+:COMP_W] <= unpack_chroma(
+          cvt_nv12_q,
+          trd_pix_chroma1[k*AJG_WORD_W+NV12_CB_LSB+:8],
+          trd_pix_chroma1[k*AJG_WORD_W+P010_CB_LSB+:COMP_W]
+      );
+      cvt_cr1_s1[k*COMP_W+:COMP_W] <= unpack_chroma(
+          cvt_nv12_q,
+          trd_pix_chroma1[k*AJG_WORD_W+NV12_CR_LSB+:8],
+          trd_pix_chroma1[k*AJG_WORD_W+P010_CR_LSB+:COMP_W]
+      );
+    end
   end
 
-  // STAGE 2 UNPACK
+  // STAGE 2 UNPACK AND CHROMA FILTER
   reg [AJG_COLOR_W-1:0] cvt_rgb0_s2;
   reg [AJG_COLOR_W-1:0] cvt_rgb1_s2;
   reg [COMP_W-1:0] cvt_y0_s2;
@@ -192,10 +262,10 @@ module ajg_cvt (
     cvt_rgb1_s2 <= unpack_rgb(cvt_fmt_q, cvt_word1_s1);
     cvt_y0_s2   <= unpack_luma(cvt_fmt_q, cvt_word0_s1[LUMA_W-1:0]);
     cvt_y1_s2   <= unpack_luma(cvt_fmt_q, cvt_word1_s1[LUMA_W-1:0]);
-    cvt_cb0_s2  <= CHROMA_OFFSET;
-    cvt_cb1_s2  <= CHROMA_OFFSET;
-    cvt_cr0_s2  <= CHROMA_OFFSET;
-    cvt_cr1_s2  <= CHROMA_OFFSET;
+    cvt_cb0_s2  <= upsample(cvt_cb0_s1);
+    cvt_cb1_s2  <= upsample(cvt_cb1_s1);
+    cvt_cr0_s2  <= upsample(cvt_cr0_s1);
+    cvt_cr1_s2  <= upsample(cvt_cr1_s1);
   end
 
   // RGB DELAY

@@ -5,5 +5,13 @@ bind ajg_cvt ajg_cvt_chk u_cvt_chk (
     .trd_pix_valid(trd_pix_valid),
     .trd_pix_empty(trd_pix_empty),
     .cvt_pix_valid(cvt_pix_valid),
-    .cvt_pix_empty(cvt_pix_empty)
+    .cvt_pix_empty(cvt_pix_empty),
+    .cb0_s1(cvt_cb0_s1),
+    .cb1_s1(cvt_cb1_s1),
+    .cr0_s1(cvt_cr0_s1),
+    .cr1_s1(cvt_cr1_s1),
+    .cb0_s2(cvt_cb0_s2),
+    .cb1_s2(cvt_cb1_s2),
+    .cr0_s2(cvt_cr0_s2),
+    .cr1_s2(cvt_cr1_s2)
 );

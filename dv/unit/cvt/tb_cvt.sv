@@ -7,7 +7,8 @@ module tb_cvt;
   localparam int MODES = 4;
   localparam int ROUNDS = 2;  // visits of every format and matrix pair
   localparam int REPORT_LIMIT = 10;
-  localparam int NEUTRAL = 512;
+  localparam int NEUTRAL = 512;  // chroma of the RGB formats, which the model ignores
+  localparam int ELEMENTS = 4;  // chroma elements behind one pixel
 
   localparam int FMT_RGB565 = 0;
   localparam int FMT_ARGB8888 = 1;
@@ -77,11 +78,18 @@ module tb_cvt;
     return low + rnd() % (high - low + 1);
   endfunction
 
+  function automatic bit yuv(int fmt);
+    return fmt == FMT_NV12 || fmt == FMT_P010;
+  endfunction
+
   // SCOREBOARD STATE
   typedef struct {
     bit        valid;
     bit        empty;
     bit [31:0] word[2];
+    bit [127:0] chroma[2];
+    int        cb[2];
+    int        cr[2];
     bit [29:0] pixel[2];
     int        fmt;
     int        mode;
@@ -97,6 +105,10 @@ module tb_cvt;
   int dropped = 0;  // pairs in flight when a reset came
   int count_reset = 0;
   int segments = 0;
+  int chroma_zero[FORMATS];  // pixels whose chroma elements are all zero
+  int chroma_ones[FORMATS];  // pixels whose chroma elements are all ones
+  int luma_zero[FORMATS];
+  int luma_ones[FORMATS];
 
   // KNOBS
   bit traffic = 1'b0;
@@ -122,24 +134,102 @@ module tb_cvt;
 
   // STIMULUS
   // Stored words carry the element in their low bits. NV12 luma sits in
-  // bits 7:0 and P010 luma in bits 15:6, with random bits 5:0 below it.
+  // bits 7:0 and P010 luma in bits 15:6, with random bits 5:0 below it. One
+  // word in eight is all zeros or all ones over the element.
   function automatic bit [31:0] random_word(int fmt);
+    bit [31:0] word;
     case (fmt)
-      FMT_RGB565, FMT_P010: return {16'h0, 16'(rnd())};
-      FMT_NV12: return {24'h0, 8'(rnd())};
-      default: return rnd();
+      FMT_RGB565, FMT_P010: word = {16'h0, 16'(rnd())};
+      FMT_NV12: word = {24'h0, 8'(rnd())};
+      default: word = rnd();
     endcase
+    if (yuv(fmt) && chance(12)) word = chance(50) ? 32'h0 : (fmt == FMT_NV12) ? 32'hff : 32'hffff;
+    return word;
   endfunction
 
-  // Chroma is held at 512 in the chroma plane's element layout, because the
-  // converter takes Cb and Cr as 512 until the reader supplies them. The RGB
-  // formats have no chroma plane and get noise.
-  function automatic bit [127:0] chroma_words(int fmt);
-    case (fmt)
-      FMT_NV12: return {4{32'h0000_8080}};
-      FMT_P010: return {4{32'h8000_8000}};
-      default: return {rnd(), rnd(), rnd(), rnd()};
+  // One chroma component of an element as stored: NV12 8 bits, P010 16 bits
+  // with the value in 15:6.
+  function automatic bit [15:0] random_component(int fmt, int style);
+    bit [15:0] value;
+    case (style)
+      1: value = 16'h0;
+      2: value = 16'hffff;
+      default: value = 16'(rnd());
     endcase
+    return (fmt == FMT_NV12) ? {8'h0, value[7:0]} : value;
+  endfunction
+
+  // The four chroma elements of a pixel in the chroma plane's layout (NV12
+  // Cb in 7:0 and Cr in 15:8, P010 Cb in 15:0 and Cr in 31:16), C(i0, jn)
+  // first. A pixel takes random elements, all zeros, all ones, or a mix of
+  // the three per component. The RGB formats have no chroma plane and get
+  // noise, which the converter must ignore.
+  function automatic bit [127:0] chroma_words(int fmt);
+    bit [127:0] words;
+    int pixel_style;
+    int style;
+    if (!yuv(fmt)) return {rnd(), rnd(), rnd(), rnd()};
+    pixel_style = pick(0, 9);
+    for (int e = 0; e < ELEMENTS; e++) begin
+      for (int half = 0; half < 2; half++) begin
+        bit [15:0] component;
+        case (pixel_style)
+          0: style = 1;
+          1: style = 2;
+          2, 3: style = pick(0, 2);
+          default: style = 0;
+        endcase
+        component = random_component(fmt, style);
+        if (fmt == FMT_NV12) words[e*32+half*8+:8] = component[7:0];
+        else words[e*32+half*16+:16] = component;
+      end
+      if (fmt == FMT_NV12) words[e*32+16+:16] = 16'h0;
+    end
+    return words;
+  endfunction
+
+  // 4:2:0 upsampling from the interface specification (Conversion): every
+  // sample widened to 10 bits, then weights 3, 1, 3, 1 on C(i0, jn),
+  // C(i0, jf), C(i1, jn), C(i1, jf), with rounding.
+  function automatic void upsample(int fmt, bit [127:0] words, output int cb, output int cr);
+    int sample_cb[ELEMENTS];
+    int sample_cr[ELEMENTS];
+    for (int e = 0; e < ELEMENTS; e++) begin
+      bit [31:0] element;
+      element = words[e*32+:32];
+      if (fmt == FMT_NV12) begin
+        sample_cb[e] = int'(element[7:0]) * 4;
+        sample_cr[e] = int'(element[15:8]) * 4;
+      end else begin
+        sample_cb[e] = int'(element[15:6]);
+        sample_cr[e] = int'(element[31:22]);
+      end
+    end
+    cb = (3 * sample_cb[0] + sample_cb[1] + 3 * sample_cb[2] + sample_cb[3] + 4) / 8;
+    cr = (3 * sample_cr[0] + sample_cr[1] + 3 * sample_cr[2] + sample_cr[3] + 4) / 8;
+  endfunction
+
+  // Counts the extreme pixels that reach the check.
+  function automatic void count_extremes(int fmt, bit [31:0] word, bit [127:0] words);
+    bit all_zero;
+    bit all_ones;
+    all_zero = 1'b1;
+    all_ones = 1'b1;
+    for (int e = 0; e < ELEMENTS; e++) begin
+      bit [31:0] element;
+      element = words[e*32+:32];
+      if (fmt == FMT_NV12) begin
+        all_zero &= element[15:0] == 16'h0;
+        all_ones &= element[15:0] == 16'hffff;
+      end else begin
+        all_zero &= element == 32'h0;
+        all_ones &= element == 32'hffff_ffff;
+      end
+    end
+    if (all_zero) chroma_zero[fmt]++;
+    if (all_ones) chroma_ones[fmt]++;
+    if (word == 32'h0) luma_zero[fmt]++;
+    if (word == ((fmt == FMT_NV12) ? 32'hff : 32'hffff)) luma_ones[fmt]++;
   endfunction
 
   task automatic drive();
@@ -176,9 +266,17 @@ module tb_cvt;
       return;
     end
     for (int i = 0; i < 2; i++) begin
-      if (seen[i] !== due.pixel[i])
-        fail($sformatf("%s CSC_MODE %0d word%0d 0x%08h taken in cycle %0d: cvt_pix%0d 0x%08h, expected 0x%08h",
-                       fmt_name(due.fmt), due.mode, i, due.word[i], due.cycle, i, seen[i], due.pixel[i]));
+      if (seen[i] !== due.pixel[i]) begin
+        if (yuv(due.fmt))
+          fail($sformatf(
+               "%s CSC_MODE %0d pixel %0d luma 0x%04h chroma 0x%032h (Cb %0d, Cr %0d) taken in cycle %0d: cvt_pix%0d 0x%08h, expected 0x%08h",
+               fmt_name(due.fmt), due.mode, i, due.word[i], due.chroma[i], due.cb[i], due.cr[i], due.cycle, i, seen[i],
+               due.pixel[i]));
+        else
+          fail($sformatf("%s CSC_MODE %0d word%0d 0x%08h taken in cycle %0d: cvt_pix%0d 0x%08h, expected 0x%08h",
+                         fmt_name(due.fmt), due.mode, i, due.word[i], due.cycle, i, seen[i], due.pixel[i]));
+      end
+      if (yuv(due.fmt)) count_extremes(due.fmt, due.word[i], due.chroma[i]);
       checked[due.fmt][due.mode]++;
       pixels++;
     end
@@ -193,12 +291,18 @@ module tb_cvt;
     now.empty = trd_pix_empty;
     now.word[0] = trd_pix_word0;
     now.word[1] = trd_pix_word1;
+    now.chroma[0] = trd_pix_chroma0;
+    now.chroma[1] = trd_pix_chroma1;
     now.fmt = int'(cfg_fmt);
     now.mode = int'(cfg_csc_mode);
     now.cycle = cycle;
     if (now.valid && !now.empty)
-      for (int i = 0; i < 2; i++)
-        now.pixel[i] = 30'(ajg_model_convert(now.fmt, now.mode, int'(now.word[i]), NEUTRAL, NEUTRAL));
+      for (int i = 0; i < 2; i++) begin
+        now.cb[i] = NEUTRAL;
+        now.cr[i] = NEUTRAL;
+        if (yuv(now.fmt)) upsample(now.fmt, now.chroma[i], now.cb[i], now.cr[i]);
+        now.pixel[i] = 30'(ajg_model_convert(now.fmt, now.mode, int'(now.word[i]), now.cb[i], now.cr[i]));
+      end
 
     // Reset empties the pipeline, so every pair in flight is lost.
     if (!rst_n)
@@ -257,6 +361,12 @@ module tb_cvt;
     rng_state = seed * 32'h2545f491 + 32'h6b43a9b5;
     if (rng_state == 0) rng_state = 1;
     foreach (checked[f, m]) checked[f][m] = 0;
+    for (int f = 0; f < FORMATS; f++) begin
+      chroma_zero[f] = 0;
+      chroma_ones[f] = 0;
+      luma_zero[f] = 0;
+      luma_ones[f] = 0;
+    end
 
     #2 rst_n = 1'b0;
     repeat (4) @(negedge clk);
@@ -272,11 +382,19 @@ module tb_cvt;
     for (int f = 0; f < FORMATS; f++)
       for (int m = 0; m < MODES; m++)
         if (checked[f][m] == 0) fail($sformatf("no pixel of %s checked with CSC_MODE %0d", fmt_name(f), m));
+    for (int f = FMT_NV12; f <= FMT_P010; f++) begin
+      if (chroma_zero[f] == 0) fail($sformatf("no %s pixel with all chroma at zero was checked", fmt_name(f)));
+      if (chroma_ones[f] == 0) fail($sformatf("no %s pixel with all chroma at ones was checked", fmt_name(f)));
+      if (luma_zero[f] == 0) fail($sformatf("no %s pixel with luma zero was checked", fmt_name(f)));
+      if (luma_ones[f] == 0) fail($sformatf("no %s pixel with luma all ones was checked", fmt_name(f)));
+    end
     if (empty_pairs == 0) fail("no empty pop was checked");
     if (dropped == 0) fail("the reset found no pair in flight");
 
     $display("seed %0d: %0d pixels checked, %0d empty pops, %0d segments, %0d reset with %0d pairs in flight", seed,
              pixels, empty_pairs, segments, count_reset, dropped);
+    $display("extreme chroma: NV12 %0d zero %0d ones, P010 %0d zero %0d ones", chroma_zero[FMT_NV12],
+             chroma_ones[FMT_NV12], chroma_zero[FMT_P010], chroma_ones[FMT_P010]);
     if (failures == 0) $display("PASS");
     else $display("FAIL: %0d errors", failures);
     $finish;
