@@ -32,6 +32,9 @@ module ajg_axi_slave (
     int     beat;
     longint ready;     // first cycle a beat may be sent
     bit     held;      // last beat waits for release_cycle
+    int     trap;      // index into traps, or -1
+    longint request;   // first cycle of ARVALID for this read
+    longint accepted;  // AR handshake
   } burst_t;
 
   typedef struct {
@@ -39,6 +42,29 @@ module ajg_axi_slave (
     longint hi;
     int     resp;
   } err_range_t;
+
+  // A picked read: the first burst accepted after the previous trap matched
+  // that holds one of the trap's blocks. Every beat of it carries resp.
+  typedef struct {
+    int     resp;
+    int     latency;   // fixed latency when above 0
+    longint held_until;  // no beat before this cycle
+    bit     matched;
+    longint addr;
+    int     id;
+    longint request;
+    longint accepted;
+    longint first_beat;
+    longint last_beat;
+  } trap_t;
+
+  typedef struct {
+    longint cycle;
+    longint addr;      // burst address
+    int     resp;
+    longint request;
+    longint accepted;
+  } err_beat_t;
 
   // SETTINGS
   int lat_min = 20;
@@ -48,6 +74,8 @@ module ajg_axi_slave (
   bit arready_hold = 0;
   bit check_addr = 1;
   err_range_t err_ranges[$];
+  trap_t traps[$];
+  int trap_of_block[longint];
 
   // Hold of the last beat of the burst that completes a watched block set
   bit watch_armed = 0;
@@ -69,11 +97,13 @@ module ajg_axi_slave (
   int err_beats;
   int err_outstanding;  // reads outstanding when the first error beat left
   longint last_ar_cycle;
+  err_beat_t err_log[$];
 
   ajg_rng rng = new(64'h5EED_A71A);
   burst_t queue_by_id[IDS][$];
 
   logic        ar_wait;
+  longint      ar_request;
   logic [39:0] ar_addr_seen;
   logic [2:0]  ar_id_seen;
   logic [7:0]  ar_len_seen;
@@ -96,9 +126,35 @@ module ajg_axi_slave (
     watch_set.delete();
     release_cycle = -1;
     held_done = -1;
+    clear_traps();
   endfunction
 
-  function automatic int resp_of(longint addr);
+  function automatic void clear_traps();
+    traps.delete();
+    trap_of_block.delete();
+    err_log.delete();
+  endfunction
+
+  function automatic int add_trap(longint blocks[$], int resp, longint release_at, int latency = 0);
+    trap_t trap;
+    trap.resp = resp;
+    trap.latency = latency;
+    trap.held_until = release_at;
+    trap.matched = 0;
+    trap.first_beat = -1;
+    trap.last_beat = -1;
+    traps.push_back(trap);
+    foreach (blocks[i]) if (!trap_of_block.exists(blocks[i])) trap_of_block[blocks[i]] = traps.size() - 1;
+    return traps.size() - 1;
+  endfunction
+
+  function automatic int next_trap();
+    foreach (traps[i]) if (!traps[i].matched) return i;
+    return -1;
+  endfunction
+
+  function automatic int resp_of(longint addr, int trap = -1);
+    if (trap >= 0) return traps[trap].resp;
     foreach (err_ranges[i])
       if (addr >= err_ranges[i].lo && addr < err_ranges[i].hi) return err_ranges[i].resp;
     return RESP_OKAY;
@@ -141,6 +197,24 @@ module ajg_axi_slave (
     burst.beat = 0;
     burst.ready = cycle + rng.range(lat_min, lat_max);
     burst.held = 0;
+    burst.trap = -1;
+    burst.request = ar_request;
+    burst.accepted = cycle;
+    if (next_trap() >= 0) begin
+      int index = next_trap();
+      for (int beat = 0; beat < burst.len; beat++) begin
+        longint block = burst.addr + 32 * beat;
+        if (trap_of_block.exists(block) && trap_of_block[block] == index) burst.trap = index;
+      end
+      if (burst.trap >= 0) begin
+        traps[index].matched = 1;
+        traps[index].addr = burst.addr;
+        traps[index].id = arid;
+        traps[index].request = burst.request;
+        traps[index].accepted = cycle;
+        if (traps[index].latency > 0) burst.ready = cycle + traps[index].latency;
+      end
+    end
     if (watch_armed) begin
       for (int beat = 0; beat < burst.len; beat++) begin
         longint block = burst.addr + 32 * beat;
@@ -178,6 +252,7 @@ module ajg_axi_slave (
     burst_t head = queue_by_id[id][0];
     if (head.ready > cycle + 1) return 1;
     if (head.held && head.beat == head.len - 1 && cycle + 1 < release_cycle) return 1;
+    if (head.trap >= 0 && cycle + 1 < traps[head.trap].held_until) return 1;
     return 0;
   endfunction
 
@@ -189,7 +264,7 @@ module ajg_axi_slave (
     rvalid <= 1;
     rid <= 3'(id);
     rdata <= data;
-    rresp <= 2'(resp_of(addr));
+    rresp <= 2'(resp_of(addr, head.trap));
     rlast <= head.beat == head.len - 1;
     have_beat = 1;
     beat_id = id;
@@ -203,6 +278,7 @@ module ajg_axi_slave (
     rresp = 0;
     rlast = 0;
     ar_wait = 0;
+    ar_request = -1;
     drop_all();
   end
 
@@ -227,6 +303,7 @@ module ajg_axi_slave (
         else if (araddr !== ar_addr_seen || arid !== ar_id_seen || arlen !== ar_len_seen || arqos !== ar_qos_seen)
           tb_error("AXI: AR payload changed while waiting for ARREADY");
       end
+      if (arvalid === 1'b1 && !ar_wait) ar_request = cycle;
       if (arvalid === 1'b1 && arready === 1'b1) begin
         check_ar();
         accept_ar();
@@ -241,9 +318,14 @@ module ajg_axi_slave (
       if (have_beat && rvalid === 1'b1 && rready === 1'b1) begin
         head = queue_by_id[beat_id][0];
         addr = head.addr + 32 * head.beat;
-        resp = resp_of(addr);
+        resp = resp_of(addr, head.trap);
+        if (head.trap >= 0) begin
+          if (traps[head.trap].first_beat < 0) traps[head.trap].first_beat = cycle;
+          traps[head.trap].last_beat = cycle;
+        end
         if (resp != RESP_OKAY) begin
           err_beats++;
+          err_log.push_back('{cycle, head.addr, resp, head.request, head.accepted});
           if (first_err_cycle < 0) begin
             first_err_cycle = cycle;
             first_err_addr = head.addr;

@@ -42,7 +42,7 @@ module ajg_out_monitor #(
   longint first_apply_cycle;
   longint enable_cycle;
   longint apply_at;
-  bit [7:0] last_cause;
+  cause_t last_cause;
   bit last_commit_rejected;
   longint last_commit_cycle;
   int latch_count;
@@ -296,9 +296,10 @@ module ajg_out_monitor #(
         current.fill_cycle = c;
         current.fill_de = pair.de;
       end else begin
-        pixel_error($sformatf("frame %0d pair (%0d, %0d) cycle %0d: seen 0x%08h 0x%08h, expected 0x%08h 0x%08h%s",
+        pixel_error($sformatf("frame %0d pair (%0d, %0d) cycle %0d: seen 0x%08h 0x%08h, expected 0x%08h 0x%08h%s%s",
                            current.index, pair.x, pair.y, c, seen[0], seen[1], want[0], want[1],
-                           is_fill ? " (unexpected fill)" : ""));
+                           is_fill ? " (unexpected fill)" : "",
+                           pair_diff(active_regs, pair.x, pair.y, seen[0], seen[1], want[0], want[1])));
       end
     end
     if (pair.must_fill && !current.fill) begin

@@ -12,12 +12,14 @@ package ajg_tb_pkg;
   import "DPI-C" function int ajg_model_pixel(int x, int y);
   import "DPI-C" function int ajg_model_frame_crc();
   import "DPI-C" function int unsigned ajg_crc_pixel(int unsigned state, int pixel);
+  import "DPI-C" function int unsigned ajg_element_read(int unsigned plane, int unsigned x, int unsigned y);
 
   localparam int REG_WORDS = 64;
   localparam int D_OUT = 16;  // DE to pix_valid
   localparam int BAND_COMPLETE = 10;  // R handshake of a band's last beat to its completion
   localparam int STOP_DRAIN = 32;  // frame end to RUNNING low when the generator stops
   localparam int L_DEADLINE = 16;  // DE after the slot cycle, band deadline ahead of the DE
+  localparam int OUT_H_LIMIT = 4080;  // largest OUT_H a commit accepts
 
   localparam int FMT_RGB565 = 0;
   localparam int FMT_ARGB8888 = 1;
@@ -187,8 +189,10 @@ package ajg_tb_pkg;
   endfunction
 
   // COMMIT CHECKS
-  function automatic bit [7:0] reject_cause(const ref regfile_t regs, input int max_line);
-    bit [7:0] cause = 0;
+  typedef bit [AJG_CHECKS-1:0] cause_t;
+
+  function automatic cause_t reject_cause(const ref regfile_t regs, input int max_line);
+    cause_t cause = 0;
     int ow = out_w(regs), oh = out_h(regs);
     int win_x = regs[AJG_REG_WIN_X/4], win_y = regs[AJG_REG_WIN_Y/4];
     int h_total = regs[AJG_REG_H_TOTAL/4], h_start = regs[AJG_REG_H_ACTIVE_START/4];
@@ -217,6 +221,7 @@ package ajg_tb_pkg;
         regs[AJG_REG_PITCH/4] % pitch_align != 0)
       cause[AJG_CHECK_ALIGN] = 1;
     if (regs[AJG_REG_CTRL/4][AJG_CTRL_LOCK_MSB:AJG_CTRL_LOCK_LSB] == 2'd3) cause[AJG_CHECK_LOCK] = 1;
+    if (oh > OUT_H_LIMIT) cause[AJG_CHECK_OUT_H_MAX] = 1;
     return cause;
   endfunction
 
@@ -301,10 +306,62 @@ package ajg_tb_pkg;
       longint micro_col = (in_tile % (128 * bytes)) / (16 * bytes);
       bx0 = (rest / tile_bytes) * 32 + micro_col * 4;
       by0 = (offset / strip) * 32 + micro_row * 4;
-      bx1 = bx0 + 3;
+      // a beat of 1-byte elements spans two micro-tiles side by side
+      bx1 = bx0 + (bytes == 1 ? 7 : 3);
       by1 = by0 + 3;
     end
     return bx1 >= x0 && bx0 <= x1 && by1 >= y0 && by0 <= y1;
+  endfunction
+
+  // ERROR TEXT
+  // Window and source place of active pixel (x, y), and for a two-plane
+  // format its luma sample and the chroma columns and rows it filters
+  function automatic string pixel_place(const ref regfile_t regs, input int x, input int y);
+    int rot = regs[AJG_REG_ROT/4][1:0];
+    bit mirror = regs[AJG_REG_ROT/4][AJG_ROT_MIRROR];
+    int fmt = regs[AJG_REG_FMT/4];
+    int src_x = regs[AJG_REG_SRC_X/4], src_y = regs[AJG_REG_SRC_Y/4];
+    int src_w = regs[AJG_REG_SRC_W/4], src_h = regs[AJG_REG_SRC_H/4];
+    int u = x - int'(regs[AJG_REG_WIN_X/4]), v = y - int'(regs[AJG_REG_WIN_Y/4]);
+    int sx, sy, i0, i1, jn, jf;
+    int i_low = src_x / 2, i_high = (src_x + src_w - 1) / 2;
+    int j_low = src_y / 2, j_high = (src_y + src_h - 1) / 2;
+    bit [31:0] luma;
+    string text;
+
+    if (u < 0 || v < 0 || u >= out_w(regs) || v >= out_h(regs)) return "outside the window";
+    case (rot)
+      0: begin sx = mirror ? src_w - 1 - u : u; sy = v; end
+      1: begin sx = mirror ? src_w - 1 - v : v; sy = src_h - 1 - u; end
+      2: begin sx = mirror ? u : src_w - 1 - u; sy = src_h - 1 - v; end
+      default: begin sx = mirror ? v : src_w - 1 - v; sy = u; end
+    endcase
+    sx += src_x;
+    sy += src_y;
+    text = $sformatf("window (%0d, %0d) source (%0d, %0d)", u, v, sx, sy);
+    if (fmt != FMT_NV12 && fmt != FMT_P010) return text;
+
+    i0 = sx / 2;
+    i1 = (sx + 1) / 2;
+    jn = sy / 2;
+    jf = sy % 2 ? jn + 1 : jn - 1;
+    if (i1 > i_high) i1 = i_high;
+    if (jf < j_low) jf = j_low;
+    if (jf > j_high) jf = j_high;
+    luma = ajg_element_read(0, sx, sy);
+    return $sformatf("%s, Y %0d, chroma i %0d and %0d, j %0d (near) and %0d (far)", text,
+                     fmt == FMT_NV12 ? {luma[7:0], 2'b00} : luma[15:6], i0, i1, jn, jf);
+  endfunction
+
+  // The first wrong pixel of a pair, as components
+  function automatic string pair_diff(const ref regfile_t regs, input int x, input int y, input bit [29:0] seen0,
+                                      input bit [29:0] seen1, input bit [29:0] want0, input bit [29:0] want1);
+    bit second = seen0 == want0;
+    bit [29:0] seen = second ? seen1 : seen0;
+    bit [29:0] want = second ? want1 : want0;
+    return $sformatf("; pixel %0d at %s: seen RGB (%0d, %0d, %0d), expected (%0d, %0d, %0d)", second,
+                     pixel_place(regs, x + second, y), seen[29:20], seen[19:10], seen[9:0], want[29:20],
+                     want[19:10], want[9:0]);
   endfunction
 
 endpackage

@@ -448,7 +448,7 @@ task automatic test_commit_checks(int seed);
     endcase
     reg_expect(offset, 32'hFFFF_FFFF, want, "all ones written");
   end
-  if (mon.last_cause != 8'hFD) tb_error($sformatf("all ones: testbench predicts cause 0x%02h", mon.last_cause));
+  if (mon.last_cause != 'h1FD) tb_error($sformatf("all ones: testbench predicts cause 0x%02h", mon.last_cause));
   reg_write(AJG_REG_CTRL, 0);
   reg_write(AJG_REG_INT_ENABLE, 0);
   reg_write(AJG_REG_INT_STATUS, 32'h7F);
@@ -467,18 +467,20 @@ task automatic test_commit_checks(int seed);
       AJG_CHECK_CODES: bad[AJG_REG_FMT/4] = 5;
       AJG_CHECK_ALIGN: bad[AJG_REG_PITCH/4] = 32;
       AJG_CHECK_LOCK: bad[AJG_REG_CTRL/4] = 32'h30;
+      AJG_CHECK_OUT_H_MAX: bad = tall_config(good, 1, OUT_H_LIMIT + 1);
       default: ;
     endcase
     program_regs(bad);
     reg_write(AJG_REG_CTRL, bad[AJG_REG_CTRL/4]);
     commit_expect(0, $sformatf("check %0d", check));
-    if (mon.last_cause != 8'(1 << check))
+    if (mon.last_cause != cause_t'(1 << check))
       tb_error($sformatf("check %0d: testbench predicts cause 0x%02h", check, mon.last_cause));
     reg_expect(AJG_REG_INT_STATUS, 1 << AJG_INT_COMMIT_REJECT, 1 << AJG_INT_COMMIT_REJECT, "COMMIT_REJECT set");
     reg_write(AJG_REG_INT_STATUS, 1 << AJG_INT_COMMIT_REJECT);
     reg_expect(AJG_REG_INT_STATUS, 1 << AJG_INT_COMMIT_REJECT, 0, "COMMIT_REJECT cleared");
     reg_expect(AJG_REG_STATUS, 1 << AJG_STATUS_COMMIT_PENDING, 0, "no commit pending");
   end
+  commit_height_limit(good);
 
   // more line checks
   bad = good;
@@ -501,7 +503,7 @@ task automatic test_commit_checks(int seed);
 
   // a good commit clears the rejection
   start_block(good, 1 << AJG_INT_LATCHED);
-  reg_expect(AJG_REG_STATUS, 32'h00FF_0004, 0, "accepted commit clears REJECT");
+  reg_expect(AJG_REG_STATUS, 32'h01FF_0004, 0, "accepted commit clears REJECT");
   next_frame(report);
 
   // a rejected commit while running leaves a pending one in place
@@ -1203,6 +1205,14 @@ task automatic run_test(string name, int seed);
     "qos_levels": test_qos_levels(seed);
     "window_at_slot0": test_window_at_slot0(seed);
     "underflow_count_clear": test_underflow_count_clear(seed);
+    "axi_error_old_frame": test_axi_error_old_frame(seed);
+    "random_small_yuv": test_random_yuv(seed);
+    "nv12_rot270_mirror_odd_origin": test_nv12_rot270_mirror_odd(seed);
+    "cast_nv12_rot0": test_cast_nv12(seed);
+    "eye_rot90_tile32_nv12": test_eye_yuv(seed, 1, FMT_NV12);
+    "eye_rot90_tile32_p010": test_eye_yuv(seed, 1, FMT_P010);
+    "eye_rot90_linear_nv12": test_eye_yuv(seed, 0, FMT_NV12);
+    "eye_rot90_linear_p010": test_eye_yuv(seed, 0, FMT_P010);
     default: tb_error($sformatf("no test named %s", name));
   endcase
   wait_cycles(10);

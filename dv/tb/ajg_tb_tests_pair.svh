@@ -853,3 +853,299 @@ task automatic test_reset_first_access(int seed);
   if (irq_rises.size() == 0) tb_error("no FRAME_END interrupt with the INT_ENABLE written after reset");
   clean_frames(1);
 endtask
+
+// OUTPUT HEIGHT LIMIT
+// The crop turned by rot with an OUT_H of `height`, and the active area and
+// frame grown to hold it, so that no other check fails
+function automatic regfile_t tall_config(input regfile_t regs, input int rot, input int height);
+  int width = out_w(regs);
+  int v_active = regs[AJG_REG_WIN_Y/4] + height;
+  set_source(regs, regs[AJG_REG_FMT/4], regs[AJG_REG_LAYOUT/4][0], rot, 0, 0, 0, rot % 2 ? height : width,
+             rot % 2 ? width : height);
+  regs[AJG_REG_V_ACTIVE/4] = v_active;
+  regs[AJG_REG_V_TOTAL/4] = regs[AJG_REG_V_ACTIVE_START/4] + v_active + 8;
+  return regs;
+endfunction
+
+// OUT_H at the limit and one past it, turned and not, while stopped
+task automatic commit_height_limit(input regfile_t good);
+  regfile_t regs;
+  for (int turned = 0; turned < 2; turned++) begin
+    int rot = 2 * test_rng.range(0, 1) + turned;
+    for (int height = OUT_H_LIMIT; height <= OUT_H_LIMIT + 1; height++) begin
+      string what = $sformatf("OUT_H %0d at %0d degrees", height, 90 * rot);
+      bit accept = height <= OUT_H_LIMIT;
+      regs = tall_config(good, rot, height);
+      program_regs(regs);
+      reg_write(AJG_REG_CTRL, regs[AJG_REG_CTRL/4]);
+      commit_expect(accept, what);
+      if (mon.last_cause != (accept ? cause_t'(0) : cause_t'(1 << AJG_CHECK_OUT_H_MAX)))
+        tb_error($sformatf("%s: testbench predicts cause 0x%03h", what, mon.last_cause));
+      reg_expect(AJG_REG_INT_STATUS, 1 << AJG_INT_COMMIT_REJECT, accept ? 0 : 1 << AJG_INT_COMMIT_REJECT, what);
+      reg_write(AJG_REG_INT_STATUS, 1 << AJG_INT_COMMIT_REJECT);
+    end
+  end
+
+  // the small crop again, so the next commit replaces no tall copy
+  program_regs(good);
+  reg_write(AJG_REG_CTRL, good[AJG_REG_CTRL/4]);
+  commit_expect(1, "small crop after the height checks");
+endtask
+
+// OLD-FRAME ERRORS
+localparam int CURRENT_LATENCY = 400;  // error read of a failing frame, so the next read of its band is issued first
+localparam bit [31:0] ERR_INFO_LOOSE = ERR_INFO_KEPT | (1 << AJG_ERR_OLD_FRAME);  // may outlive VALID
+
+// Blocks of one band of the crop at ROT 90 without mirror
+function automatic void band_blocks(const ref regfile_t regs, input int band, ref longint blocks[$]);
+  int src_x = regs[AJG_REG_SRC_X/4], src_y = regs[AJG_REG_SRC_Y/4];
+  int last_x = src_x + regs[AJG_REG_SRC_W/4] - 1;
+  int low = src_x / 16 * 16 + band * 16;
+  int high = low + 15 < last_x ? low + 15 : last_x;
+  bit seen[longint];
+  if (low < src_x) low = src_x;
+  blocks.delete();
+  for (int y = src_y; y < src_y + regs[AJG_REG_SRC_H/4]; y++)
+    for (int x = low; x <= high; x++) begin
+      longint block = element_address(regs, x, y) / 32 * 32;
+      if (!seen.exists(block)) begin
+        seen[block] = 1;
+        blocks.push_back(block);
+      end
+    end
+endfunction
+
+// The failed frame: fill from the first window slot of `band`, FRAME_FAILED,
+// AXI_ERROR or UNDERFLOW, and UNDERFLOW_COUNT
+task automatic check_failed_frame(input regfile_t regs, input frame_report_t report, input int index,
+                                  input int band, input bit by_error, input bit [31:0] underflows);
+  int want_y = regs[AJG_REG_WIN_Y/4] + first_line_of_band(regs, band);
+  string what = $sformatf("frame %0d", index);
+  if (!report.out.fill || report.out.fill_x != regs[AJG_REG_WIN_X/4] || report.out.fill_y != want_y)
+    tb_error($sformatf("%s: fill from (%0d, %0d), expected from (%0d, %0d)", what,
+                       report.out.fill ? report.out.fill_x : -1, report.out.fill ? report.out.fill_y : -1,
+                       regs[AJG_REG_WIN_X/4], want_y));
+  if (!report.status[AJG_STATUS_FRAME_FAILED]) tb_error($sformatf("%s: STATUS.FRAME_FAILED clear", what));
+  if (report.int_status[AJG_INT_AXI_ERROR] != by_error || report.int_status[AJG_INT_UNDERFLOW] == by_error)
+    tb_error($sformatf("%s: INT_STATUS 0x%02h, expected AXI_ERROR %0d UNDERFLOW %0d", what, report.int_status,
+                       by_error, !by_error));
+  reg_expect(AJG_REG_UNDERFLOW_COUNT, 32'hFFFF, underflows + !by_error, $sformatf("%s UNDERFLOW_COUNT", what));
+endtask
+
+// Waits for the first beat of the picked read `held` from frame `index`,
+// which must come after the prefetch of the next frame, then checks the
+// error capture and that the next frame is clean. info and addr carry the
+// expected ERR_INFO and ERR_ADDR from round to round.
+task automatic check_old_error(input int index, input int held, input int band, input longint next_first,
+                               input longint prefetch, input bit [31:0] underflows, inout bit [31:0] info,
+                               inout longint addr);
+  frame_report_t report;
+  longint first, beat;
+  int resp = mem.traps[held].resp;
+  string what = $sformatf("frame %0d", index);
+
+  while (mem.traps[held].first_beat < 0 && cycle < prefetch + 8000) @(posedge clk);
+  beat = mem.traps[held].first_beat;
+  if (beat < 0) begin
+    tb_error($sformatf("%s: held read never returned", what));
+    return;
+  end
+  frame_start(index + 1, first);
+  if (first != next_first)
+    tb_error($sformatf("frame %0d starts in cycle %0d, expected %0d", index + 1, first, next_first));
+  $display("%s: old %s beat of 0x%010h in cycle %0d, requested in %0d, accepted in %0d, prefetch of frame %0d in %0d",
+           what, resp == RESP_DECERR ? "DECERR" : "SLVERR", mem.traps[held].addr, beat, mem.traps[held].request,
+           mem.traps[held].accepted, index + 1, prefetch);
+  if (mem.traps[held].request >= next_first || beat < prefetch)
+    tb_error($sformatf("%s: held read requested in cycle %0d and returned in %0d, not an old read after prefetch",
+                       what, mem.traps[held].request, beat));
+  foreach (mem.err_log[i])
+    if (mem.err_log[i].cycle >= next_first && mem.err_log[i].request >= next_first)
+      tb_error($sformatf("%s: error beat in cycle %0d on a read of frame %0d (requested in %0d)", what,
+                         mem.err_log[i].cycle, index + 1, mem.err_log[i].request));
+
+  wait_until(beat + 32);
+  reg_expect(AJG_REG_INT_STATUS, 1 << AJG_INT_AXI_ERROR, 1 << AJG_INT_AXI_ERROR,
+             $sformatf("%s old error AXI_ERROR", what));
+  if (irq_rises.size() == 0 || irq_rises[0] <= beat) tb_error($sformatf("%s: no interrupt after the old error beat", what));
+  if (!info[AJG_ERR_VALID]) begin
+    info = (1 << AJG_ERR_VALID) | (1 << AJG_ERR_OLD_FRAME) | (band << AJG_ERR_BAND_LSB) | resp;
+    addr = mem.traps[held].addr;
+  end
+  reg_expect(AJG_REG_ERR_INFO, 32'hFFFF_FFFF, info, $sformatf("%s old error ERR_INFO", what));
+  reg_expect(AJG_REG_ERR_ADDR_LO, 32'hFFFF_FFFF, addr[31:0], $sformatf("%s old error ERR_ADDR_LO", what));
+  reg_expect(AJG_REG_ERR_ADDR_HI, 32'hFFFF_FFFF, 32'(addr[39:32]), $sformatf("%s old error ERR_ADDR_HI", what));
+  reg_expect(AJG_REG_STATUS, 1 << AJG_STATUS_FRAME_FAILED, 1 << AJG_STATUS_FRAME_FAILED,
+             $sformatf("%s FRAME_FAILED", what));
+  reg_write(AJG_REG_INT_STATUS, 1 << AJG_INT_AXI_ERROR);
+
+  // the next frame, untouched
+  next_frame(report);
+  if (report.int_status[AJG_INT_UNDERFLOW] || report.int_status[AJG_INT_AXI_ERROR])
+    tb_error($sformatf("frame %0d: INT_STATUS 0x%02h after an old error", index + 1, report.int_status));
+  if (report.min_slack < 0) tb_error($sformatf("frame %0d: MIN_SLACK %0d", index + 1, report.min_slack));
+  reg_expect(AJG_REG_UNDERFLOW_COUNT, 32'hFFFF, underflows, $sformatf("frame %0d UNDERFLOW_COUNT", index + 1));
+  reg_expect(AJG_REG_ERR_INFO, 32'hFFFF_FFFF, info, $sformatf("frame %0d ERR_INFO", index + 1));
+endtask
+
+// One frame that fails at `band` with a read of that band held into the
+// next frame, where it returns old_resp after the prefetch. With an error
+// in current_resp the frame fails on the band's middle block and the held
+// read is the next read of the band. With OKAY the held read is the middle
+// block, and the band is late.
+task automatic old_read_round(input regfile_t regs, input int index, input int band, input int current_resp,
+                              input int old_resp, input bit clear_before, input bit clear_after,
+                              inout bit [31:0] info, inout longint addr);
+  frame_report_t report;
+  longint first, next_first, prefetch, middle, blocks[$], picked[$];
+  bit [31:0] underflows;
+  int current = -1, held;
+  bit by_error = current_resp != RESP_OKAY;
+  string what = $sformatf("frame %0d", index);
+
+  reg_read(AJG_REG_UNDERFLOW_COUNT, underflows);
+  if (clear_before) begin
+    reg_write(AJG_REG_ERR_INFO, 1 << AJG_ERR_VALID);
+    info[AJG_ERR_VALID] = 0;
+  end
+
+  // picked reads
+  frame_start(index, first);
+  next_first = first + frame_cycles(active_regs);
+  prefetch = next_first + line_offset(active_regs, active_regs[AJG_REG_PREFETCH_LINE/4]);
+  band_blocks(regs, band, blocks);
+  middle = element_address(regs, regs[AJG_REG_SRC_X/4] / 16 * 16 + band * 16,
+                           regs[AJG_REG_SRC_Y/4] + regs[AJG_REG_SRC_H/4] / 2) / 32 * 32;
+  mem.clear_traps();
+  picked.push_back(middle);
+  if (by_error) begin
+    current = mem.add_trap(picked, current_resp, -1, CURRENT_LATENCY);
+    picked.delete();
+    foreach (blocks[i]) if (blocks[i] != middle) picked.push_back(blocks[i]);
+  end
+  held = mem.add_trap(picked, old_resp, prefetch + test_rng.range(40, 300));
+
+  // the failing frame
+  mon.fill_allowed = 1;
+  next_frame(report, 1);
+  if (!mem.traps[held].matched || (by_error && !mem.traps[current].matched)) begin
+    tb_error($sformatf("%s: no read of band %0d was picked", what, band));
+    return;
+  end
+  if (by_error) begin
+    $display("%s: error read 0x%010h accepted in cycle %0d, first beat in %0d", what, mem.traps[current].addr,
+             mem.traps[current].accepted, mem.traps[current].first_beat);
+    if (mem.traps[held].accepted > mem.traps[current].first_beat)
+      tb_error($sformatf("%s: held read accepted in cycle %0d, after the error beat", what,
+                         mem.traps[held].accepted));
+  end
+  check_failed_frame(regs, report, index, band, by_error, underflows);
+  if (mem.traps[held].first_beat >= 0)
+    tb_error($sformatf("%s: held read returned in cycle %0d, before its release", what, mem.traps[held].first_beat));
+  if (by_error && !info[AJG_ERR_VALID]) begin
+    info = (1 << AJG_ERR_VALID) | (band << AJG_ERR_BAND_LSB) | current_resp;
+    addr = mem.traps[current].addr;
+  end
+  reg_expect(AJG_REG_ERR_INFO, info[AJG_ERR_VALID] ? 32'hFFFF_FFFF : ~ERR_INFO_LOOSE, info,
+             $sformatf("%s ERR_INFO", what));
+  if (info[AJG_ERR_VALID]) begin
+    reg_expect(AJG_REG_ERR_ADDR_LO, 32'hFFFF_FFFF, addr[31:0], $sformatf("%s ERR_ADDR_LO", what));
+    reg_expect(AJG_REG_ERR_ADDR_HI, 32'hFFFF_FFFF, 32'(addr[39:32]), $sformatf("%s ERR_ADDR_HI", what));
+  end
+  if (clear_after) begin
+    reg_write(AJG_REG_ERR_INFO, 1 << AJG_ERR_VALID);
+    info[AJG_ERR_VALID] = 0;
+    reg_expect(AJG_REG_ERR_INFO, ~ERR_INFO_LOOSE, 0, $sformatf("%s ERR_INFO.VALID cleared", what));
+  end
+  reg_write(AJG_REG_INT_STATUS, 32'h7F);
+  mon.fill_allowed = 0;
+  irq_rises.delete();
+
+  check_old_error(index, held, band, next_first, prefetch, underflows + !by_error, info, addr);
+endtask
+
+// One frame late because ARREADY is held low from a read of `band` on AR
+// until after the next frame's prefetch. That read, waiting on AR in the
+// next frame's first cycle, returns old_resp.
+task automatic waiting_read_round(input regfile_t regs, input int index, input int band, input int old_resp,
+                                  inout bit [31:0] info, inout longint addr);
+  frame_report_t report;
+  longint first, next_first, prefetch, release_at, waiting[$];
+  bit [31:0] underflows;
+  int held;
+  string what = $sformatf("frame %0d", index);
+
+  reg_read(AJG_REG_UNDERFLOW_COUNT, underflows);
+  frame_start(index, first);
+  next_first = first + frame_cycles(active_regs);
+  prefetch = next_first + line_offset(active_regs, active_regs[AJG_REG_PREFETCH_LINE/4]);
+  release_at = prefetch + test_rng.range(40, 300);
+  mem.clear_traps();
+  mon.fill_allowed = 1;
+
+  // AR held from the first read of the band
+  while (!(axi_arvalid === 1'b1 && beat_band(regs, axi_araddr) == band) && cycle < next_first) @(posedge clk);
+  mem.arready_hold = 1;
+  wait_cycles(2);
+  if (axi_arvalid !== 1'b1 || beat_band(regs, axi_araddr) != band) begin
+    tb_error($sformatf("%s: no read of band %0d waiting on AR", what, band));
+    mem.arready_hold = 0;
+    return;
+  end
+  for (int beat = 0; beat <= axi_arlen; beat++) waiting.push_back(axi_araddr + 32 * beat);
+  held = mem.add_trap(waiting, old_resp, -1);
+  $display("%s: read 0x%010h waits on AR from cycle %0d to %0d", what, axi_araddr, cycle, release_at);
+  fork
+    begin
+      wait_until(release_at);
+      mem.arready_hold = 0;
+    end
+  join_none
+
+  next_frame(report, 1);
+  check_failed_frame(regs, report, index, band, 0, underflows);
+  if (mem.traps[held].matched) tb_error($sformatf("%s: waiting read accepted in cycle %0d, before the release", what,
+                                                  mem.traps[held].accepted));
+  reg_expect(AJG_REG_ERR_INFO, info[AJG_ERR_VALID] ? 32'hFFFF_FFFF : ~ERR_INFO_LOOSE, info,
+             $sformatf("%s ERR_INFO", what));
+  reg_write(AJG_REG_INT_STATUS, 32'h7F);
+  mon.fill_allowed = 0;
+  irq_rises.delete();
+
+  check_old_error(index, held, band, next_first, prefetch, underflows + 1, info, addr);
+endtask
+
+// Frame 1 late at band 2 on a read that returns SLVERR after the prefetch of
+// frame 2, the first error since reset. Frame 3 fails on a SLVERR while VALID
+// is still set, VALID is cleared, and a held read of it returns DECERR in
+// frame 4. Frame 5 fails on a DECERR captured afresh, and its held read
+// returns SLVERR in frame 6 while VALID is set. Frame 7 is late at band 2
+// with a read waiting on AR into frame 8, where it returns DECERR after
+// VALID was cleared.
+task automatic test_axi_error_old_frame(int seed);
+  regfile_t regs;
+  frame_report_t report;
+  bit [31:0] info = 0;
+  longint addr = 0;
+
+  init_bench(seed, 800_000);
+  mem.lat_min = 40;
+  mem.lat_max = 200;
+  mem.steal_pct = 20;
+  regs = small_config(FMT_ARGB8888, seed % 2, 1, 0);
+  fill_image(regs, 0, seed);
+  start_block(regs, 1 << AJG_INT_AXI_ERROR);
+  next_frame(report);
+
+  old_read_round(regs, 1, 2, RESP_OKAY, RESP_SLVERR, 0, 0, info, addr);
+  old_read_round(regs, 3, 1, RESP_SLVERR, RESP_DECERR, 0, 1, info, addr);
+  old_read_round(regs, 5, 1, RESP_DECERR, RESP_SLVERR, 1, 0, info, addr);
+  reg_write(AJG_REG_ERR_INFO, 1 << AJG_ERR_VALID);
+  info[AJG_ERR_VALID] = 0;
+  waiting_read_round(regs, 7, 2, RESP_DECERR, info, addr);
+
+  mem.clear_traps();
+  reg_write(AJG_REG_ERR_INFO, 1 << AJG_ERR_VALID);
+  reg_expect(AJG_REG_ERR_INFO, ~ERR_INFO_LOOSE, 0, "ERR_INFO.VALID cleared at the end");
+  next_frame(report);
+endtask

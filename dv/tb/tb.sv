@@ -187,6 +187,7 @@ module tb #(
   // TESTS
   `include "ajg_tb_tests.svh"
   `include "ajg_tb_tests_pair.svh"
+  `include "ajg_tb_tests_yuv.svh"
 
   initial begin
     int seed;

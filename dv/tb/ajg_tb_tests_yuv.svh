@@ -1,0 +1,297 @@
+// NV12 and P010 tests, included in module tb.
+
+localparam int YUV_ERROR_STOP = 40;  // errors after which a two-plane test ends
+
+// STOP ON ERRORS
+// The monitor prints the first wrong pairs of a frame and counts the rest,
+// so a broken pixel path ends the run early in its first frame.
+task automatic stop_after_errors();
+  fork
+    begin
+      wait (error_count >= YUV_ERROR_STOP);
+      $display("FAIL %s: %s", test_name, first_error);
+      $fatal(1, "%0d errors, run stopped", error_count);
+    end
+  join_none
+endtask
+
+// SURFACES
+// Both planes share PITCH. The chroma plane starts on the first 4 KB
+// boundary past the luma rows, plus `gap` pages.
+function automatic void set_yuv_source(ref regfile_t regs, input int fmt, bit tiled, int rot, bit mirror, int src_x,
+                                       int src_y, int src_w, int src_h, int csc, int gap = 0);
+  int width = src_x + src_w;
+  int luma_pitch = pitch_for(width, element_bytes(fmt, 0), tiled);
+  int chroma_pitch = pitch_for((width + 1) / 2, element_bytes(fmt, 1), tiled);
+  int pitch = luma_pitch > chroma_pitch ? luma_pitch : chroma_pitch;
+  longint rows = tiled ? (src_y + src_h + 31) / 32 * 32 : src_y + src_h;
+
+  set_source(regs, fmt, tiled, rot, mirror, src_x, src_y, src_w, src_h);
+  regs[AJG_REG_PITCH/4] = pitch;
+  regs[AJG_REG_PLANE1_OFFSET/4] = 32'((rows * pitch + 4095) / 4096 * 4096 + 4096 * gap);
+  regs[AJG_REG_CSC_MODE/4] = csc;
+endfunction
+
+function automatic string yuv_setting(const ref regfile_t regs);
+  return $sformatf("%s %s ROT %0d MIRROR %0d CSC_MODE %0d crop (%0d, %0d) %0d x %0d window (%0d, %0d) %0d x %0d PITCH %0d PLANE1_OFFSET 0x%0h",
+                   regs[AJG_REG_FMT/4] == FMT_NV12 ? "NV12" : "P010", regs[AJG_REG_LAYOUT/4] ? "TILE32" : "LINEAR",
+                   regs[AJG_REG_ROT/4][1:0] * 90, regs[AJG_REG_ROT/4][AJG_ROT_MIRROR], regs[AJG_REG_CSC_MODE/4],
+                   regs[AJG_REG_SRC_X/4], regs[AJG_REG_SRC_Y/4], regs[AJG_REG_SRC_W/4], regs[AJG_REG_SRC_H/4],
+                   regs[AJG_REG_WIN_X/4], regs[AJG_REG_WIN_Y/4], out_w(regs), out_h(regs), regs[AJG_REG_PITCH/4],
+                   regs[AJG_REG_PLANE1_OFFSET/4]);
+endfunction
+
+// Band coordinate of window line 0 and whether it rises with v
+function automatic int band_first(const ref regfile_t regs, output bit rising);
+  int rot = regs[AJG_REG_ROT/4][1:0];
+  bit mirror = regs[AJG_REG_ROT/4][AJG_ROT_MIRROR];
+  int src_x = regs[AJG_REG_SRC_X/4], src_y = regs[AJG_REG_SRC_Y/4];
+  int src_w = regs[AJG_REG_SRC_W/4], src_h = regs[AJG_REG_SRC_H/4];
+  rising = rot == 0 || (rot == 1 && !mirror) || (rot == 3 && mirror);
+  if (rot % 2) return rising ? src_x : src_x + src_w - 1;
+  return rising ? src_y : src_y + src_h - 1;
+endfunction
+
+// SMALL FRAMES
+// Line, window and frame timing that hold both settings, on the first
+// setting's timing; the second keeps its own PREFETCH_LINE.
+task automatic yuv_timing(inout regfile_t first_regs, inout regfile_t second_regs);
+  int h_active = 0, v_active = 0;
+  int h_total, v_start, latch, cadence;
+  int nums[3] = '{1, 3, 1};
+  int dens[3] = '{2, 5, 3};
+
+  for (int i = 0; i < 2; i++) begin
+    regfile_t regs = i == 0 ? first_regs : second_regs;
+    int w = regs[AJG_REG_WIN_X/4] + out_w(regs), h = regs[AJG_REG_WIN_Y/4] + out_h(regs);
+    if (w > h_active) h_active = w;
+    if (h > v_active) v_active = h;
+  end
+  h_active = h_active + 2 * test_rng.range(0, 8);
+  v_active = v_active + test_rng.range(0, 4);
+  h_total = 2 * test_rng.range(h_active + 40, 3 * h_active / 2 + 64);
+  if (h_total < 128) h_total = 128;
+  v_start = test_rng.range(20, 28);
+  latch = test_rng.range(1, 4);
+  cadence = test_rng.range(0, 2);
+  for (int i = 0; i < 2; i++) begin
+    regfile_t regs = i == 0 ? first_regs : second_regs;
+    int first_line = v_start + regs[AJG_REG_WIN_Y/4];
+    set_timing(regs, h_total, 2 * test_rng.range(0, 8), h_active, v_start + v_active + test_rng.range(2, 10),
+               v_start, v_active, nums[cadence], dens[cadence], test_rng.range(latch + 1, first_line - 10), latch);
+    if (i == 0) first_regs = regs;
+    else second_regs = regs;
+  end
+  for (int offset = AJG_REG_H_TOTAL; offset <= AJG_REG_LATCH_LINE; offset += 4)
+    if (offset != AJG_REG_PREFETCH_LINE) second_regs[offset/4] = first_regs[offset/4];
+endtask
+
+// Two frames of the first setting from buffer 0, then two of the second
+// from buffer 1. The second setting is written to the shadow registers
+// during frame 0 and committed just after frame 2 is announced, well
+// ahead of its latch line.
+task automatic run_two_settings(input regfile_t first_regs, input regfile_t second_regs, input int seed);
+  longint first;
+
+  $display("yuv: first %s; H_TOTAL %0d H_ACTIVE_START %0d cadence %0d/%0d LATCH_LINE %0d PREFETCH_LINE %0d",
+           yuv_setting(first_regs), first_regs[AJG_REG_H_TOTAL/4], first_regs[AJG_REG_H_ACTIVE_START/4],
+           first_regs[AJG_REG_CADENCE_NUM/4], first_regs[AJG_REG_CADENCE_DEN/4], first_regs[AJG_REG_LATCH_LINE/4],
+           first_regs[AJG_REG_PREFETCH_LINE/4]);
+  $display("yuv: second %s; PREFETCH_LINE %0d", yuv_setting(second_regs), second_regs[AJG_REG_PREFETCH_LINE/4]);
+  $display("yuv: memory latency %0d to %0d, %0d%% of R cycles stolen, ARREADY %0d%%", mem.lat_min, mem.lat_max,
+           mem.steal_pct, mem.arready_pct);
+
+  second_regs[AJG_REG_CTRL/4] = 32'h2;
+  fill_image(first_regs, 0, seed);
+  fill_image(second_regs, 1, seed + 7);
+  start_block(first_regs);
+  program_regs(second_regs);
+  clean_frames(2);
+
+  frame_start(2, first);
+  reg_write(AJG_REG_CTRL, ctrl_value(1, 1));
+  commit_expect(1, "second setting");
+  clean_frames(2);
+  if (!active_regs[AJG_REG_CTRL/4][AJG_CTRL_BUF_SEL] || mon.last_apply_cycle < first)
+    tb_error("yuv: the second setting was not shown in frames 2 and 3");
+endtask
+
+// NV12 or P010 on a random crop. Rotation and mirror follow 2 * seed +
+// index, so four consecutive seeds take all eight orientations.
+function automatic regfile_t random_yuv_config(int seed, int index);
+  regfile_t regs;
+  int combo = 2 * seed + index;
+  int rot = combo % 4;
+  bit mirror = (combo / 4) % 2;
+  bit transposed = rot % 2;
+  int fmt = test_rng.chance(50) ? FMT_NV12 : FMT_P010;
+  bit tiled = test_rng.chance(50);
+  int csc = test_rng.range(0, 3);
+  int out_w = 2 * test_rng.range(4, 60);
+  int out_h = test_rng.range(5, 70);
+  int gap = test_rng.range(0, 2);
+  int src_w, src_h, src_x, src_y, first, offset, start;
+  bit rising;
+
+  for (int i = 0; i < REG_WORDS; i++) regs[i] = 0;
+  if (out_h % 16 == 0) out_h++;
+  src_w = transposed ? out_h : out_w;
+  src_h = transposed ? out_w : out_h;
+  src_x = test_rng.range(0, 45);
+  src_y = test_rng.range(0, 45);
+  set_yuv_source(regs, fmt, tiled, rot, mirror, src_x, src_y, src_w, src_h, csc, gap);
+
+  // Window line 0 on a band edge, the last (odd) or first (even)
+  // coordinate of a band. Rising from 15 or falling from 0 makes band 0 a
+  // single line that shares a chroma column or row with band 1.
+  if (test_rng.chance(50)) begin
+    offset = test_rng.chance(50) ? 15 : 0;
+    first = band_first(regs, rising);
+    first = (first / 16 + test_rng.range(0, 1)) * 16 + offset;
+    start = rising ? first : first - (transposed ? src_w : src_h) + 1;
+    while (start < 0) start += 16;
+    if (transposed) src_x = start;
+    else src_y = start;
+    set_yuv_source(regs, fmt, tiled, rot, mirror, src_x, src_y, src_w, src_h, csc, gap);
+  end
+
+  regs[AJG_REG_BG_COLOR/4] = test_rng.next() & 32'h3FFF_FFFF;
+  regs[AJG_REG_FILL_COLOR/4] = regs[AJG_REG_BG_COLOR/4] ^ 32'h2AAA_AAAA;
+  regs[AJG_REG_QOS_LEVEL/4] = test_rng.next() & 32'hFFF;
+  regs[AJG_REG_QOS_WM/4] = 16'h0306;
+  regs[AJG_REG_WIN_X/4] = 2 * test_rng.range(0, 20);
+  regs[AJG_REG_WIN_Y/4] = test_rng.range(0, 9);
+  return regs;
+endfunction
+
+task automatic test_random_yuv(int seed);
+  regfile_t first_regs, second_regs;
+  bit rising;
+
+  init_bench(seed, 1_500_000);
+  stop_after_errors();
+  mem.lat_min = test_rng.range(10, 40);
+  mem.lat_max = mem.lat_min + test_rng.range(0, 200);
+  mem.steal_pct = test_rng.range(0, 50);
+  mem.arready_pct = test_rng.range(50, 100);
+  first_regs = random_yuv_config(seed, 0);
+  second_regs = random_yuv_config(seed, 1);
+  yuv_timing(first_regs, second_regs);
+  for (int i = 0; i < 2; i++) begin
+    regfile_t regs = i == 0 ? first_regs : second_regs;
+    int first = band_first(regs, rising);
+    $display("yuv: setting %0d, band coordinate of line 0 is %0d (%0d in its band, %s), %0d bands", i, first,
+             first % 16, rising ? "rising" : "falling", band_of_line(regs, out_h(regs) - 1) + 1);
+  end
+  run_two_settings(first_regs, second_regs, seed);
+endtask
+
+// ROT 270 with mirror on NV12 from odd crop origins, LINEAR then TILE32
+task automatic test_nv12_rot270_mirror_odd(int seed);
+  regfile_t regs[2];
+
+  init_bench(seed, 1_500_000);
+  stop_after_errors();
+  mem.lat_min = 20;
+  mem.lat_max = 160;
+  mem.steal_pct = 30;
+  mem.arready_pct = 70;
+  for (int i = 0; i < 2; i++) begin
+    int out_w = 2 * test_rng.range(16, 60);
+    int out_h = test_rng.range(17, 90);
+    if (out_h % 16 == 0) out_h++;
+    for (int k = 0; k < REG_WORDS; k++) regs[i][k] = 0;
+    set_yuv_source(regs[i], FMT_NV12, i, 3, 1, 2 * test_rng.range(0, 30) + 1, 2 * test_rng.range(0, 30) + 1, out_h,
+                   out_w, test_rng.range(0, 3), i);
+    regs[i][AJG_REG_BG_COLOR/4] = test_rng.next() & 32'h3FFF_FFFF;
+    regs[i][AJG_REG_FILL_COLOR/4] = 30'h3FF0_0000;
+    regs[i][AJG_REG_QOS_LEVEL/4] = 12'h731;
+    regs[i][AJG_REG_QOS_WM/4] = 16'h0408;
+    regs[i][AJG_REG_WIN_X/4] = 2 * test_rng.range(0, 12);
+    regs[i][AJG_REG_WIN_Y/4] = test_rng.range(0, 6);
+  end
+  yuv_timing(regs[0], regs[1]);
+  run_two_settings(regs[0], regs[1], seed);
+endtask
+
+// FULL FRAMES
+// The cast output: 1920 x 1080 NV12 at ROT 0 on the 1080p60 timing
+// (2,200 x 1,125 at 148.5 Mpixel/s, so 74.25 M pairs/s or 33/200 of the clock)
+task automatic test_cast_nv12(int seed);
+  regfile_t regs;
+  frame_report_t report;
+
+  if (MAX_LINE < 1920) begin
+    tb_error($sformatf("the cast test needs MAX_LINE 1920 or more, built with %0d", MAX_LINE));
+    return;
+  end
+  init_bench(seed, 8_200_000);
+  stop_after_errors();
+  mem.lat_min = 200;
+  mem.lat_max = 700;
+  mem.steal_pct = 30;
+  mem.arready_pct = 100;
+  for (int i = 0; i < REG_WORDS; i++) regs[i] = 0;
+  set_yuv_source(regs, FMT_NV12, 0, 0, 0, 0, 0, 1920, 1080, 0);
+  set_timing(regs, 2200, 192, 1920, 1125, 41, 1080, 33, 200, 41 - 16, 10);
+  regs[AJG_REG_BG_COLOR/4] = 30'h0000_0040;
+  regs[AJG_REG_FILL_COLOR/4] = 30'h3FF0_03FF;
+  regs[AJG_REG_QOS_LEVEL/4] = 12'hF84;
+  regs[AJG_REG_QOS_WM/4] = 16'h0410;
+  fill_image(regs, 0, seed);
+  $display("cast: %s, latency %0d to %0d, %0d%% of R cycles stolen", yuv_setting(regs), mem.lat_min, mem.lat_max,
+           mem.steal_pct);
+  mon.fill_allowed = 1;
+  start_block(regs);
+  next_frame(report, 1);
+  $display("cast result: MIN_SLACK %0d lines, FIRST_SLACK %0d lines, delay %0d to %0d cycles, %0d reads, peak %0d outstanding",
+           report.min_slack, report.first_slack, report.out.delay_min, report.out.delay_max, mem.bursts_seen,
+           mem.max_total);
+  frame_failure("cast frame", report);
+endtask
+
+// Reports a failed full frame with where its fill began and its slacks
+function automatic void frame_failure(string what, const ref frame_report_t report);
+  if (report.out.fill || report.status[AJG_STATUS_FRAME_FAILED] || report.int_status[AJG_INT_UNDERFLOW])
+    tb_error($sformatf("%s failed: fill %0s, INT_STATUS 0x%02h, STATUS 0x%08h, MIN_SLACK %0d, FIRST_SLACK %0d", what,
+                       report.out.fill ? $sformatf("from (%0d, %0d) in cycle %0d", report.out.fill_x,
+                                                   report.out.fill_y, report.out.fill_cycle) : "none",
+                       report.int_status, report.status, report.min_slack, report.first_slack));
+endfunction
+
+// One eye frame, 2160 x 2160 at 90 degrees on 2200 x 2250 at cadence 33/50,
+// prefetch 16 lines ahead of the first active line unless +LEAD=n
+task automatic test_eye_yuv(int seed, bit tiled, int fmt);
+  regfile_t regs;
+  frame_report_t report;
+  int lead = 16;
+
+  if (MAX_LINE < 2160) begin
+    tb_error($sformatf("eye tests need MAX_LINE 2160, built with %0d", MAX_LINE));
+    return;
+  end
+  init_bench(seed, 4_200_000);
+  stop_after_errors();
+  mem.lat_min = 200;
+  mem.lat_max = tiled ? 1500 : 700;
+  mem.steal_pct = 60;
+  mem.arready_pct = 100;
+  for (int i = 0; i < REG_WORDS; i++) regs[i] = 0;
+  set_yuv_source(regs, fmt, tiled, 1, 0, 0, 0, 2160, 2160, test_rng.range(0, 3));
+  void'($value$plusargs("LEAD=%d", lead));
+  set_timing(regs, 2200, 20, 2160, 2250, 42, 2160, 33, 50, 42 - lead, 10);
+  regs[AJG_REG_BG_COLOR/4] = 30'h0000_0040;
+  regs[AJG_REG_FILL_COLOR/4] = 30'h3FF0_03FF;
+  regs[AJG_REG_QOS_LEVEL/4] = 12'hF84;
+  regs[AJG_REG_QOS_WM/4] = 16'h0410;
+  fill_image(regs, 0, seed);
+  $display("eye: %s, prefetch %0d lines ahead, latency %0d to %0d, %0d%% of R cycles stolen", yuv_setting(regs), lead,
+           mem.lat_min, mem.lat_max, mem.steal_pct);
+  mon.fill_allowed = 1;
+  start_block(regs);
+  next_frame(report, 1);
+  $display("eye result: MIN_SLACK %0d lines, FIRST_SLACK %0d lines, delay %0d to %0d cycles, %0d reads, peak %0d outstanding",
+           report.min_slack, report.first_slack, report.out.delay_min, report.out.delay_max, mem.bursts_seen,
+           mem.max_total);
+  frame_failure("eye frame", report);
+endtask
