@@ -44,7 +44,10 @@ module ajg_walk (
   localparam OFFSET_W = 32;
   localparam BASE_LOW_W = OFFSET_W - 1;
   localparam BASE_HIGH_W = AJG_ADDR_W - BASE_LOW_W;
+  localparam START_SPLIT = 20;  // plane 1 start is added in two halves
+  localparam GROUP_LOG2 = 4;
   localparam PLANE_LUMA = 1'b0;
+  localparam PLANE_CHROMA = 1'b1;
 
   // CONTROL STATES
   localparam [2:0] ST_IDLE = 3'd0;
@@ -53,17 +56,15 @@ module ajg_walk (
   localparam [2:0] ST_WAIT = 3'd3;  // bank of the band not yet free
   localparam [2:0] ST_RUN = 3'd4;
 
-  // Settle times cover the frame and band stages of ajg_walk_plane.
-  localparam [2:0] FRAME_SETTLE = 3'd2;
-  localparam [2:0] BAND_SETTLE = 3'd5;
+  // Settle times cover the frame stages here and in ajg_walk_plane, then the
+  // band range register and the six band stages of ajg_walk_plane.
+  localparam [2:0] FRAME_SETTLE = 3'd3;
+  localparam [2:0] BAND_SETTLE = 3'd7;
 
   input clk;
   input rst_n;
   input [AJG_ADDR_W-1:0] cfg_base;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // The chroma plane is not fetched yet, so the offset has no reader.
   input [AJG_OFFSET_W-1:0] cfg_plane1_offset;
-  /* verilator lint_on UNUSEDSIGNAL */
   input [AJG_PITCH_W-1:0] cfg_pitch;
   input [2:0] cfg_fmt;
   input cfg_layout;
@@ -110,59 +111,189 @@ module ajg_walk (
   wire walk_ascending = cfg_rot == AJG_ROT_0 || (cfg_rot == AJG_ROT_90 && !cfg_mirror) ||
       (cfg_rot == AJG_ROT_270 && cfg_mirror);
 
-  // LUMA PLANE
-  wire [AJG_GROUP_W-1:0] walk_group_lo;
-  wire [AJG_GROUP_W-1:0] walk_group_hi;
-  wire walk_band_load;
-  wire walk_run_ready;
-  wire walk_run_valid;
-  wire [OFFSET_W-1:0] walk_run_offset;
-  wire [AJG_COORD_W-1:0] walk_run_beats_m1;
-  wire [AJG_COORD_W-1:0] walk_run_x;
-  wire [AJG_COORD_W-1:0] walk_run_y;
-  wire walk_run_last;
+  // FRAME CONSTANTS
+  reg walk_two_plane_f1;
+  reg [1:0] walk_luma_bpp_f1;
+  reg [1:0] walk_chroma_bpp_f1;
+  reg [AJG_COORD_W-1:0] walk_left_f1;  // luma crop edges, inclusive
+  reg [AJG_COORD_W-1:0] walk_right_f1;
+  reg [AJG_COORD_W-1:0] walk_top_f1;
+  reg [AJG_COORD_W-1:0] walk_bottom_f1;
+  reg [START_SPLIT:0] walk_start_low_f1;  // plane 1 start, low half and carry
+  reg [AJG_ADDR_W-1:0] walk_chroma_start_f2;
+
+  wire [AJG_ADDR_W-START_SPLIT-1:0] walk_start_high = cfg_base[AJG_ADDR_W-1:START_SPLIT] +
+      {{(AJG_ADDR_W - AJG_OFFSET_W) {1'b0}}, cfg_plane1_offset[AJG_OFFSET_W-1:START_SPLIT]} +
+      {{(AJG_ADDR_W - START_SPLIT - 1) {1'b0}}, walk_start_low_f1[START_SPLIT]};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_two_plane_f1    <= 1'b0;
+      walk_luma_bpp_f1     <= 2'd0;
+      walk_chroma_bpp_f1   <= 2'd0;
+      walk_left_f1         <= {AJG_COORD_W{1'b0}};
+      walk_right_f1        <= {AJG_COORD_W{1'b0}};
+      walk_top_f1          <= {AJG_COORD_W{1'b0}};
+      walk_bottom_f1       <= {AJG_COORD_W{1'b0}};
+      walk_start_low_f1    <= {(START_SPLIT + 1) {1'b0}};
+      walk_chroma_start_f2 <= {AJG_ADDR_W{1'b0}};
+    end else begin
+      walk_two_plane_f1 <= cfg_fmt == AJG_FMT_NV12 || cfg_fmt == AJG_FMT_P010;
+      walk_luma_bpp_f1 <= walk_bpp_log2;
+      walk_chroma_bpp_f1 <= cfg_fmt == AJG_FMT_NV12 ? 2'd1 : 2'd2;
+      walk_left_f1 <= cfg_src_x;
+      walk_right_f1 <= cfg_src_x + cfg_src_w - 1'b1;
+      walk_top_f1 <= cfg_src_y;
+      walk_bottom_f1 <= cfg_src_y + cfg_src_h - 1'b1;
+      walk_start_low_f1 <= {1'b0, cfg_base[START_SPLIT-1:0]} +
+          {1'b0, cfg_plane1_offset[START_SPLIT-1:0]};
+      walk_chroma_start_f2 <= {walk_start_high, walk_start_low_f1[START_SPLIT-1:0]};
+    end
+  end
+
+  wire [AJG_GROUP_W-1:0] walk_group_lo = cfg_transposed ?
+      walk_left_f1[AJG_COORD_W-1:GROUP_LOG2] : walk_top_f1[AJG_COORD_W-1:GROUP_LOG2];
+  wire [AJG_GROUP_W-1:0] walk_group_hi = cfg_transposed ?
+      walk_right_f1[AJG_COORD_W-1:GROUP_LOG2] : walk_bottom_f1[AJG_COORD_W-1:GROUP_LOG2];
+  wire [AJG_GROUP_W-1:0] walk_group_first = walk_ascending ? walk_group_lo : walk_group_hi;
+
+  // BAND RANGES
+  // Chroma takes elements 8g to 8g + 8 across a transposed band and 8g - 1
+  // to 8g + 8 otherwise, for the upsampling filter at the band edges.
   reg [AJG_GROUP_W-1:0] walk_group_q;
+  reg [AJG_COORD_W-1:0] walk_luma_first_q;
+  reg [AJG_COORD_W-1:0] walk_luma_last_q;
+  reg [AJG_COORD_W-1:0] walk_chroma_first_q;
+  reg [AJG_COORD_W-1:0] walk_chroma_last_q;
+
+  wire [AJG_GROUP_W:0] walk_group_next = {1'b0, walk_group_q} + 1'b1;
+  wire [AJG_GROUP_W-1:0] walk_group_prev = walk_group_q - 1'b1;
+  wire walk_chroma_start_at_group = cfg_transposed || walk_group_q == {AJG_GROUP_W{1'b0}};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_luma_first_q   <= {AJG_COORD_W{1'b0}};
+      walk_luma_last_q    <= {AJG_COORD_W{1'b0}};
+      walk_chroma_first_q <= {AJG_COORD_W{1'b0}};
+      walk_chroma_last_q  <= {AJG_COORD_W{1'b0}};
+    end else begin
+      walk_luma_first_q <= {walk_group_q, 4'h0};
+      walk_luma_last_q <= {walk_group_q, 4'hf};
+      walk_chroma_first_q <= walk_chroma_start_at_group ? {1'b0, walk_group_q, 3'b000} :
+          {1'b0, walk_group_prev, 3'b111};
+      walk_chroma_last_q <= {walk_group_next, 3'b000};
+    end
+  end
+
+  // PLANES
+  reg [2:0] walk_state_q;
+  wire walk_band_load;
+  wire walk_luma_ready;
+  wire walk_luma_valid;
+  wire [OFFSET_W-1:0] walk_luma_offset;
+  wire [AJG_COORD_W-1:0] walk_luma_beats_m1;
+  wire [AJG_COORD_W-1:0] walk_luma_x;
+  wire [AJG_COORD_W-1:0] walk_luma_y;
+  wire walk_luma_last;
+  wire walk_chroma_ready;
+  wire walk_chroma_valid;
+  wire [OFFSET_W-1:0] walk_chroma_offset;
+  wire [AJG_COORD_W-1:0] walk_chroma_beats_m1;
+  wire [AJG_COORD_W-1:0] walk_chroma_x;
+  wire [AJG_COORD_W-1:0] walk_chroma_y;
+  wire walk_chroma_last;
 
   ajg_walk_plane u_luma (
       .clk                  (clk),
       .rst_n                (rst_n),
       .walk_plane_base_low  (cfg_base[BASE_LOW_W-1:0]),
       .walk_plane_pitch     (cfg_pitch),
-      .walk_plane_bpp_log2  (walk_bpp_log2),
+      .walk_plane_bpp_log2  (walk_luma_bpp_f1),
       .walk_plane_tiled     (cfg_layout),
       .walk_plane_transposed(cfg_transposed),
-      .walk_plane_src_x     (cfg_src_x),
-      .walk_plane_src_y     (cfg_src_y),
-      .walk_plane_src_w     (cfg_src_w),
-      .walk_plane_src_h     (cfg_src_h),
-      .walk_plane_group_lo  (walk_group_lo),
-      .walk_plane_group_hi  (walk_group_hi),
-      .walk_band_group      (walk_group_q),
+      .walk_plane_left      (walk_left_f1),
+      .walk_plane_right     (walk_right_f1),
+      .walk_plane_top       (walk_top_f1),
+      .walk_plane_bottom    (walk_bottom_f1),
+      .walk_band_first      (walk_luma_first_q),
+      .walk_band_last       (walk_luma_last_q),
       .walk_band_load       (walk_band_load),
       .walk_plane_flush     (mon_abort),
-      .walk_run_ready       (walk_run_ready),
-      .walk_run_valid       (walk_run_valid),
-      .walk_run_offset      (walk_run_offset),
-      .walk_run_beats_m1    (walk_run_beats_m1),
-      .walk_run_x           (walk_run_x),
-      .walk_run_y           (walk_run_y),
-      .walk_run_last        (walk_run_last)
+      .walk_run_ready       (walk_luma_ready),
+      .walk_run_valid       (walk_luma_valid),
+      .walk_run_offset      (walk_luma_offset),
+      .walk_run_beats_m1    (walk_luma_beats_m1),
+      .walk_run_x           (walk_luma_x),
+      .walk_run_y           (walk_luma_y),
+      .walk_run_last        (walk_luma_last)
   );
 
+  ajg_walk_plane u_chroma (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .walk_plane_base_low  (walk_chroma_start_f2[BASE_LOW_W-1:0]),
+      .walk_plane_pitch     (cfg_pitch),
+      .walk_plane_bpp_log2  (walk_chroma_bpp_f1),
+      .walk_plane_tiled     (cfg_layout),
+      .walk_plane_transposed(cfg_transposed),
+      .walk_plane_left      ({1'b0, walk_left_f1[AJG_COORD_W-1:1]}),
+      .walk_plane_right     ({1'b0, walk_right_f1[AJG_COORD_W-1:1]}),
+      .walk_plane_top       ({1'b0, walk_top_f1[AJG_COORD_W-1:1]}),
+      .walk_plane_bottom    ({1'b0, walk_bottom_f1[AJG_COORD_W-1:1]}),
+      .walk_band_first      (walk_chroma_first_q),
+      .walk_band_last       (walk_chroma_last_q),
+      .walk_band_load       (walk_band_load && walk_two_plane_f1),
+      .walk_plane_flush     (mon_abort),
+      .walk_run_ready       (walk_chroma_ready),
+      .walk_run_valid       (walk_chroma_valid),
+      .walk_run_offset      (walk_chroma_offset),
+      .walk_run_beats_m1    (walk_chroma_beats_m1),
+      .walk_run_x           (walk_chroma_x),
+      .walk_run_y           (walk_chroma_y),
+      .walk_run_last        (walk_chroma_last)
+  );
+
+  // RUN ARBITER
+  // Runs alternate between the planes while both have some left. The band's
+  // last run is the one taken when the other plane has none left.
+  reg walk_turn_q;  // plane whose run goes first when both are waiting
+  reg walk_sp_valid_q;
+  reg walk_out_valid_q;
+  wire walk_sp_final;
+
+  wire walk_adv = !walk_out_valid_q || axr_req_ready;
+  wire walk_run_take = walk_state_q == ST_RUN && walk_adv && (!walk_sp_valid_q || walk_sp_final);
+  wire walk_pick_chroma = walk_chroma_valid && (!walk_luma_valid || walk_turn_q == PLANE_CHROMA);
+  wire walk_run_valid = walk_luma_valid || walk_chroma_valid;
+  wire walk_run_fire = walk_run_take && walk_run_valid;
+  wire walk_run_last = walk_pick_chroma ? walk_chroma_last && !walk_luma_valid :
+      walk_luma_last && !walk_chroma_valid;
+  wire [OFFSET_W-1:0] walk_run_offset = walk_pick_chroma ? walk_chroma_offset : walk_luma_offset;
+  wire [AJG_COORD_W-1:0] walk_run_beats_m1 = walk_pick_chroma ? walk_chroma_beats_m1 :
+      walk_luma_beats_m1;
+  wire [AJG_COORD_W-1:0] walk_run_x = walk_pick_chroma ? walk_chroma_x : walk_luma_x;
+  wire [AJG_COORD_W-1:0] walk_run_y = walk_pick_chroma ? walk_chroma_y : walk_luma_y;
+
+  assign walk_luma_ready   = walk_run_take && !walk_pick_chroma;
+  assign walk_chroma_ready = walk_run_take && walk_pick_chroma;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) walk_turn_q <= PLANE_LUMA;
+    else if (walk_band_load) walk_turn_q <= PLANE_LUMA;
+    else if (walk_run_fire) walk_turn_q <= !walk_pick_chroma;
+  end
+
   // FRAME AND BAND CONTROL
-  reg [2:0] walk_state_q;
   reg [2:0] walk_settle_q;
   reg walk_pending_q;  // prefetch seen, frame not started
   reg walk_descend_q;
   reg [AJG_BAND_W-1:0] walk_band_q;
   reg walk_band_start_q;
-  reg walk_sp_valid_q;
-  reg walk_out_valid_q;
 
   wire walk_held = walk_sp_valid_q || walk_out_valid_q;
   wire walk_frame_go = walk_state_q == ST_IDLE && walk_pending_q && !mon_abort &&
       tbuf_bank_free == 2'b11 && !walk_held;
-  wire walk_band_done = walk_run_valid && walk_run_ready && walk_run_last;
+  wire walk_band_done = walk_run_fire && walk_run_last;
   wire walk_frame_done = walk_band_done && walk_band_q == cfg_band_last;
 
   assign walk_band_load = walk_state_q == ST_WAIT && tbuf_bank_free[walk_band_q[0]] && !mon_abort;
@@ -199,7 +330,7 @@ module ajg_walk (
             walk_settle_q  <= BAND_SETTLE;
             walk_descend_q <= !walk_ascending;
             walk_band_q    <= {AJG_BAND_W{1'b0}};
-            walk_group_q   <= walk_ascending ? walk_group_lo : walk_group_hi;
+            walk_group_q   <= walk_group_first;
           end else begin
             walk_settle_q <= walk_settle_q - 3'd1;
           end
@@ -233,22 +364,20 @@ module ajg_walk (
   reg [AJG_COORD_W-1:0] walk_sp_y_q;
   reg [AJG_GROUP_W-1:0] walk_sp_group_q;
   reg [AJG_BAND_W-1:0] walk_sp_band_q;
+  reg walk_sp_plane_q;
   reg walk_sp_run_last_q;
-
-  wire walk_adv = !walk_out_valid_q || axr_req_ready;
 
   // Pieces end on 256-byte boundaries, so a piece never crosses 4 KB.
   wire [2:0] walk_sp_room_m1 = ~walk_sp_off_q[7:5];
-  wire walk_sp_final = walk_sp_left_q <= {{(AJG_COORD_W - 3) {1'b0}}, walk_sp_room_m1};
+  assign walk_sp_final = walk_sp_left_q <= {{(AJG_COORD_W - 3) {1'b0}}, walk_sp_room_m1};
   wire [AJG_LEN_W-1:0] walk_sp_len = walk_sp_final ? walk_sp_left_q[2:0] : walk_sp_room_m1;
   wire [3:0] walk_sp_room = {1'b0, walk_sp_room_m1} + 4'd1;
-  wire [2:0] walk_sp_x_shift = cfg_layout == AJG_LAYOUT_TILE32 ? 3'd3 - {1'b0, walk_bpp_log2} :
-      3'd5 - {1'b0, walk_bpp_log2};
+  wire [1:0] walk_sp_bpp_log2 = walk_sp_plane_q ? walk_chroma_bpp_f1 : walk_luma_bpp_f1;
+  wire [2:0] walk_sp_x_shift = cfg_layout == AJG_LAYOUT_TILE32 ?
+      3'd3 - {1'b0, walk_sp_bpp_log2} : 3'd5 - {1'b0, walk_sp_bpp_log2};
   wire [AJG_COORD_W-1:0] walk_sp_x_step = {{(AJG_COORD_W - 4) {1'b0}}, walk_sp_room} <<
       walk_sp_x_shift;
   wire [OFFSET_W-9:0] walk_sp_block_next = walk_sp_off_q[OFFSET_W-1:8] + 1'b1;
-
-  assign walk_run_ready = walk_state_q == ST_RUN && walk_adv && (!walk_sp_valid_q || walk_sp_final);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -259,18 +388,20 @@ module ajg_walk (
       walk_sp_y_q        <= {AJG_COORD_W{1'b0}};
       walk_sp_group_q    <= {AJG_GROUP_W{1'b0}};
       walk_sp_band_q     <= {AJG_BAND_W{1'b0}};
+      walk_sp_plane_q    <= PLANE_LUMA;
       walk_sp_run_last_q <= 1'b0;
     end else if (mon_abort) begin
       walk_sp_valid_q <= 1'b0;
     end else if (walk_adv) begin
       if (!walk_sp_valid_q || walk_sp_final) begin
-        walk_sp_valid_q    <= walk_run_valid && walk_run_ready;
+        walk_sp_valid_q    <= walk_run_fire;
         walk_sp_off_q      <= walk_run_offset;
         walk_sp_left_q     <= walk_run_beats_m1;
         walk_sp_x_q        <= walk_run_x;
         walk_sp_y_q        <= walk_run_y;
         walk_sp_group_q    <= walk_group_q;
         walk_sp_band_q     <= walk_band_q;
+        walk_sp_plane_q    <= walk_pick_chroma;
         walk_sp_run_last_q <= walk_run_last;
       end else begin
         walk_sp_off_q  <= {walk_sp_block_next, 8'h00};
@@ -287,10 +418,13 @@ module ajg_walk (
   reg [AJG_COORD_W-1:0] walk_out_y_q;
   reg [AJG_GROUP_W-1:0] walk_out_group_q;
   reg [AJG_BAND_W-1:0] walk_out_band_q;
+  reg walk_out_plane_q;
   reg walk_out_last_q;
 
-  // Offsets carry base bits 30:0 and their carry, so only the top bits add here.
-  wire [BASE_HIGH_W-1:0] walk_out_addr_high = cfg_base[AJG_ADDR_W-1:BASE_LOW_W] +
+  // Offsets carry the plane start's bits 30:0 and their carry, so only the top bits add here.
+  wire [BASE_HIGH_W-1:0] walk_plane_high = walk_sp_plane_q ?
+      walk_chroma_start_f2[AJG_ADDR_W-1:BASE_LOW_W] : cfg_base[AJG_ADDR_W-1:BASE_LOW_W];
+  wire [BASE_HIGH_W-1:0] walk_out_addr_high = walk_plane_high +
       {{(BASE_HIGH_W - 1) {1'b0}}, walk_sp_off_q[OFFSET_W-1]};
 
   always @(posedge clk or negedge rst_n) begin
@@ -302,6 +436,7 @@ module ajg_walk (
       walk_out_y_q     <= {AJG_COORD_W{1'b0}};
       walk_out_group_q <= {AJG_GROUP_W{1'b0}};
       walk_out_band_q  <= {AJG_BAND_W{1'b0}};
+      walk_out_plane_q <= PLANE_LUMA;
       walk_out_last_q  <= 1'b0;
     end else if (mon_abort) begin
       walk_out_valid_q <= 1'b0;
@@ -313,6 +448,7 @@ module ajg_walk (
       walk_out_y_q     <= walk_sp_y_q;
       walk_out_group_q <= walk_sp_group_q;
       walk_out_band_q  <= walk_sp_band_q;
+      walk_out_plane_q <= walk_sp_plane_q;
       walk_out_last_q  <= walk_sp_final && walk_sp_run_last_q;
     end
   end
@@ -324,7 +460,7 @@ module ajg_walk (
   assign walk_req_addr   = walk_out_addr_q;
   assign walk_req_len    = walk_out_len_q;
   assign walk_req_bank   = walk_out_band_q[0];
-  assign walk_req_plane  = PLANE_LUMA;
+  assign walk_req_plane  = walk_out_plane_q;
   assign walk_req_x      = walk_out_x_q;
   assign walk_req_y      = walk_out_y_q;
   assign walk_req_group  = walk_out_group_q;

@@ -7,13 +7,12 @@ module ajg_walk_plane (
     walk_plane_bpp_log2,
     walk_plane_tiled,
     walk_plane_transposed,
-    walk_plane_src_x,
-    walk_plane_src_y,
-    walk_plane_src_w,
-    walk_plane_src_h,
-    walk_plane_group_lo,
-    walk_plane_group_hi,
-    walk_band_group,
+    walk_plane_left,
+    walk_plane_right,
+    walk_plane_top,
+    walk_plane_bottom,
+    walk_band_first,
+    walk_band_last,
     walk_band_load,
     walk_plane_flush,
     walk_run_ready,
@@ -32,12 +31,17 @@ module ajg_walk_plane (
 
   localparam OFFSET_W = 32;  // base bits 30:0 plus the byte offset in the surface
   localparam BASE_LOW_W = OFFSET_W - 1;
-  localparam MUL_LO_W = 7;  // the row count is multiplied in two halves
-  localparam MUL_HI_W = AJG_COORD_W - MUL_LO_W;
+  localparam HALF_W = OFFSET_W / 2;
+  localparam MUL_A_W = 4;  // the row count is multiplied in four slices
+  localparam MUL_B_W = 3;
+  localparam MUL_C_W = 3;
+  localparam MUL_D_W = AJG_COORD_W - MUL_A_W - MUL_B_W - MUL_C_W;
+  localparam MUL_B_SHIFT = MUL_A_W;
+  localparam MUL_C_SHIFT = MUL_B_SHIFT + MUL_B_W;
+  localparam MUL_D_SHIFT = MUL_C_SHIFT + MUL_C_W;
   localparam BEAT_LOG2 = 5;
   localparam TILE_LOG2 = 5;
   localparam MICRO_LOG2 = 2;
-  localparam GROUP_LOG2 = 4;
   localparam TILE_INDEX_W = AJG_COORD_W - TILE_LOG2;
   localparam SLAB_INDEX_W = AJG_COORD_W - MICRO_LOG2;
   localparam TILE_BEAT_W = 4;  // beat index inside a micro-tile row of a tile
@@ -54,13 +58,12 @@ module ajg_walk_plane (
   input [1:0] walk_plane_bpp_log2;
   input walk_plane_tiled;
   input walk_plane_transposed;
-  input [AJG_COORD_W-1:0] walk_plane_src_x;
-  input [AJG_COORD_W-1:0] walk_plane_src_y;
-  input [AJG_COORD_W-1:0] walk_plane_src_w;
-  input [AJG_COORD_W-1:0] walk_plane_src_h;
-  output [AJG_GROUP_W-1:0] walk_plane_group_lo;
-  output [AJG_GROUP_W-1:0] walk_plane_group_hi;
-  input [AJG_GROUP_W-1:0] walk_band_group;
+  input [AJG_COORD_W-1:0] walk_plane_left;  // crop edges, inclusive
+  input [AJG_COORD_W-1:0] walk_plane_right;
+  input [AJG_COORD_W-1:0] walk_plane_top;
+  input [AJG_COORD_W-1:0] walk_plane_bottom;
+  input [AJG_COORD_W-1:0] walk_band_first;  // band range before the crop clamp
+  input [AJG_COORD_W-1:0] walk_band_last;
   input walk_band_load;
   input walk_plane_flush;
   input walk_run_ready;
@@ -80,8 +83,6 @@ module ajg_walk_plane (
   reg [OFFSET_W-1:0] walk_tile_step_f1;
   reg [OFFSET_W-1:0] walk_line_step_f1;  // next row or next slab within the tile
 
-  wire [AJG_COORD_W-1:0] walk_src_right = walk_plane_src_x + walk_plane_src_w - 1'b1;
-  wire [AJG_COORD_W-1:0] walk_src_bottom = walk_plane_src_y + walk_plane_src_h - 1'b1;
   wire [OFFSET_W-1:0] walk_pitch_wide = {{(OFFSET_W - AJG_PITCH_W) {1'b0}}, walk_plane_pitch};
 
   always @(posedge clk or negedge rst_n) begin
@@ -94,10 +95,10 @@ module ajg_walk_plane (
       walk_tile_step_f1     <= {OFFSET_W{1'b0}};
       walk_line_step_f1     <= {OFFSET_W{1'b0}};
     end else begin
-      walk_band_lo_f1       <= walk_plane_transposed ? walk_plane_src_x : walk_plane_src_y;
-      walk_band_hi_f1       <= walk_plane_transposed ? walk_src_right : walk_src_bottom;
-      walk_cross_lo_f1      <= walk_plane_transposed ? walk_plane_src_y : walk_plane_src_x;
-      walk_cross_hi_f1      <= walk_plane_transposed ? walk_src_bottom : walk_src_right;
+      walk_band_lo_f1       <= walk_plane_transposed ? walk_plane_left : walk_plane_top;
+      walk_band_hi_f1       <= walk_plane_transposed ? walk_plane_right : walk_plane_bottom;
+      walk_cross_lo_f1      <= walk_plane_transposed ? walk_plane_top : walk_plane_left;
+      walk_cross_hi_f1      <= walk_plane_transposed ? walk_plane_bottom : walk_plane_right;
       // From the last slab of a tile row to the first of the next one.
       walk_tile_row_step_f1 <= (walk_pitch_wide << TILE_LOG2) - (32'd896 << walk_plane_bpp_log2);
       walk_tile_step_f1     <= 32'd1024 << walk_plane_bpp_log2;
@@ -105,19 +106,16 @@ module ajg_walk_plane (
     end
   end
 
-  assign walk_plane_group_lo = walk_band_lo_f1[AJG_COORD_W-1:GROUP_LOG2];
-  assign walk_plane_group_hi = walk_band_hi_f1[AJG_COORD_W-1:GROUP_LOG2];
-
   // BAND EDGES
   reg [AJG_COORD_W-1:0] walk_xa_s1;
   reg [AJG_COORD_W-1:0] walk_xb_s1;
   reg [AJG_COORD_W-1:0] walk_ya_s1;
   reg [AJG_COORD_W-1:0] walk_yb_s1;
 
-  wire [AJG_COORD_W-1:0] walk_band_start_coord = walk_band_group == walk_plane_group_lo ?
-      walk_band_lo_f1 : {walk_band_group, 4'h0};
-  wire [AJG_COORD_W-1:0] walk_band_end_coord = walk_band_group == walk_plane_group_hi ?
-      walk_band_hi_f1 : {walk_band_group, 4'hf};
+  wire [AJG_COORD_W-1:0] walk_band_start_coord = walk_band_first < walk_band_lo_f1 ?
+      walk_band_lo_f1 : walk_band_first;
+  wire [AJG_COORD_W-1:0] walk_band_end_coord = walk_band_last > walk_band_hi_f1 ?
+      walk_band_hi_f1 : walk_band_last;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -178,10 +176,12 @@ module ajg_walk_plane (
   end
 
   // RUN SHAPES AND ROW PRODUCT
-  // Rows (LINEAR) or tile rows (TILE32) times PITCH, as two partial products
-  reg [MUL_LO_W+AJG_PITCH_W-1:0] walk_product_lo_s3;
-  reg [MUL_HI_W+AJG_PITCH_W-1:0] walk_product_hi_s3;
-  reg [OFFSET_W-1:0] walk_base_col_s3;
+  // Rows (LINEAR) or tile rows (TILE32) times PITCH, as four partial products
+  reg [MUL_A_W+AJG_PITCH_W-1:0] walk_product_a_s3;
+  reg [MUL_B_W+AJG_PITCH_W-1:0] walk_product_b_s3;
+  reg [MUL_C_W+AJG_PITCH_W-1:0] walk_product_c_s3;
+  reg [MUL_D_W+AJG_PITCH_W-1:0] walk_product_d_s3;
+  reg [OFFSET_W-1:0] walk_col_part_s3;
   reg [AJG_COORD_W-1:0] walk_lines_m1_s3;
   reg [TILE_INDEX_W-1:0] walk_tiles_m1_s3;
   reg [AJG_COORD_W-1:0] walk_linear_beats_m1_s3;
@@ -236,9 +236,11 @@ module ajg_walk_plane (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      walk_product_lo_s3      <= {(MUL_LO_W + AJG_PITCH_W) {1'b0}};
-      walk_product_hi_s3      <= {(MUL_HI_W + AJG_PITCH_W) {1'b0}};
-      walk_base_col_s3        <= {OFFSET_W{1'b0}};
+      walk_product_a_s3       <= {(MUL_A_W + AJG_PITCH_W) {1'b0}};
+      walk_product_b_s3       <= {(MUL_B_W + AJG_PITCH_W) {1'b0}};
+      walk_product_c_s3       <= {(MUL_C_W + AJG_PITCH_W) {1'b0}};
+      walk_product_d_s3       <= {(MUL_D_W + AJG_PITCH_W) {1'b0}};
+      walk_col_part_s3        <= {OFFSET_W{1'b0}};
       walk_lines_m1_s3        <= {AJG_COORD_W{1'b0}};
       walk_tiles_m1_s3        <= {TILE_INDEX_W{1'b0}};
       walk_linear_beats_m1_s3 <= {AJG_COORD_W{1'b0}};
@@ -252,9 +254,11 @@ module ajg_walk_plane (
       walk_y_first_s3         <= {AJG_COORD_W{1'b0}};
       walk_slab_phase_s3      <= 3'd0;
     end else begin
-      walk_product_lo_s3 <= walk_mul_rows_s2[MUL_LO_W-1:0] * walk_plane_pitch;
-      walk_product_hi_s3 <= walk_mul_rows_s2[AJG_COORD_W-1:MUL_LO_W] * walk_plane_pitch;
-      walk_base_col_s3 <= {1'b0, walk_plane_base_low} + walk_col_part;
+      walk_product_a_s3 <= walk_mul_rows_s2[MUL_A_W-1:0] * walk_plane_pitch;
+      walk_product_b_s3 <= walk_mul_rows_s2[MUL_C_SHIFT-1:MUL_B_SHIFT] * walk_plane_pitch;
+      walk_product_c_s3 <= walk_mul_rows_s2[MUL_D_SHIFT-1:MUL_C_SHIFT] * walk_plane_pitch;
+      walk_product_d_s3 <= walk_mul_rows_s2[AJG_COORD_W-1:MUL_D_SHIFT] * walk_plane_pitch;
+      walk_col_part_s3 <= walk_col_part;
       walk_lines_m1_s3 <= walk_plane_tiled ?
           {2'b00, walk_slab_last_s2 - walk_slab_first_s2} : walk_row_last_s2 - walk_row_first_s2;
       walk_tiles_m1_s3 <= walk_plane_tiled ? walk_tile_last_s2 - walk_tile_first_s2 :
@@ -275,37 +279,90 @@ module ajg_walk_plane (
   end
 
   // FIRST LINE OFFSET
-  reg [OFFSET_W-1:0] walk_product_s4;
-  reg [OFFSET_W-1:0] walk_base_col_s4;
-  reg [OFFSET_W-1:0] walk_line_init_s5;
+  // The partial products, the column part and the base are reduced to a sum
+  // and a carry word without carry propagation, and the final add is split
+  // across two stages at bit 16.
+  reg [OFFSET_W-1:0] walk_sum_s4;
+  reg [OFFSET_W-1:0] walk_carry_s4;
+  reg [HALF_W-1:0] walk_init_low_s5;
+  reg walk_init_carry_s5;
+  reg [HALF_W-1:0] walk_sum_high_s5;
+  reg [HALF_W-1:0] walk_carry_high_s5;
+  reg [OFFSET_W-1:0] walk_line_init_s6;
 
-  wire [OFFSET_W-1:0] walk_product_lo_wide = {
-    {(OFFSET_W - MUL_LO_W - AJG_PITCH_W) {1'b0}}, walk_product_lo_s3
+  wire [OFFSET_W-1:0] walk_product_a_wide = {
+    {(OFFSET_W - MUL_A_W - AJG_PITCH_W) {1'b0}}, walk_product_a_s3
   };
-  wire [OFFSET_W-1:0] walk_product_hi_wide = {
-    {(OFFSET_W - MUL_HI_W - AJG_PITCH_W) {1'b0}}, walk_product_hi_s3
-  } << MUL_LO_W;
-  wire [OFFSET_W-1:0] walk_line_lo = walk_plane_tiled ? walk_product_lo_wide << TILE_LOG2 :
-      walk_product_lo_wide;
-  wire [OFFSET_W-1:0] walk_line_hi = walk_plane_tiled ? walk_product_hi_wide << TILE_LOG2 :
-      walk_product_hi_wide;
+  wire [OFFSET_W-1:0] walk_product_b_wide = {
+    {(OFFSET_W - MUL_B_W - AJG_PITCH_W) {1'b0}}, walk_product_b_s3
+  } << MUL_B_SHIFT;
+  wire [OFFSET_W-1:0] walk_product_c_wide = {
+    {(OFFSET_W - MUL_C_W - AJG_PITCH_W) {1'b0}}, walk_product_c_s3
+  } << MUL_C_SHIFT;
+  wire [OFFSET_W-1:0] walk_product_d_wide = {
+    {(OFFSET_W - MUL_D_W - AJG_PITCH_W) {1'b0}}, walk_product_d_s3
+  } << MUL_D_SHIFT;
+  wire [OFFSET_W-1:0] walk_term_a = walk_plane_tiled ? walk_product_a_wide << TILE_LOG2 :
+      walk_product_a_wide;
+  wire [OFFSET_W-1:0] walk_term_b = walk_plane_tiled ? walk_product_b_wide << TILE_LOG2 :
+      walk_product_b_wide;
+  wire [OFFSET_W-1:0] walk_term_c = walk_plane_tiled ? walk_product_c_wide << TILE_LOG2 :
+      walk_product_c_wide;
+  wire [OFFSET_W-1:0] walk_term_d = walk_plane_tiled ? walk_product_d_wide << TILE_LOG2 :
+      walk_product_d_wide;
+  wire [OFFSET_W-1:0] walk_term_base = {1'b0, walk_plane_base_low};
+
+  // Carry-save tree, three rows of full adders deep
+  wire [OFFSET_W-1:0] walk_csa_sum_1 = walk_term_a ^ walk_term_b ^ walk_term_c;
+  wire [OFFSET_W-1:0] walk_csa_carry_1 = ((walk_term_a & walk_term_b) |
+      (walk_term_a & walk_term_c) | (walk_term_b & walk_term_c)) << 1;
+  wire [OFFSET_W-1:0] walk_csa_sum_2 = walk_term_d ^ walk_col_part_s3 ^ walk_term_base;
+  wire [OFFSET_W-1:0] walk_csa_carry_2 = ((walk_term_d & walk_col_part_s3) |
+      (walk_term_d & walk_term_base) | (walk_col_part_s3 & walk_term_base)) << 1;
+  wire [OFFSET_W-1:0] walk_csa_sum_3 = walk_csa_sum_1 ^ walk_csa_carry_1 ^ walk_csa_sum_2;
+  wire [OFFSET_W-1:0] walk_csa_carry_3 = ((walk_csa_sum_1 & walk_csa_carry_1) |
+      (walk_csa_sum_1 & walk_csa_sum_2) | (walk_csa_carry_1 & walk_csa_sum_2)) << 1;
+  wire [OFFSET_W-1:0] walk_csa_sum_4 = walk_csa_sum_3 ^ walk_csa_carry_3 ^ walk_csa_carry_2;
+  wire [OFFSET_W-1:0] walk_csa_carry_4 = ((walk_csa_sum_3 & walk_csa_carry_3) |
+      (walk_csa_sum_3 & walk_csa_carry_2) | (walk_csa_carry_3 & walk_csa_carry_2)) << 1;
+
+  wire [HALF_W:0] walk_init_low = {1'b0, walk_sum_s4[HALF_W-1:0]} +
+      {1'b0, walk_carry_s4[HALF_W-1:0]};
+  wire [HALF_W-1:0] walk_init_high = walk_sum_high_s5 + walk_carry_high_s5 +
+      {{(HALF_W - 1) {1'b0}}, walk_init_carry_s5};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      walk_product_s4   <= {OFFSET_W{1'b0}};
-      walk_base_col_s4  <= {OFFSET_W{1'b0}};
-      walk_line_init_s5 <= {OFFSET_W{1'b0}};
+      walk_sum_s4        <= {OFFSET_W{1'b0}};
+      walk_carry_s4      <= {OFFSET_W{1'b0}};
+      walk_init_low_s5   <= {HALF_W{1'b0}};
+      walk_init_carry_s5 <= 1'b0;
+      walk_sum_high_s5   <= {HALF_W{1'b0}};
+      walk_carry_high_s5 <= {HALF_W{1'b0}};
+      walk_line_init_s6  <= {OFFSET_W{1'b0}};
     end else begin
-      walk_product_s4   <= walk_line_hi + walk_line_lo;
-      walk_base_col_s4  <= walk_base_col_s3;
-      walk_line_init_s5 <= walk_product_s4 + walk_base_col_s4;
+      walk_sum_s4        <= walk_csa_sum_4;
+      walk_carry_s4      <= walk_csa_carry_4;
+      walk_init_low_s5   <= walk_init_low[HALF_W-1:0];
+      walk_init_carry_s5 <= walk_init_low[HALF_W];
+      walk_sum_high_s5   <= walk_sum_s4[OFFSET_W-1:HALF_W];
+      walk_carry_high_s5 <= walk_carry_s4[OFFSET_W-1:HALF_W];
+      walk_line_init_s6  <= {walk_init_high, walk_init_low_s5};
     end
   end
 
   // RUN ITERATOR
+  // Line and tile offsets are held as two 16-bit halves and the carry out of
+  // the low half, which the high half adds at the next step. A full 32-bit
+  // carry chain in this loop does not meet the clock, and synthesis merges a
+  // carry-select form back into one chain.
   reg walk_it_valid_q;
-  reg [OFFSET_W-1:0] walk_it_line_off_q;
-  reg [OFFSET_W-1:0] walk_it_tile_off_q;
+  reg [HALF_W-1:0] walk_it_line_low_q;
+  reg [HALF_W-1:0] walk_it_line_high_q;
+  reg walk_it_line_carry_q;
+  reg [HALF_W-1:0] walk_it_tile_low_q;
+  reg [HALF_W-1:0] walk_it_tile_high_q;
+  reg walk_it_tile_carry_q;
   reg [AJG_COORD_W-1:0] walk_it_lines_left_q;
   reg [TILE_INDEX_W-1:0] walk_it_tiles_left_q;
   reg [AJG_COORD_W-1:0] walk_it_tile_x_q;
@@ -319,14 +376,25 @@ module ajg_walk_plane (
   // The next line's step is registered with the slab phase, so the offset adder takes it
   // straight from a register.
   reg [OFFSET_W-1:0] walk_it_step_q;
-  wire [OFFSET_W-1:0] walk_it_line_step = walk_it_step_q;
-  wire [OFFSET_W-1:0] walk_it_line_next = walk_it_line_off_q + walk_it_line_step;
+
+  wire [HALF_W:0] walk_it_line_low_next = {1'b0, walk_it_line_low_q} +
+      {1'b0, walk_it_step_q[HALF_W-1:0]};
+  wire [HALF_W-1:0] walk_it_line_high_next = walk_it_line_high_q +
+      walk_it_step_q[OFFSET_W-1:HALF_W] + {{(HALF_W - 1) {1'b0}}, walk_it_line_carry_q};
+  wire [HALF_W:0] walk_it_tile_low_next = {1'b0, walk_it_tile_low_q} +
+      {1'b0, walk_tile_step_f1[HALF_W-1:0]};
+  wire [HALF_W-1:0] walk_it_tile_high_next = walk_it_tile_high_q +
+      walk_tile_step_f1[OFFSET_W-1:HALF_W] + {{(HALF_W - 1) {1'b0}}, walk_it_tile_carry_q};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       walk_it_valid_q      <= 1'b0;
-      walk_it_line_off_q   <= {OFFSET_W{1'b0}};
-      walk_it_tile_off_q   <= {OFFSET_W{1'b0}};
+      walk_it_line_low_q   <= {HALF_W{1'b0}};
+      walk_it_line_high_q  <= {HALF_W{1'b0}};
+      walk_it_line_carry_q <= 1'b0;
+      walk_it_tile_low_q   <= {HALF_W{1'b0}};
+      walk_it_tile_high_q  <= {HALF_W{1'b0}};
+      walk_it_tile_carry_q <= 1'b0;
       walk_it_lines_left_q <= {AJG_COORD_W{1'b0}};
       walk_it_tiles_left_q <= {TILE_INDEX_W{1'b0}};
       walk_it_tile_x_q     <= {AJG_COORD_W{1'b0}};
@@ -338,8 +406,12 @@ module ajg_walk_plane (
       walk_it_valid_q <= 1'b0;
     end else if (walk_band_load) begin
       walk_it_valid_q <= 1'b1;
-      walk_it_line_off_q <= walk_line_init_s5;
-      walk_it_tile_off_q <= walk_line_init_s5;
+      walk_it_line_low_q <= walk_line_init_s6[HALF_W-1:0];
+      walk_it_line_high_q <= walk_line_init_s6[OFFSET_W-1:HALF_W];
+      walk_it_line_carry_q <= 1'b0;
+      walk_it_tile_low_q <= walk_line_init_s6[HALF_W-1:0];
+      walk_it_tile_high_q <= walk_line_init_s6[OFFSET_W-1:HALF_W];
+      walk_it_tile_carry_q <= 1'b0;
       walk_it_lines_left_q <= walk_lines_m1_s3;
       walk_it_tiles_left_q <= walk_tiles_m1_s3;
       walk_it_tile_x_q <= walk_tile_x_first_s3;
@@ -351,13 +423,19 @@ module ajg_walk_plane (
     end else if (walk_it_take) begin
       if (!walk_it_tail) begin
         walk_it_tiles_left_q <= walk_it_tiles_left_q - 1'b1;
-        walk_it_tile_off_q   <= walk_it_tile_off_q + walk_tile_step_f1;
+        walk_it_tile_low_q   <= walk_it_tile_low_next[HALF_W-1:0];
+        walk_it_tile_high_q  <= walk_it_tile_high_next;
+        walk_it_tile_carry_q <= walk_it_tile_low_next[HALF_W];
         walk_it_tile_x_q     <= walk_it_tile_x_q + TILE_SIZE;
         walk_it_head_q       <= 1'b0;
       end else if (!walk_it_line_end) begin
         walk_it_lines_left_q <= walk_it_lines_left_q - 1'b1;
-        walk_it_line_off_q <= walk_it_line_next;
-        walk_it_tile_off_q <= walk_it_line_next;
+        walk_it_line_low_q <= walk_it_line_low_next[HALF_W-1:0];
+        walk_it_line_high_q <= walk_it_line_high_next;
+        walk_it_line_carry_q <= walk_it_line_low_next[HALF_W];
+        walk_it_tile_low_q <= walk_it_line_low_next[HALF_W-1:0];
+        walk_it_tile_high_q <= walk_it_line_high_next;
+        walk_it_tile_carry_q <= walk_it_line_low_next[HALF_W];
         walk_it_tiles_left_q <= walk_tiles_m1_s3;
         walk_it_tile_x_q <= walk_tile_x_first_s3;
         walk_it_y_q <= walk_it_y_q + (walk_plane_tiled ? MICRO_SIZE : ROW_STEP);
@@ -386,13 +464,18 @@ module ajg_walk_plane (
   end
 
   // Tile offsets are aligned to a micro-tile row, so the head beat is ORed in.
-  wire [OFFSET_W-1:0] walk_run_head_bytes = walk_it_head_q ?
-      {{(OFFSET_W - BEAT_LOG2 - TILE_BEAT_W) {1'b0}}, walk_tile_head_beat_s3, {BEAT_LOG2{1'b0}}} :
-      {OFFSET_W{1'b0}};
+  wire [HALF_W-1:0] walk_run_head_bytes = walk_it_head_q ?
+      {{(HALF_W - BEAT_LOG2 - TILE_BEAT_W) {1'b0}}, walk_tile_head_beat_s3, {BEAT_LOG2{1'b0}}} :
+      {HALF_W{1'b0}};
+  wire [HALF_W-1:0] walk_run_line_high = walk_it_line_high_q +
+      {{(HALF_W - 1) {1'b0}}, walk_it_line_carry_q};
+  wire [HALF_W-1:0] walk_run_tile_high = walk_it_tile_high_q +
+      {{(HALF_W - 1) {1'b0}}, walk_it_tile_carry_q};
 
   assign walk_run_valid = walk_it_valid_q;
-  assign walk_run_offset = walk_plane_tiled ? (walk_it_tile_off_q | walk_run_head_bytes) :
-      walk_it_line_off_q;
+  assign walk_run_offset = walk_plane_tiled ?
+      {walk_run_tile_high, walk_it_tile_low_q | walk_run_head_bytes} :
+      {walk_run_line_high, walk_it_line_low_q};
   assign walk_run_beats_m1 = walk_plane_tiled ?
       {{(AJG_COORD_W - TILE_BEAT_W) {1'b0}}, walk_run_tile_beats_m1} : walk_linear_beats_m1_s3;
   assign walk_run_x = walk_it_head_q ? walk_x_first_s3 : walk_it_tile_x_q;
