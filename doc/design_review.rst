@@ -150,4 +150,4 @@ and the gap is listed in the known issues.
        captured: the specification gave no outcome, and the error was lost
      - low
      - the capture wins and VALID stays set with the new fields
-     - not yet written
+     - err_info_clear_edge

@@ -1206,6 +1206,7 @@ task automatic run_test(string name, int seed);
     "window_at_slot0": test_window_at_slot0(seed);
     "underflow_count_clear": test_underflow_count_clear(seed);
     "axi_error_old_frame": test_axi_error_old_frame(seed);
+    "err_info_clear_edge": test_err_info_clear_edge(seed);
     "random_small_yuv": test_random_yuv(seed);
     "nv12_rot270_mirror_odd_origin": test_nv12_rot270_mirror_odd(seed);
     "cast_nv12_rot0": test_cast_nv12(seed);

@@ -1149,3 +1149,131 @@ task automatic test_axi_error_old_frame(int seed);
   reg_expect(AJG_REG_ERR_INFO, ~ERR_INFO_LOOSE, 0, "ERR_INFO.VALID cleared at the end");
   next_frame(report);
 endtask
+
+// ERR_INFO CLEAR AGAINST A CAPTURE
+// Holds the last beat of the burst that reads `block` until it is placed,
+// makes that beat alone an error, and completes a clear of ERR_INFO.VALID
+// `offset` cycles after its R handshake. Returns the beat's cycle and the
+// burst address.
+task automatic clear_against_beat(input longint block, input int resp, input int offset, input longint deadline,
+                                  output longint beat, output longint burst_addr);
+  longint last = -1, release_at, watched[$];
+  int logged = mem.err_log.size();
+
+  beat = -1;
+  burst_addr = -1;
+  watched.push_back(block);
+  mem.watch_blocks(watched, deadline);
+  while (mem.watch_armed && cycle < deadline) @(posedge clk);
+  for (int id = 0; id < 8; id++)
+    for (int i = 0; i < mem.queue_by_id[id].size(); i++)
+      if (mem.queue_by_id[id][i].held) begin
+        burst_addr = mem.queue_by_id[id][i].addr;
+        last = burst_addr + 32 * (mem.queue_by_id[id][i].len - 1);
+      end
+  if (last < 0) begin
+    tb_error($sformatf("clear at R + %0d: no burst of block 0x%010h held before the deadline", offset, block));
+    return;
+  end
+  mem.err_ranges.push_back('{last, last + 32, resp});
+
+  // Long enough for the earlier beats of the burst and of its ID to drain
+  release_at = cycle + mem.lat_max + 150 + test_rng.range(0, 50);
+  if (release_at + 64 > deadline)
+    tb_error($sformatf("clear at R + %0d: beat placed in cycle %0d, too close to the deadline %0d", offset,
+                       release_at, deadline));
+  mem.release_cycle = release_at;
+  reg_expect(AJG_REG_INT_STATUS, 1 << AJG_INT_AXI_ERROR, 0, $sformatf("clear at R + %0d: AXI_ERROR before", offset));
+  irq_rises.delete();
+  apb.write_at(AJG_REG_ERR_INFO, 1 << AJG_ERR_VALID, release_at + offset);
+
+  while (mem.held_done < 0 && cycle < deadline) @(posedge clk);
+  mem.err_ranges.delete();
+  beat = mem.held_done;
+  $display("[%0d] clear at R + %0d: error beat of burst 0x%010h placed in cycle %0d, R handshake in %0d, clear in %0d",
+           cycle, offset, burst_addr, release_at, beat, apb.last_done);
+  if (beat != release_at)
+    tb_error($sformatf("clear at R + %0d: error beat in cycle %0d, placed in %0d, so the clear came at R + %0d", offset,
+                       beat, release_at, apb.last_done - beat));
+  if (mem.err_log.size() != logged + 1 || mem.err_log[logged].cycle != beat || mem.err_log[logged].addr != burst_addr)
+    tb_error($sformatf("clear at R + %0d: %0d error beats, expected only the held one", offset,
+                       mem.err_log.size() - logged));
+endtask
+
+// Frame `index` fails on SLVERR in band 2 while VALID is set by a DECERR in
+// band 1 of the frame before. The clear completes `offset` cycles after the
+// SLVERR beat. The frame after it is clean.
+task automatic clear_edge_round(input regfile_t regs, input int index, input int offset);
+  frame_report_t report;
+  longint first, deadline, block, beat, burst_addr, old_addr;
+  bit [31:0] underflows, old_info, info;
+  longint addr;
+  int band = 2;
+  bit captured = offset <= 3;
+  string what = $sformatf("clear at R + %0d", offset);
+
+  // VALID set by a DECERR in band 1
+  reg_write(AJG_REG_ERR_INFO, 1 << AJG_ERR_VALID);
+  reg_expect(AJG_REG_ERR_INFO, 1 << AJG_ERR_VALID, 0, $sformatf("%s: VALID cleared before the first error", what));
+  reg_write(AJG_REG_INT_STATUS, 32'h7F);
+  reg_read(AJG_REG_UNDERFLOW_COUNT, underflows);
+  axi_error_frame(regs, index, 1, RESP_DECERR);
+  reg_expect(AJG_REG_UNDERFLOW_COUNT, 32'hFFFF, underflows, $sformatf("%s: frame %0d UNDERFLOW_COUNT", what, index));
+  old_info = (1 << AJG_ERR_VALID) | (1 << AJG_ERR_BAND_LSB) | RESP_DECERR;
+  old_addr = mem.first_err_addr;
+  reg_write(AJG_REG_INT_STATUS, 32'h7F);
+  mon.fill_allowed = 0;
+
+  // second error against the clear
+  frame_start(index + 1, first);
+  deadline = first + window_de_offset(active_regs, 0, first_line_of_band(active_regs, band)) - L_DEADLINE;
+  block = element_address(regs, regs[AJG_REG_SRC_X/4] / 16 * 16 + band * 16,
+                          regs[AJG_REG_SRC_Y/4] + regs[AJG_REG_SRC_H/4] / 2) / 32 * 32;
+  mon.fill_allowed = 1;
+  clear_against_beat(block, RESP_SLVERR, offset, deadline, beat, burst_addr);
+  if (beat < 0) begin
+    tb_error($sformatf("%s: the held error beat never came", what));
+    return;
+  end
+
+  // outcome
+  info = captured ? (1 << AJG_ERR_VALID) | (band << AJG_ERR_BAND_LSB) | RESP_SLVERR : old_info & ~(1 << AJG_ERR_VALID);
+  addr = captured ? burst_addr : old_addr;
+  reg_expect(AJG_REG_ERR_INFO, 32'hFFFF_FFFF, info, $sformatf("%s: ERR_INFO", what));
+  reg_expect(AJG_REG_ERR_ADDR_LO, 32'hFFFF_FFFF, addr[31:0], $sformatf("%s: ERR_ADDR_LO", what));
+  reg_expect(AJG_REG_ERR_ADDR_HI, 32'hFFFF_FFFF, 32'(addr[39:32]), $sformatf("%s: ERR_ADDR_HI", what));
+  reg_expect(AJG_REG_INT_STATUS, 1 << AJG_INT_AXI_ERROR, 1 << AJG_INT_AXI_ERROR,
+             $sformatf("%s: AXI_ERROR after the beat", what));
+  if (irq_rises.size() == 0 || irq_rises[0] <= beat) tb_error($sformatf("%s: no interrupt after the error beat", what));
+
+  // the failed frame, then a clean one
+  next_frame(report, 1);
+  check_failed_frame(regs, report, index + 1, band, 1, underflows);
+  reg_expect(AJG_REG_ERR_INFO, 32'hFFFF_FFFF, info, $sformatf("%s: ERR_INFO after frame %0d", what, index + 1));
+  reg_write(AJG_REG_INT_STATUS, 32'h7F);
+  mon.fill_allowed = 0;
+  next_frame(report);
+  if (report.int_status[AJG_INT_UNDERFLOW] || report.int_status[AJG_INT_AXI_ERROR])
+    tb_error($sformatf("%s: frame %0d INT_STATUS 0x%02h", what, index + 2, report.int_status));
+  reg_expect(AJG_REG_UNDERFLOW_COUNT, 32'hFFFF, underflows,
+             $sformatf("%s: frame %0d UNDERFLOW_COUNT", what, index + 2));
+  reg_expect(AJG_REG_ERR_INFO, 32'hFFFF_FFFF, info, $sformatf("%s: ERR_INFO after frame %0d", what, index + 2));
+endtask
+
+// The clear of VALID completing two, three and four cycles after the R
+// handshake of an error beat, each time with VALID set by an earlier error
+task automatic test_err_info_clear_edge(int seed);
+  regfile_t regs;
+  frame_report_t report;
+
+  init_bench(seed, 600_000);
+  mem.lat_min = 40;
+  mem.lat_max = 200;
+  mem.steal_pct = 20;
+  regs = small_config(FMT_ARGB8888, seed % 2, 1, 0);
+  fill_image(regs, 0, seed);
+  start_block(regs, 1 << AJG_INT_AXI_ERROR);
+  next_frame(report);
+
+  for (int offset = 2; offset <= 4; offset++) clear_edge_round(regs, 1 + 3 * (offset - 2), offset);
+endtask
