@@ -297,7 +297,8 @@ elements, and ``walk_req_group`` is still the band's luma group ``g``. The
 walker fetches chroma columns ``8g`` to ``8g + 8`` of every crop chroma row
 for a transposed band, and chroma rows ``8g - 1`` to ``8g + 8`` of every
 crop chroma column otherwise, both clamped to the crop's chroma range, and
-alternates luma and chroma requests while both planes have some left.
+alternates luma and chroma runs (a source row, or the micro-tile row of
+one tile) while both planes have some left.
 ``walk_req_last`` marks the band's last request of either plane.
 
 Beat ``k`` of a request carries the bytes from ``walk_req_addr + 32 * k``.
