@@ -6,18 +6,19 @@ is listed here with its reason. A test named in
 ``dv/tests/known_fail.list`` still runs in the regression and is reported
 there, but does not fail it.
 
-Features not yet built
-----------------------
+Missed targets
+--------------
 
-* NV12 and P010 are specified, modelled and checked in the reference
-  model, but the RTL does not carry them yet. The walker fetches the luma
-  plane only, the scatter counts but does not write two-plane beats, the
-  reader has no luma and chroma alternation, and the converter takes luma
-  with Cb and Cr fixed at 512. The bank regions, their skews and the
-  mapping proof for these formats come with them (design review, row 1).
-* The 4:2:0 upsampler and the color matrix are therefore not checked at
-  the top level. The matrix pipeline is built and was checked against the
-  formula in a scratch harness only.
+* NV12 and P010 at ROT 90 in LINEAR layout underflow at the eye timing
+  (``eye_rot90_linear_nv12`` and ``eye_rot90_linear_p010``, seed 3, both in
+  ``dv/tests/known_fail.list``). A band takes one single-beat read for
+  every source row in each plane, about 3,240 reads against 2,160 for
+  ARGB8888, and 64 reads in flight at 200 to 700 cycles of latency fetch
+  it in about 17 lines of the 16 available. Band 0 fails with the 16-line
+  prefetch lead. A 24-line lead gives a first band slack of 7 lines, and
+  band 2 still fails. The requirements' LINEAR target names ARGB8888 only,
+  and the interface specification's programming notes give the line time
+  such a frame needs. TILE32 meets the target for both formats.
 
 Sign-off
 --------

@@ -18,7 +18,7 @@ $(MODEL_BUILD)/%: model/tests/%.c $(MODEL_SRCS) $(MODEL_HEADERS)
 model-check: $(MODEL_BIN) $(MODEL_CHECKS)
 	@status=0; \
 	for check in $(MODEL_CHECKS); do $$check || status=1; done; \
-	TMPDIR=$(CURDIR)/$(MODEL_BUILD) bash model/tests/ffmpeg_check.sh || status=1; \
+	AJG_REF=$(abspath $(MODEL_BIN)) TMPDIR=$(abspath $(MODEL_BUILD)) bash model/tests/ffmpeg_check.sh || status=1; \
 	crc=$$(./$(MODEL_BIN) --fmt p010 --layout linear --rot 270 --mirror --src 1080x1920 --crc) || status=1; \
 	if echo "$$crc" | grep -Eqx '[0-9a-f]{8}'; then \
 	    echo "ajg_ref: p010 1080x1920 rot 270 mirror, CRC $$crc"; \

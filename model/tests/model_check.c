@@ -207,6 +207,117 @@ static void check_chroma(void)
     expect(ajg_model_pixel(0, 0) == (r << 20 | g << 10 | b), "NV12 odd crop origin");
 }
 
+/* TWO-PLANE SAMPLES TO RGB */
+static int rgb(unsigned mode, int y, int cb, int cr)
+{
+    int r, g, b;
+
+    ajg_csc(mode, y, cb, cr, &r, &g, &b);
+    return r << 20 | g << 10 | b;
+}
+
+/* COLOR MATRIX, EXACT VALUES OF THE FIXED-POINT FORMULA */
+static void check_csc_points(void)
+{
+    static const struct {
+        unsigned mode;
+        int y, cb, cr;
+        int pixel;
+    } points[12] = {
+        {AJG_CSC_BT709_LIMITED, 502, 300, 700, 0x3527203e},
+        {AJG_CSC_BT709_LIMITED, 64, 960, 64, 0x000243b5},
+        {AJG_CSC_BT709_LIMITED, 700, 450, 580, 0x361b4263},
+        {AJG_CSC_BT709_FULL, 502, 300, 700, 0x31e7186d},
+        {AJG_CSC_BT709_FULL, 64, 960, 64, 0x0002fb7f},
+        {AJG_CSC_BT709_FULL, 700, 450, 580, 0x327aa249},
+        {AJG_CSC_BT2020_LIMITED, 502, 300, 700, 0x33c6b438},
+        {AJG_CSC_BT2020_LIMITED, 64, 960, 64, 0x000343c2},
+        {AJG_CSC_BT2020_LIMITED, 700, 450, 580, 0x359b1a61},
+        {AJG_CSC_BT2020_FULL, 502, 300, 700, 0x30b6b467},
+        {AJG_CSC_BT2020_FULL, 64, 960, 64, 0x0003db8b},
+        {AJG_CSC_BT2020_FULL, 700, 450, 580, 0x320a7e47},
+    };
+    char what[80];
+    unsigned k;
+
+    for (k = 0; k < 12; k++) {
+        snprintf(what, sizeof what, "CSC_MODE %u, Y %d Cb %d Cr %d", points[k].mode, points[k].y,
+                 points[k].cb, points[k].cr);
+        expect(rgb(points[k].mode, points[k].y, points[k].cb, points[k].cr) == points[k].pixel, what);
+    }
+}
+
+/* TWO-PLANE ELEMENTS AND INTERIOR FILTER */
+static void check_two_plane(void)
+{
+    /* 8-bit chroma [j][i], Cr is 255 - Cb */
+    static const unsigned cb[4][4] = {
+        {10, 40, 90, 160}, {200, 30, 120, 250}, {70, 140, 20, 180}, {110, 230, 60, 5},
+    };
+    uint64_t luma = 0x4000000000ull;
+    uint64_t chroma = 0x4000100000ull;
+    unsigned i, j, y;
+    int cb_want, cr_want;
+
+    /* NV12, 8 x 8 luma from the surface origin */
+    ajg_mem_clear();
+    surface(AJG_FMT_NV12, 0, AJG_ROT_0, 0, 0, 8, 8, 64);
+    ajg_model_set(AJG_REG_CSC_MODE, AJG_CSC_BT2020_FULL);
+    for (y = 0; y < 8; y++) {
+        write_word(luma + 64 * y, 0x90909090u, 4);  /* Y 576 */
+        write_word(luma + 64 * y + 4, 0x90909090u, 4);
+    }
+    for (j = 0; j < 4; j++)
+        for (i = 0; i < 4; i++)
+            write_word(chroma + 64 * j + 2 * i, cb[j][i] | (255 - cb[j][i]) << 8, 2);
+
+    /* (3, 4): i0 1, i1 2, jn 2, jf 1 */
+    cb_want = (4 * (3 * 140 + 30 + 3 * 20 + 120) + 4) >> 3;
+    cr_want = (4 * (3 * 115 + 225 + 3 * 235 + 135) + 4) >> 3;
+    expect(ajg_model_pixel(3, 4) == rgb(AJG_CSC_BT2020_FULL, 576, cb_want, cr_want),
+           "NV12 odd x, even y inside the crop");
+    /* (4, 5): i 2, jn 2, jf 3 */
+    cb_want = (4 * (3 * 20 + 60 + 3 * 20 + 60) + 4) >> 3;
+    cr_want = (4 * (3 * 235 + 195 + 3 * 235 + 195) + 4) >> 3;
+    expect(ajg_model_pixel(4, 5) == rgb(AJG_CSC_BT2020_FULL, 576, cb_want, cr_want),
+           "NV12 even x, odd y inside the crop");
+    /* (7, 6): i0 3, i1 4 clamped to 3, jn 3, jf 2 */
+    cb_want = (4 * (3 * 5 + 180 + 3 * 5 + 180) + 4) >> 3;
+    cr_want = (4 * (3 * 250 + 75 + 3 * 250 + 75) + 4) >> 3;
+    expect(ajg_model_pixel(7, 6) == rgb(AJG_CSC_BT2020_FULL, 576, cb_want, cr_want),
+           "NV12 last column clamps i1");
+
+    /* crop 3..5 in both: chroma range 1..2, (3, 3) uses rows and columns 1 and 2, (5, 5) clamps both */
+    surface(AJG_FMT_NV12, 0, AJG_ROT_0, 3, 3, 3, 3, 64);
+    ajg_model_set(AJG_REG_CSC_MODE, AJG_CSC_BT2020_FULL);
+    cb_want = (4 * (3 * 30 + 140 + 3 * 120 + 20) + 4) >> 3;
+    cr_want = (4 * (3 * 225 + 115 + 3 * 135 + 235) + 4) >> 3;
+    expect(ajg_model_pixel(0, 0) == rgb(AJG_CSC_BT2020_FULL, 576, cb_want, cr_want),
+           "NV12 odd crop origin, first pixel");
+    expect(ajg_model_pixel(2, 2) == rgb(AJG_CSC_BT2020_FULL, 576, 80, 940),
+           "NV12 odd crop end clamps i1 and jf");
+
+    /* P010: samples in bits 15:6, low bits ignored */
+    ajg_mem_clear();
+    surface(AJG_FMT_P010, 0, AJG_ROT_0, 0, 0, 2, 2, 64);
+    ajg_model_set(AJG_REG_CSC_MODE, AJG_CSC_BT709_LIMITED);
+    write_word(luma, 0x7D80u | 0x2Au, 2);        /* Y 502 */
+    write_word(luma + 2, 0x7D80u | 0x15u, 2);
+    write_word(luma + 64, 0xAF00u | 0x3Fu, 2);   /* Y 700 */
+    write_word(luma + 66, 0xAF00u, 2);
+    write_word(chroma, ((0xAF00u | 0x3Fu) << 16) | 0x4B00u | 0x21u, 4);  /* Cb 300, Cr 700 */
+    expect(ajg_model_pixel(0, 0) == 0x3527203e, "P010 Y 502, Cb 300, Cr 700 at BT.709 limited");
+    expect(ajg_model_pixel(1, 1) == rgb(AJG_CSC_BT709_LIMITED, 700, 300, 700), "P010 bits 5:0 ignored");
+
+    /* TILE32 chroma addresses, 2 and 4 bytes an element */
+    surface(AJG_FMT_NV12, 1, AJG_ROT_0, 0, 0, 128, 64, 256);
+    expect(ajg_element_addr(1, 33, 5) == chroma + 2048 + 256 + 8 + 2, "TILE32 NV12 chroma element (33, 5)");
+    expect(ajg_element_addr(0, 33, 5) == luma + 1024 + 128 + 4 + 1, "TILE32 NV12 luma element (33, 5)");
+    surface(AJG_FMT_P010, 1, AJG_ROT_0, 0, 0, 128, 64, 512);
+    expect(ajg_element_addr(1, 33, 5) == chroma + 4096 + 512 + 16 + 4, "TILE32 P010 chroma element (33, 5)");
+    expect(ajg_element_addr(0, 2, 37) == luma + 32 * 512 + 256 + 8 + 4, "TILE32 P010 luma element (2, 37)");
+}
+
 /* TEST IMAGE */
 static uint32_t frame_crc(unsigned fmt, int tiled, unsigned rot, unsigned buffer, int seed)
 {
@@ -252,6 +363,136 @@ static void check_image(void)
            "TILE32 fill stays within the tiles of the crop");
 }
 
+/* FILTER ERRORS SHOW IN THE TEST IMAGE */
+enum filter_fault {
+    FAULT_NONE,
+    FAULT_FAR_ROW_SIDE,  /* far row taken on the wrong side of the near one */
+    FAULT_EQUAL_WEIGHTS, /* rows weighted 2 and 2 */
+    FAULT_NO_COLUMN_MIX, /* odd x takes column i0 only */
+    FAULT_NO_CLAMP,      /* indices outside the crop's chroma range used as they are */
+    FAULT_COUNT
+};
+
+static const char *const fault_names[FAULT_COUNT] = {
+    "none", "far row on the wrong side", "equal row weights", "no column mix", "no clamp",
+};
+
+static unsigned clamp_to(int index, unsigned low, unsigned high)
+{
+    return index < (int)low ? low : index > (int)high ? high : (unsigned)index;
+}
+
+/* Cb or Cr of absolute luma (x, y) under a faulty rule, from the model's memory */
+static void faulty_chroma(unsigned fmt, enum filter_fault fault, unsigned x, unsigned y,
+                          unsigned *cb, unsigned *cr)
+{
+    unsigned src_x = ajg_model_reg(AJG_REG_SRC_X), src_y = ajg_model_reg(AJG_REG_SRC_Y);
+    unsigned i_low = src_x / 2, i_high = (src_x + ajg_model_reg(AJG_REG_SRC_W) - 1) / 2;
+    unsigned j_low = src_y / 2, j_high = (src_y + ajg_model_reg(AJG_REG_SRC_H) - 1) / 2;
+    int i0 = (int)x / 2, i1 = (int)(x + 1) / 2;
+    int jn = (int)y / 2, jf = y % 2 ? jn + 1 : jn - 1;
+    unsigned near_weight = 3, far_weight = 1;
+    unsigned sum_cb = 0, sum_cr = 0;
+    int i[4], j[4];
+    unsigned k;
+
+    if (fault == FAULT_FAR_ROW_SIDE)
+        jf = y % 2 ? jn - 1 : jn + 1;
+    if (fault == FAULT_EQUAL_WEIGHTS)
+        near_weight = far_weight = 2;
+    if (fault == FAULT_NO_COLUMN_MIX)
+        i1 = i0;
+    i[0] = i[1] = i0;
+    i[2] = i[3] = i1;
+    j[0] = j[2] = jn;
+    j[1] = j[3] = jf;
+
+    for (k = 0; k < 4; k++) {
+        unsigned ci = fault == FAULT_NO_CLAMP ? (unsigned)i[k] : clamp_to(i[k], i_low, i_high);
+        unsigned cj = fault == FAULT_NO_CLAMP ? (unsigned)j[k] : clamp_to(j[k], j_low, j_high);
+        uint32_t element = ajg_element_read(1, ci, cj);
+        unsigned weight = k % 2 ? far_weight : near_weight;
+
+        if (fmt == AJG_FMT_NV12) {
+            sum_cb += weight * ((element & 0xFF) << 2);
+            sum_cr += weight * (((element >> 8) & 0xFF) << 2);
+        } else {
+            sum_cb += weight * ((element >> 6) & 0x3FF);
+            sum_cr += weight * ((element >> 22) & 0x3FF);
+        }
+    }
+    *cb = (sum_cb + 4) >> 3;
+    *cr = (sum_cr + 4) >> 3;
+}
+
+/*
+ * Every fault must change at least 90% of the crop pixels whose filter input
+ * it changes, and in every configuration some pixel, so a converter or reader
+ * that makes one of them cannot pass a frame of the test image.
+ */
+static void check_filter_faults(void)
+{
+    static const unsigned formats[2] = {AJG_FMT_NV12, AJG_FMT_P010};
+    unsigned long affected[FAULT_COUNT] = {0}, changed[FAULT_COUNT] = {0};
+    unsigned f, mode, origin, x, y;
+    char what[120];
+    int fault;
+
+    for (f = 0; f < 2; f++) {
+        for (mode = 0; mode < 4; mode++) {
+            for (origin = 0; origin < 2; origin++) {
+                unsigned src_x = 2 + origin, src_y = 4 + origin;
+                unsigned long config_changed[FAULT_COUNT] = {0};
+                unsigned long control_wrong = 0;
+
+                ajg_mem_clear();
+                surface(formats[f], mode % 2, AJG_ROT_0, src_x, src_y, 37, 21, 1024);
+                ajg_model_set(AJG_REG_CSC_MODE, (int)mode);
+                ajg_model_fill_image((int)(11 + 4 * f + mode));
+                for (y = src_y; y < src_y + 21; y++) {
+                    for (x = src_x; x < src_x + 37; x++) {
+                        uint32_t good = ajg_source_pixel(x, y);
+                        uint32_t luma = ajg_element_read(0, x, y);
+                        unsigned good_cb, good_cr, cb, cr;
+
+                        /* the fault-free rule, checked against the model */
+                        faulty_chroma(formats[f], FAULT_NONE, x, y, &good_cb, &good_cr);
+                        if ((uint32_t)ajg_model_convert((int)formats[f], (int)mode, (int)luma, (int)good_cb,
+                                                        (int)good_cr) != good)
+                            control_wrong++;
+                        for (fault = FAULT_FAR_ROW_SIDE; fault < FAULT_COUNT; fault++) {
+                            faulty_chroma(formats[f], (enum filter_fault)fault, x, y, &cb, &cr);
+                            if (cb == good_cb && cr == good_cr)
+                                continue;
+                            affected[fault]++;
+                            if ((uint32_t)ajg_model_convert((int)formats[f], (int)mode, (int)luma,
+                                                            (int)cb, (int)cr) != good) {
+                                changed[fault]++;
+                                config_changed[fault]++;
+                            }
+                        }
+                    }
+                }
+                snprintf(what, sizeof what, "FMT %u CSC_MODE %u origin (%u, %u): %lu pixels differ from the fault-free rule",
+                         formats[f], mode, src_x, src_y, control_wrong);
+                expect(control_wrong == 0, what);
+                for (fault = FAULT_FAR_ROW_SIDE; fault < FAULT_COUNT; fault++) {
+                    snprintf(what, sizeof what, "FMT %u CSC_MODE %u origin (%u, %u): %s shows",
+                             formats[f], mode, src_x, src_y, fault_names[fault]);
+                    expect(config_changed[fault] > 0, what);
+                }
+            }
+        }
+    }
+
+    for (fault = FAULT_FAR_ROW_SIDE; fault < FAULT_COUNT; fault++) {
+        printf("model_check: %s changes %lu of %lu affected pixels\n", fault_names[fault],
+               changed[fault], affected[fault]);
+        snprintf(what, sizeof what, "%s changes 90%% of the pixels it affects", fault_names[fault]);
+        expect(affected[fault] > 0 && changed[fault] * 10 >= affected[fault] * 9, what);
+    }
+}
+
 /* COMMIT CHECKS */
 static void timing(void)
 {
@@ -295,6 +536,9 @@ int main(void)
     check_widening();
     check_addressing();
     check_chroma();
+    check_csc_points();
+    check_two_plane();
+    check_filter_faults();
     check_image();
     check_commit();
 
