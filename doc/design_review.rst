@@ -123,7 +123,8 @@ and the gap is listed in the known issues.
      - medium
      - the programming notes ask for prefetch lead plus first band height of
        at least 23 lines for two-plane TILE32 at ROT 90 and 270
-     - not yet written
+     - eye_rot90_tile32_nv12_x47 and eye_rot90_tile32_p010_x47 (22-line
+       lead, no underflow)
    * - MAX_LINE below 72: the chroma region ends past the bank (at MAX_LINE
        64 the pair stride is 40 and the chroma region ends at word 1,040 of
        1,024)

@@ -1214,6 +1214,9 @@ task automatic run_test(string name, int seed);
     "eye_rot90_tile32_p010": test_eye_yuv(seed, 1, FMT_P010);
     "eye_rot90_linear_nv12": test_eye_yuv(seed, 0, FMT_NV12);
     "eye_rot90_linear_p010": test_eye_yuv(seed, 0, FMT_P010);
+    // a one-column first band with the lead of the programming note
+    "eye_rot90_tile32_nv12_x47": test_eye_yuv(seed, 1, FMT_NV12, 47, 22);
+    "eye_rot90_tile32_p010_x47": test_eye_yuv(seed, 1, FMT_P010, 47, 22);
     default: tb_error($sformatf("no test named %s", name));
   endcase
   wait_cycles(10);

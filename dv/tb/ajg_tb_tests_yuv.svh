@@ -260,11 +260,10 @@ function automatic void frame_failure(string what, const ref frame_report_t repo
 endfunction
 
 // One eye frame, 2160 x 2160 at 90 degrees on 2200 x 2250 at cadence 33/50,
-// prefetch 16 lines ahead of the first active line unless +LEAD=n
-task automatic test_eye_yuv(int seed, bit tiled, int fmt);
+// prefetch lead lines ahead of the first active line unless +LEAD=n
+task automatic test_eye_yuv(int seed, bit tiled, int fmt, int src_x = 0, int lead = 16);
   regfile_t regs;
   frame_report_t report;
-  int lead = 16;
 
   if (MAX_LINE < 2160) begin
     tb_error($sformatf("eye tests need MAX_LINE 2160, built with %0d", MAX_LINE));
@@ -277,7 +276,7 @@ task automatic test_eye_yuv(int seed, bit tiled, int fmt);
   mem.steal_pct = 60;
   mem.arready_pct = 100;
   for (int i = 0; i < REG_WORDS; i++) regs[i] = 0;
-  set_yuv_source(regs, fmt, tiled, 1, 0, 0, 0, 2160, 2160, test_rng.range(0, 3));
+  set_yuv_source(regs, fmt, tiled, 1, 0, src_x, 0, 2160, 2160, test_rng.range(0, 3));
   void'($value$plusargs("LEAD=%d", lead));
   set_timing(regs, 2200, 20, 2160, 2250, 42, 2160, 33, 50, 42 - lead, 10);
   regs[AJG_REG_BG_COLOR/4] = 30'h0000_0040;
