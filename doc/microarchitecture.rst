@@ -261,6 +261,20 @@ upsampling rule (the two are equal where a clamp or an even ``x`` makes
 them so). The reader keeps a window of blocks of each, and for every pair
 it takes each pixel's luma sample and its four chroma elements.
 
+The two-plane reader has three parts. A sequencer (``ajg_trd_seq``) issues
+block reads round-robin between the luma line and the pair of chroma lines,
+loading each line's region rows and skews from constant tables as the
+previous line ends, and reserves a window slot when it issues a read. The
+landed blocks are rotated back by the line skew into windows of four luma
+blocks and four chroma entries, each entry holding a block of both chroma
+lines. A planner (``ajg_trd_plan``) follows the positions of each pair
+modulo 8 and tells the assembler (``ajg_trd_asm``) which window words to
+take, which takes one pair a cycle once its blocks are present and a
+credit is free. Clamping can only act on the first and last pair of a
+line. A FIFO entry holds the two luma samples and three chroma positions
+of each chroma line (224 bits), and the pop expands them into the four
+elements of each pixel with selects that depend only on the frame.
+
 Request descriptors
 -------------------
 

@@ -12,6 +12,9 @@ ajg_axr.v
 ajg_tbw.v
 ajg_tbuf.v
 ajg_trd.v
+ajg_trd_seq.v
+ajg_trd_plan.v
+ajg_trd_asm.v
 ajg_cvt_csc.v
 ajg_cvt.v
 ajg_out_crc.v

@@ -1,12 +1,17 @@
 // Binds the reader checker
 bind ajg_trd ajg_trd_chk #(
+    .MAX_LINE  (MAX_LINE),
     .FIFO_DEPTH(FIFO_DEPTH),
     .CREDIT_W  (CREDIT_W)
 ) u_trd_chk (
     .clk(clk),
     .rst_n(rst_n),
     .cfg_out_w(cfg_out_w),
+    .cfg_out_h(cfg_out_h),
     .cfg_band_skip(cfg_band_skip),
+    .cfg_transposed(cfg_transposed),
+    .cfg_src_x(cfg_src_x),
+    .cfg_src_y(cfg_src_y),
     .tbuf_bank_full(tbuf_bank_full),
     .tgen_de_win(tgen_de_win),
     .trd_bank_take(trd_bank_take),
@@ -14,8 +19,11 @@ bind ajg_trd ajg_trd_chk #(
     .trd_bank(trd_bank),
     .trd_rd_bank(trd_rd_bank),
     .trd_rd_en(trd_rd_en),
+    .trd_rd_addr(trd_rd_addr),
     .trd_pix_valid(trd_pix_valid),
     .trd_pix_empty(trd_pix_empty),
+    .trd_pix_chroma0(trd_pix_chroma0),
+    .trd_pix_chroma1(trd_pix_chroma1),
     .trd_push_s4(trd_push_s4),
     .trd_fifo_in_ready(trd_fifo_in_ready),
     .trd_credit_q(trd_credit_q),
@@ -25,5 +33,10 @@ bind ajg_trd ajg_trd_chk #(
     .trd_rd_valid_s3(trd_rd_valid_s3),
     .trd_ascending_q(trd_ascending_q),
     .trd_line_first_q(trd_line_first_q),
-    .trd_band_q(trd_band_q)
+    .trd_band_q(trd_band_q),
+    .trd_two_plane_q(trd_two_plane_q),
+    .trd_asm_take(trd_asm_take),
+    .trd_asm_push(trd_asm_push),
+    .trd_asm_line_last(trd_asm_line_last),
+    .trd_asm_frame_last(trd_asm_frame_last)
 );

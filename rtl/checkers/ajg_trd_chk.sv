@@ -1,9 +1,13 @@
-// Reader ownership, FIFO and read-count checks
+// Reader ownership, FIFO, read shape and pair order checks
 module ajg_trd_chk (
     clk,
     rst_n,
     cfg_out_w,
+    cfg_out_h,
     cfg_band_skip,
+    cfg_transposed,
+    cfg_src_x,
+    cfg_src_y,
     tbuf_bank_full,
     tgen_de_win,
     trd_bank_take,
@@ -11,8 +15,11 @@ module ajg_trd_chk (
     trd_bank,
     trd_rd_bank,
     trd_rd_en,
+    trd_rd_addr,
     trd_pix_valid,
     trd_pix_empty,
+    trd_pix_chroma0,
+    trd_pix_chroma1,
     trd_push_s4,
     trd_fifo_in_ready,
     trd_credit_q,
@@ -22,18 +29,35 @@ module ajg_trd_chk (
     trd_rd_valid_s3,
     trd_ascending_q,
     trd_line_first_q,
-    trd_band_q
+    trd_band_q,
+    trd_two_plane_q,
+    trd_asm_take,
+    trd_asm_push,
+    trd_asm_line_last,
+    trd_asm_frame_last
 );
 
   `include "ajg_defs.vh"
 
+  parameter MAX_LINE = 2160;
   parameter FIFO_DEPTH = 32;
   parameter CREDIT_W = 6;
+
+  `include "ajg_bank.vh"
+
+  localparam SB_AW = $clog2(2 * MAX_LINE);
+  localparam LUMA_ROWS_T = MAX_LINE / AJG_SUBBANKS;
+  localparam PAIR_ROWS = AJG_PAIR_STRIDE / AJG_SUBBANKS;
+  localparam CHROMA_ROW = AJG_CHROMA_BASE / AJG_SUBBANKS;
 
   input logic clk;
   input logic rst_n;
   input logic [AJG_COORD_W-1:0] cfg_out_w;
+  input logic [AJG_COORD_W-1:0] cfg_out_h;
   input logic [3:0] cfg_band_skip;
+  input logic cfg_transposed;
+  input logic [AJG_COORD_W-1:0] cfg_src_x;
+  input logic [AJG_COORD_W-1:0] cfg_src_y;
   input logic [1:0] tbuf_bank_full;
   input logic tgen_de_win;
   input logic trd_bank_take;
@@ -41,8 +65,11 @@ module ajg_trd_chk (
   input logic trd_bank;
   input logic trd_rd_bank;
   input logic [AJG_SUBBANKS-1:0] trd_rd_en;
+  input logic [AJG_SUBBANKS*SB_AW-1:0] trd_rd_addr;
   input logic trd_pix_valid;
   input logic trd_pix_empty;
+  input logic [4*AJG_WORD_W-1:0] trd_pix_chroma0;
+  input logic [4*AJG_WORD_W-1:0] trd_pix_chroma1;
   input logic trd_push_s4;
   input logic trd_fifo_in_ready;
   input logic [CREDIT_W-1:0] trd_credit_q;
@@ -53,6 +80,11 @@ module ajg_trd_chk (
   input logic trd_ascending_q;
   input logic [3:0] trd_line_first_q;
   input logic [AJG_BAND_W-1:0] trd_band_q;
+  input logic trd_two_plane_q;
+  input logic trd_asm_take;
+  input logic trd_asm_push;
+  input logic trd_asm_line_last;
+  input logic trd_asm_frame_last;
 
   // OWNERSHIP MODEL
   logic held_q;
@@ -91,12 +123,17 @@ module ajg_trd_chk (
 
   wire settled = (settle_q == 3'd7);
   wire [AJG_COORD_W-1:0] pairs_per_line = cfg_out_w >> 1;
+  wire rgb = !trd_two_plane_q;
 
   // FIFO
   a_fifo_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) trd_push_s4 |-> trd_fifo_in_ready);
   a_credit_bound :
   assert property (@(posedge clk) disable iff (!rst_n) trd_credit_q <= FIFO_DEPTH);
+  a_assembled_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) trd_asm_push |-> trd_fifo_in_ready);
+  a_one_source :
+  assert property (@(posedge clk) disable iff (!rst_n) !(trd_push_s4 && trd_asm_push));
 
   // BANK OWNERSHIP
   a_take_full :
@@ -117,16 +154,91 @@ module ajg_trd_chk (
       trd_bank_take && (trd_band_q == '0) |->
       cfg_band_skip == (trd_ascending_q ? trd_line_first_q : 4'd15 - trd_line_first_q));
 
-  // READ SHAPE
+  // RGB READ SHAPE
   a_read_pair :
-  assert property (@(posedge clk) disable iff (!rst_n) (|trd_rd_en) |-> ($countones(
+  assert property (@(posedge clk) disable iff (!rst_n) rgb && (|trd_rd_en) |-> ($countones(
       trd_rd_en
   ) == 2) && (|(trd_rd_en &{trd_rd_en[0], trd_rd_en[AJG_SUBBANKS-1:1]})));
   a_reads_per_line :
   assert property (@(posedge clk) disable iff (!rst_n)
-      line_end_q |-> (|trd_rd_en) && (reads_q + 1'b1 == pairs_per_line));
+      rgb && line_end_q |-> (|trd_rd_en) && (reads_q + 1'b1 == pairs_per_line));
   a_reads_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) (|trd_rd_en) |-> reads_q < pairs_per_line);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rgb && (|trd_rd_en) |-> reads_q < pairs_per_line);
+
+  // TWO-PLANE READ SHAPE
+  // Every read is one address row, so one aligned block of 8 positions of
+  // one region line, and the block holds a position of the crop.
+  logic [SB_AW-1:0] row;
+  logic rows_equal;
+  logic [AJG_COORD_W-1:0] half_last;
+  logic [AJG_COORD_W-1:0] luma_last;
+  logic [AJG_COORD_W-1:0] chroma_last;
+  logic luma_row;
+  logic chroma_row;
+  logic [AJG_COORD_W-1:0] block;
+
+  always_comb begin
+    row = trd_rd_addr[SB_AW-1:0];
+    rows_equal = 1'b1;
+    for (int i = 1; i < AJG_SUBBANKS; i++) begin
+      if (trd_rd_addr[i*SB_AW+:SB_AW] != row) rows_equal = 1'b0;
+    end
+    half_last = (cfg_out_w >> 1) - 1'b1;
+    chroma_last = half_last + AJG_COORD_W'(cfg_transposed ? cfg_src_y[0] : cfg_src_x[0]);
+    luma_last = cfg_transposed ? cfg_out_w - 1'b1 : half_last + AJG_COORD_W'(cfg_src_x[0]);
+    luma_row = cfg_transposed ? (row < 8 * LUMA_ROWS_T) : (row < AJG_BANK_LINES * PAIR_ROWS);
+    chroma_row = (row >= CHROMA_ROW) && (row < CHROMA_ROW + AJG_CHROMA_LINES * PAIR_ROWS) &&
+        (!cfg_transposed || (row >= CHROMA_ROW + PAIR_ROWS));
+    if (luma_row) begin
+      block = cfg_transposed ? AJG_COORD_W'(row % LUMA_ROWS_T) : AJG_COORD_W'(row % PAIR_ROWS);
+    end else begin
+      block = AJG_COORD_W'((32'(row) - CHROMA_ROW) % PAIR_ROWS);
+    end
+  end
+
+  a_block_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trd_two_plane_q && (|trd_rd_en) |-> (&trd_rd_en) && rows_equal);
+  a_block_in_line :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trd_two_plane_q && (|trd_rd_en) |->
+      (luma_row && (block <= (luma_last >> 3))) || (chroma_row && (block <= (chroma_last >> 3))));
+
+  // PAIR ORDER
+  // Pairs leave the assembler line by line, OUT_W / 2 to a line and
+  // OUT_H lines to a frame.
+  logic [AJG_COORD_W-1:0] pushed_q;
+  logic [AJG_COORD_W-1:0] lines_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pushed_q <= '0;
+      lines_q  <= '0;
+    end else if (trd_restart) begin
+      pushed_q <= '0;
+      lines_q  <= '0;
+    end else if (trd_asm_push) begin
+      if (trd_asm_line_last) begin
+        pushed_q <= '0;
+        lines_q  <= lines_q + 1'b1;
+      end else begin
+        pushed_q <= pushed_q + 1'b1;
+      end
+    end
+  end
+
+  a_assembled_two_plane :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trd_asm_take || trd_asm_push |-> trd_two_plane_q);
+  a_pairs_per_line :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trd_asm_push |-> (trd_asm_line_last ? (pushed_q + 1'b1 == pairs_per_line) :
+      (pushed_q + 1'b1 < pairs_per_line)));
+  a_lines_per_frame :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trd_asm_push |-> (lines_q < cfg_out_h) &&
+      (trd_asm_frame_last == (trd_asm_line_last && (lines_q + 1'b1 == cfg_out_h))));
 
   // POP TIMING
   a_pop_delay :
@@ -135,5 +247,9 @@ module ajg_trd_chk (
   ));
   a_empty_valid :
   assert property (@(posedge clk) disable iff (!rst_n) trd_pix_empty |-> trd_pix_valid);
+  a_rgb_no_chroma :
+  assert property (@(posedge clk) disable iff (!rst_n) trd_pix_valid && rgb && $past(
+      rgb
+  ) |-> (trd_pix_chroma0 == '0) && (trd_pix_chroma1 == '0));
 
 endmodule

@@ -1,0 +1,36 @@
+ROOT  := $(abspath ../../..)
+BUILD := $(ROOT)/build/trd
+SEEDS ?= 1 2 3
+
+include $(ROOT)/tools/tools.mk
+
+.PHONY: test test-full verilate
+
+# SIMULATOR, EVERY SEED
+test:
+	@mkdir -p $(BUILD)
+	@set -e; for s in $(SEEDS); do \
+	  log=$(BUILD)/sim_seed$$s.log; \
+	  $(call sim_run,$(CURDIR)/files.f,,tb,$$s,,+seed=$$s,ajg_trd) > $$log 2>&1 \
+	    || { tail -20 $$log; exit 1; }; \
+	  grep -q '^PASS' $$log || { tail -20 $$log; exit 1; }; \
+	  grep -m1 '^PASS' $$log; \
+	done
+
+# FULL LINE LENGTH
+test-full:
+	@mkdir -p $(BUILD)
+	@set -e; for s in $(SEEDS); do \
+	  log=$(BUILD)/full_seed$$s.log; \
+	  $(call sim_run,$(CURDIR)/files.f,,tb,$$s,MAX_LINE=2160 ITERATIONS=12,+seed=$$s,ajg_trd) \
+	    > $$log 2>&1 || { tail -20 $$log; exit 1; }; \
+	  grep -q '^PASS' $$log || { tail -20 $$log; exit 1; }; \
+	  grep -m1 '^PASS' $$log; \
+	done
+
+# VERILATOR BUILD
+verilate:
+	@mkdir -p $(BUILD)
+	verilator --binary --timing --assert -Wno-fatal -F $(CURDIR)/files.f --top-module tb \
+	  -Mdir $(BUILD)/obj_dir > $(BUILD)/verilator_build.log 2>&1
+	@set -e; for s in $(SEEDS); do $(BUILD)/obj_dir/Vtb +seed=$$s +verilator+seed+$$s | grep -m1 '^PASS'; done
