@@ -33,7 +33,6 @@ proc read_file_list { list_file } {
 set top      $::env(SYNTH_TOP)
 set out_dir  $::env(SYNTH_OUT)
 set paths    [env_or SYNTH_PATHS 20]
-set endpoints [env_or SYNTH_ENDPOINTS 5000]
 file mkdir $out_dir
 
 # LIBRARIES
@@ -61,6 +60,13 @@ foreach param [env_or SYNTH_PARAMS {}] {
   read_rtl -parameter $param
 }
 read_file_list $::env(SYNTH_FILE_LIST)
+
+# Units keep their own module and ports, built in place with the times of
+# the whole design, so each one can be proved against its own RTL.
+set keep [env_or SYNTH_KEEP {}]
+if { $keep ne "" } {
+  set_keep_hierarchy -in_place $keep
+}
 link_design $top
 read_sdc $::env(SYNTH_SDC)
 
@@ -76,8 +82,8 @@ report_results > $out_dir/results.rpt
 report_cell_usage > $out_dir/cells.rpt
 report_design_area > $out_dir/area.rpt
 report_memories > $out_dir/memories.rpt
-report_estimate -path_count $paths > $out_dir/estimate.rpt
-report_checks -path_count $endpoints -format end > $out_dir/endpoints.rpt
+report_estimate -path_count 4 > $out_dir/estimate.rpt
+report_checks -path_count 1000000 -format end > $out_dir/endpoints.rpt
 report_checks -path_count $paths > $out_dir/paths.rpt
 report_worst_slack -max > $out_dir/slack.rpt
 
@@ -85,7 +91,9 @@ write_netlist -noattr $out_dir/$top.v
 
 # SUMMARY
 # The reader in syn/ takes this plain form, so it never parses the reports
-# above. Slack is by ideal clocks, and the estimate adds wires and the tree.
+# above. Ideal slack times every endpoint with ideal clocks and wires by
+# fan-out. The estimate adds wires, the clock tree and port buffers, and
+# lists only the latest four paths of each kind.
 set summary [open $out_dir/summary.txt w]
 foreach line [read_lines $out_dir/results.rpt] {
   if { [regexp {^(cells|registers|area) (\S+)$} $line -> key value] } {
@@ -95,7 +103,8 @@ foreach line [read_lines $out_dir/results.rpt] {
 puts $summary "setup_slack [format %.1f [worst_slack -max]]"
 set estimate_slack ""
 foreach line [read_lines $out_dir/estimate.rpt] {
-  if { [regexp {^Path from .*, slack (\S+)$} $line -> value] } {
+  if { [regexp {^Path from (\S+) to (\S+): .*, slack (\S+)$} $line -> from to value] } {
+    puts $summary "estimate_path $value $from $to"
     if { $estimate_slack eq "" || $value < $estimate_slack } {
       set estimate_slack $value
     }

@@ -21,45 +21,67 @@ elab_run = $(SYNTH_BIN) lint --top $(2) --rules chip --no-latches \
 tool_versions = $(SIM_BIN) --version; $(SYNTH_BIN) --version; \
 	$(PNR_BIN) -version; $(EQUIV_BIN) --version
 
+# NETLIST SIMULATION
+# $(call gls_run,file lists,netlist and models,C sources,top,seed,parameters,defines,plusargs)
+# Registers start unknown: no two-state start, and no timing checks.
+gls_run = $(SIM_BIN) sim $(foreach f,$(1),-F $(f)) $(2) $(3) --top $(4) --seed $(5) \
+	-nospecify $(foreach d,$(7),+define+$(d)) $(foreach p,$(6),-G$(p)) $(8)
+
 # SYNTHESIS
-# $(call synth_run,file list,top,parameters,defines,constraints,libraries,LEFs,output folder)
+# $(call synth_run,file list,top,parameters,defines,constraints,libraries,LEFs,output folder,kept modules)
 SYNTH_SCRIPT := $(ROOT)/tools/synth.tcl
 synth_run = TMPDIR=/tmp SYNTH_FILE_LIST=$(1) SYNTH_TOP=$(2) SYNTH_PARAMS="$(3)" \
 	SYNTH_DEFINES="$(4)" SYNTH_SDC=$(5) SYNTH_LIBS="$(6)" SYNTH_LEFS="$(7)" \
-	SYNTH_OUT=$(8) SYNTH_DONT_USE="$(SYNTH_DONT_USE)" \
+	SYNTH_OUT=$(8) SYNTH_KEEP="$(9)" SYNTH_DONT_USE="$(SYNTH_DONT_USE)" \
 	SYNTH_TIE_HIGH="$(SYNTH_TIE_HIGH)" SYNTH_TIE_LOW="$(SYNTH_TIE_LOW)" \
 	SYNTH_THREADS=$(JOBS) $(SYNTH_BIN) $(SYNTH_SCRIPT)
 
-# $(call synth_ref,file list,top,parameters,defines,libraries,output file)
+# $(call synth_ref,file list,top,parameters,defines,libraries,output file,black boxes)
 synth_ref = TMPDIR=/tmp $(SYNTH_BIN) ref --top $(2) -F $(1) \
 	$(foreach p,$(3),-G$(p)) $(foreach d,$(4),-D$(d)) \
-	$(foreach l,$(5),--lib $(l)) -o $(6)
+	$(foreach l,$(5),--lib $(l)) $(foreach b,$(7),--blackbox $(b)) -o $(6)
 
 # LAYOUT
 PNR_EXE = $(shell command -v $(PNR_BIN))
+PNR_FLOW_VARS = OPENROAD_EXE=$(PNR_EXE)
 
 # EQUIVALENCE
-# $(call equiv_run,folder,top,libraries,reset): proves in/net.v against in/ref.v,
-# guided by the synthesis stages in in/stages. The checker refuses inputs in
-# its own working folder, so they sit one level below it.
-equiv_run = cd $(1) && { \
-	echo "input_paths:"; \
-	echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
-	echo "  - ['in/net.v', 'in/ref.v.boxes']"; \
-	echo "verilog_design1_top: '$(2)'"; \
+# The checker refuses inputs in its own working folder, so they sit one
+# level below it, and it reads the RAM macros' pins from the reference's
+# list of boxes. Only exit 0 is a pass.
+equiv_head = echo "verilog_design1_top: '$(2)'"; \
 	echo "verilog_design2_top: '$(2)'"; \
 	echo "liberty_files: [$(subst $(space),$(comma) ,$(strip $(3)))]"; \
 	echo "mode: replace"; \
-	echo "golden_x: free"; \
-	echo "coarse_cells: true"; \
 	echo "clock: ['clk']"; \
 	echo "reset: {$(4): 0}"; \
 	echo "reset_cycles: 4"; \
 	echo "controls: plain"; \
-	echo "hints: ['in/stages']"; \
 	echo "report_json: report.json"; \
 	echo "log_file: equiv.log"; \
-	echo "threads: $(JOBS)"; \
+	echo "threads: 2"
+
+# $(call equiv_run,folder,top,libraries,reset): proves in/net.v against the
+# RTL reference in/ref.v. The synthesis stages describe the whole flat design
+# and name ports that a unit lacks, so they cannot guide a unit's proof and
+# none is given.
+equiv_run = cd $(1) && { \
+	echo "input_paths:"; \
+	echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
+	echo "  - ['in/net.v', 'in/ref.v.boxes']"; \
+	$(equiv_head); \
+	echo "golden_x: free"; \
+	echo "coarse_cells: true"; \
+	echo "budget_wall_s: 900"; \
+	} > job.yaml && $(EQUIV_BIN) --config job.yaml
+
+# $(call equiv_gates_run,folder,top,libraries,reset): proves the routed
+# netlist in/net.v against the synthesized netlist in/golden.v.
+equiv_gates_run = cd $(1) && { \
+	echo "input_paths:"; \
+	echo "  - ['in/golden.v', 'in/ref.v.boxes']"; \
+	echo "  - ['in/net.v', 'in/ref.v.boxes']"; \
+	$(equiv_head); \
 	echo "budget_wall_s: 1800"; \
 	} > job.yaml && $(EQUIV_BIN) --config job.yaml
 comma := ,
