@@ -69,6 +69,8 @@ module ajg_ram_sp (
         wire row_ce = ce && (row == ROW_INDEX);
         for (c = 0; c < COLS; c = c + 1) begin : g_col
 `ifdef AJG_SYNTH_MACROS
+          // Enables are active high, as in the platform's behavioural model,
+          // because the macro's LEF and Liberty state no polarity.
           fakeram7_2048x39 u_macro (
               .clk    (clk),
               .ce_in  (row_ce),

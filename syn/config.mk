@@ -9,9 +9,14 @@ export VERILOG_FILES        = $(SYNTH_NETLIST_FILES)
 export SDC_FILE             = $(DESIGN_DIR)/ajg.sdc
 
 # CORNERS
+# The slow simple-cell library is replaced by a copy from syn.mk that also
+# holds the unconditioned XOR2, XNOR2 and HA arcs of the fast library, so
+# that the fast corner times them. Each such arc takes the faster of its two
+# conditioned tables, which leaves setup at the slow corner as it was.
 export CORNER       = WC
 export CORNERS      = WC BC
-export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export WC_LIB_FILES = $(filter-out %/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz,$(WC_NLDM_LIB_FILES)) \
+                      $(WORK_HOME)/lib/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # MACROS

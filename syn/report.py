@@ -5,19 +5,21 @@ from collections import defaultdict
 from pathlib import Path
 
 PATHS_PER_UNIT = 3
-USAGE = "usage: report.py synth BUILD_DIR | report.py pnr REPORTS_DIR"
+NEAR_SLACK = 100.0
+USAGE = "usage: report.py synth BUILD_DIR [INSTANCE..] | report.py pnr REPORTS_DIR [INSTANCE..]"
+UNITS = []
 
 
 class ReportError(Exception):
     pass
 
 
+# Paths are counted to the unit that holds their end. Ports, the reset
+# synchronizer and wiring between units count as the top level.
 def unit_of(name):
     first = re.split(r"[./]", name, maxsplit=1)[0]
-    if first.startswith("u_"):
-        return first[2:]
-    if "/" not in name and "." not in name:
-        return "port"
+    if first in UNITS:
+        return first
     return "top"
 
 
@@ -32,7 +34,10 @@ def read_summary(path):
             continue
         key = words[0]
         try:
-            if key == "path" and len(words) == 6:
+            if key == "estimate_path" and len(words) == 4:
+                slack, start, end = words[1:]
+                paths.append(("estimate", "WC", float(slack), start, end))
+            elif key == "path" and len(words) == 6:
                 check, corner, slack, start, end = words[1:]
                 paths.append((check, corner, float(slack), start, end))
             elif key == "path" and len(words) == 4:
@@ -63,12 +68,12 @@ def print_paths(paths, check, corner):
     if not by_unit:
         raise ReportError(f"no {check} paths at {corner}")
     print(f"\nWorst {check} paths at {corner} by end unit")
-    print(f"  {'unit':<6} {'start unit':<10} {'slack':>8}  start -> end")
+    print(f"  {'unit':<8} {'start unit':<10} {'slack':>8}  start -> end")
     order = sorted(by_unit, key=lambda u: min(p[2] for p in by_unit[u]))
     for unit in order:
         for path in sorted(by_unit[unit], key=lambda p: p[2])[:PATHS_PER_UNIT]:
             _, _, slack, start, end = path
-            print(f"  {unit:<6} {unit_of(start):<10} {slack:8.1f}  {start} -> {end}")
+            print(f"  {unit:<8} {unit_of(start):<10} {slack:8.1f}  {start} -> {end}")
 
 
 def count_drc(path, log):
@@ -86,21 +91,63 @@ def count_drc(path, log):
     return max(listed, int(counts[-1]))
 
 
+def worst_by_unit(paths, kind):
+    worst = {}
+    for path in paths:
+        if path[0] == kind:
+            unit = unit_of(path[4])
+            if unit not in worst or path[2] < worst[unit][2]:
+                worst[unit] = path
+    return worst
+
+
 def report_synth(build):
     values, paths = read_summary(build / "summary.txt")
     require(values, ["cells", "registers", "area", "setup_slack", "estimate_slack"],
             build / "summary.txt")
+    ideal = worst_by_unit(paths, "setup")
+    estimate = worst_by_unit(paths, "estimate")
+    if not ideal:
+        raise ReportError(f"{build / 'summary.txt'}: no setup paths")
+
     print(f"Synthesis at the slow corner ({build})")
     print(f"  cells                {values['cells']:.0f}")
     print(f"  registers            {values['registers']:.0f}")
     print(f"  area                 {values['area']:.1f} um2")
     print(f"  setup slack, ideal   {values['setup_slack']:.1f} ps")
     print(f"  setup slack, layout  {values['estimate_slack']:.1f} ps (estimate)")
-    print_paths(paths, "setup", "WC")
-    # Synthesis stops sizing once its layout estimate meets the clock, so the
-    # ideal-clock figure can show a ripple adder that layout would size up.
-    # The layout estimate is the figure that is judged here.
-    return values["estimate_slack"] >= 0
+
+    # The estimate names only its latest paths, so a unit without one there
+    # is shown with a dash.
+    print("\nWorst setup path of each unit, ideal clock, and layout estimate where listed")
+    for unit in UNITS + ["top"]:
+        for label, worst in (("ideal", ideal), ("estimate", estimate)):
+            if unit in worst:
+                _, _, slack, start, end = worst[unit]
+                print(f"  {unit:<8} {label:<9} {slack:8.1f}  {start} -> {end}")
+            elif label == "ideal":
+                print(f"  {unit:<8} {label:<9} {'none':>8}  no timed endpoint")
+            else:
+                print(f"  {unit:<8} {label:<9} {'-':>8}")
+
+    near = sorted((p for p in paths if p[0] in ("setup", "estimate") and p[2] < NEAR_SLACK),
+                  key=lambda p: (unit_of(p[4]), p[0], p[2]))
+    with open(build / "near_paths.txt", "w") as listing:
+        listing.write(f"# setup paths under {NEAR_SLACK:.0f} ps of slack, by end unit\n")
+        listing.write("# unit figure slack start end\n")
+        for kind, _, slack, start, end in near:
+            figure = "ideal" if kind == "setup" else "estimate"
+            listing.write(f"{unit_of(end)} {figure} {slack:.1f} {start} {end}\n")
+    counts = defaultdict(int)
+    for path in near:
+        counts[unit_of(path[4])] += 1
+    print(f"\nPaths under {NEAR_SLACK:.0f} ps of slack: "
+          + (", ".join(f"{u} {counts[u]}" for u in sorted(counts)) or "none")
+          + f" (listed in {build / 'near_paths.txt'})")
+
+    # Both figures must meet the clock. The ideal one times every endpoint,
+    # and the estimate adds wires and the clock tree to its latest paths.
+    return values["setup_slack"] >= 0 and values["estimate_slack"] >= 0
 
 
 def report_pnr(reports):
@@ -133,9 +180,10 @@ def report_pnr(reports):
 
 
 def main():
-    if len(sys.argv) != 3 or sys.argv[1] not in ("synth", "pnr"):
+    if len(sys.argv) < 3 or sys.argv[1] not in ("synth", "pnr"):
         print(USAGE, file=sys.stderr)
         return 2
+    UNITS.extend(sys.argv[3:])
     try:
         if sys.argv[1] == "synth":
             passed = report_synth(Path(sys.argv[2]))

@@ -12,6 +12,12 @@ SYN_MACRO  := fakeram7_2048x39
 SYNTH_MAX_LINE := 2160
 PNR_MAX_LINE   := 512
 
+# Each unit keeps its module and ports through synthesis and is proved
+# alone. Units in SYN_SIZED_UNITS take the top's MAX_LINE.
+SYN_UNITS       := ajg_cfg ajg_tgen ajg_walk ajg_axr ajg_tbw ajg_tbuf ajg_trd ajg_cvt ajg_out ajg_mon
+SYN_SIZED_UNITS := ajg_cfg ajg_tbw ajg_tbuf ajg_trd
+SYN_INSTANCES   := $(patsubst ajg_%,u_%,$(SYN_UNITS))
+
 # Slow corner, regular Vt, as the layout's WC corner
 SYN_WC_LIBS := \
 	$(ASAP7_LIBS)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
@@ -32,45 +38,105 @@ SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 SYNTH_TIE_HIGH := TIEHIx1_ASAP7_75t_R H
 SYNTH_TIE_LOW  := TIELOx1_ASAP7_75t_R L
 
-.PHONY: synth pnr pnr-equiv
+.PHONY: synth pnr pnr-equiv gls
 
 # FULL SIZE SYNTHESIS
 synth:
 	@rm -rf $(SYN_BUILD)/full && mkdir -p $(SYN_BUILD)/full
-	$(call synth_run,$(ROOT)/$(RTL_F),$(SYN_TOP),MAX_LINE=$(SYNTH_MAX_LINE),$(SYN_DEFINES),$(SYN_SDC),$(SYN_WC_LIBS),$(SYN_LEFS),$(SYN_BUILD)/full) \
-	  2>&1 | tee $(SYN_BUILD)/full/synth.log; test $${PIPESTATUS[0]} -eq 0
-	$(SYN_DIR)/report.py synth $(SYN_BUILD)/full
+	$(call synth_run,$(abspath $(RTL_F)),$(SYN_TOP),MAX_LINE=$(SYNTH_MAX_LINE),$(SYN_DEFINES),$(SYN_SDC),$(SYN_WC_LIBS),$(SYN_LEFS),$(SYN_BUILD)/full,$(SYN_UNITS)) \
+	  > $(SYN_BUILD)/full/synth.log 2>&1 || { tail -20 $(SYN_BUILD)/full/synth.log; exit 1; }
+	@grep -E '^(Warning|ERROR)' $(SYN_BUILD)/full/synth.log || true
+	$(SYN_DIR)/report.py synth $(SYN_BUILD)/full $(SYN_INSTANCES)
 
-# LAYOUT AND EQUIVALENCE
-# The flow takes the netlist of the reduced line length, and the routed
-# netlist is then proved against the RTL at the same size.
+# LAYOUT
+# The RTL is copied first, so that synthesis and the proofs read the same
+# sources while the tree moves on.
 SYN_PNR     := $(SYN_BUILD)/pnr
+SYN_RTL     := $(SYN_PNR)/rtl
 SYN_RESULTS := $(SYN_PNR)/results/asap7/ajg/base
 SYN_REPORTS := $(SYN_PNR)/reports/asap7/ajg/base
 SYN_EQUIV   := $(SYN_PNR)/equiv
 
+# Slow library copy with the fast corner's unconditioned arcs (config.mk)
+SYN_ARC_LIB := $(SYN_PNR)/lib/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib
+
 pnr:
-	@rm -rf $(SYN_PNR) && mkdir -p $(SYN_PNR)/synth
-	$(call synth_run,$(ROOT)/$(RTL_F),$(SYN_TOP),MAX_LINE=$(PNR_MAX_LINE),$(SYN_DEFINES),$(SYN_SDC),$(SYN_WC_LIBS),$(SYN_LEFS),$(SYN_PNR)/synth) \
+	@rm -rf $(SYN_PNR) && mkdir -p $(SYN_PNR)/synth $(SYN_PNR)/lib
+	cp -r $(dir $(abspath $(RTL_F))) $(SYN_RTL)
+	$(SYN_DIR)/lib_arcs.py $(ASAP7_LIBS)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
+	  $(ASAP7_LIBS)/asap7sc7p5t_SIMPLE_RVT_FF_nldm_211120.lib.gz $(SYN_ARC_LIB)
+	$(call synth_run,$(SYN_RTL)/$(notdir $(RTL_F)),$(SYN_TOP),MAX_LINE=$(PNR_MAX_LINE),$(SYN_DEFINES),$(SYN_SDC),$(SYN_WC_LIBS),$(SYN_LEFS),$(SYN_PNR)/synth,$(SYN_UNITS)) \
 	  > $(SYN_PNR)/synth/synth.log 2>&1 || { tail -20 $(SYN_PNR)/synth/synth.log; exit 1; }
-	$(SYN_DIR)/report.py synth $(SYN_PNR)/synth || true
+	$(SYN_DIR)/report.py synth $(SYN_PNR)/synth $(SYN_INSTANCES) || true
 	env MAKEFLAGS= make -C $(SYN_PNR) -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(SYN_DIR)/config.mk WORK_HOME=$(SYN_PNR) \
-	  OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(JOBS) finish \
+	  $(PNR_FLOW_VARS) NUM_CORES=$(JOBS) finish \
 	  > $(SYN_PNR)/flow.log 2>&1 || { tail -40 $(SYN_PNR)/flow.log; exit 1; }
 	@status=0; \
-	$(SYN_DIR)/report.py pnr $(SYN_REPORTS) || status=1; \
+	$(SYN_DIR)/report.py pnr $(SYN_REPORTS) $(SYN_INSTANCES) || status=1; \
 	$(MAKE) --no-print-directory pnr-equiv || status=1; \
 	exit $$status
 
-# The proof can be run again alone on the last layout.
+# EQUIVALENCE
+# Each unit module of the synthesized netlist is proved against its own RTL,
+# and the top module against the RTL top with the units as black boxes. The
+# routed netlist, which the layout flattens, is then proved against the whole
+# synthesized netlist. The checker refuses inputs in its own working folder,
+# so each job keeps them one level below.
+SYN_ROUTED     := $(SYN_RESULTS)/6_final.v
+SYN_EQUIV_JOBS := $(addprefix synth/,$(SYN_UNITS) $(SYN_TOP)) routed/$(SYN_TOP)
+
 pnr-equiv:
-	@rm -rf $(SYN_EQUIV) && mkdir -p $(SYN_EQUIV)/in
-	cp $(SYN_RESULTS)/6_final.v $(SYN_EQUIV)/in/net.v
-	cp -r $(SYN_PNR)/synth/stages $(SYN_EQUIV)/in/stages
-	$(call synth_ref,$(ROOT)/$(RTL_F),$(SYN_TOP),MAX_LINE=$(PNR_MAX_LINE),$(SYN_DEFINES),$(SYN_WC_LIBS),$(SYN_EQUIV)/in/ref.v) \
-	  > $(SYN_EQUIV)/ref.log 2>&1 || { cat $(SYN_EQUIV)/ref.log; exit 1; }
-	@( $(call equiv_run,$(SYN_EQUIV),$(SYN_TOP),$(SYN_WC_LIBS),rst_n) ) > $(SYN_EQUIV)/run.log 2>&1; \
-	status=$$?; tail -3 $(SYN_EQUIV)/run.log; \
+	@rm -rf $(SYN_EQUIV) && mkdir -p $(SYN_EQUIV)
+	@$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix $(SYN_EQUIV)/,$(addsuffix /status,$(SYN_EQUIV_JOBS))) || true
+	@status=0; \
+	printf '%-8s %-10s %6s %6s\n' netlist module exit time; \
+	for job in $(SYN_EQUIV_JOBS); do \
+	  read code seconds < $(SYN_EQUIV)/$$job/status 2>/dev/null || { code=none; seconds=-; }; \
+	  printf '%-8s %-10s %6s %5ss\n' $$(dirname $$job) $$(basename $$job) $$code $$seconds; \
+	  [ "$$code" = 0 ] || status=1; \
+	done; \
 	if [ $$status -eq 0 ]; then echo "equivalence: PASS"; \
-	else echo "equivalence: FAIL (exit $$status)"; exit 1; fi
+	else echo "equivalence: FAIL (logs in $(SYN_EQUIV))"; fi; \
+	exit $$status
+
+# One unit, or the top with the units as boxes, against its RTL
+$(SYN_EQUIV)/synth/%/status:
+	@mkdir -p $(@D)/in
+	@$(SYN_DIR)/split_modules.py $(SYN_PNR)/synth/$(SYN_TOP).v $* $(@D)/in/net.v
+	@$(call synth_ref,$(SYN_RTL)/$(notdir $(RTL_F)),$*,$(if $(filter $*,$(SYN_TOP) $(SYN_SIZED_UNITS)),MAX_LINE=$(PNR_MAX_LINE)),$(SYN_DEFINES),$(SYN_WC_LIBS),$(@D)/in/ref.v,$(if $(filter $*,$(SYN_TOP)),$(SYN_UNITS))) \
+	  > $(@D)/ref.log 2>&1
+	@start=$$(date +%s); \
+	( $(call equiv_run,$(@D),$*,$(SYN_WC_LIBS),rst_n) ) > $(@D)/run.log 2>&1; \
+	echo $$? $$(( $$(date +%s) - start )) > $@
+
+# The routed netlist against the synthesized one. The reference run only
+# supplies the pins of the RAM macros.
+$(SYN_EQUIV)/routed/$(SYN_TOP)/status:
+	@mkdir -p $(@D)/in
+	@cp $(SYN_PNR)/synth/$(SYN_TOP).v $(@D)/in/golden.v
+	@cp $(SYN_ROUTED) $(@D)/in/net.v
+	@$(call synth_ref,$(SYN_RTL)/$(notdir $(RTL_F)),$(SYN_TOP),MAX_LINE=$(PNR_MAX_LINE),$(SYN_DEFINES),$(SYN_WC_LIBS),$(@D)/in/ref.v) \
+	  > $(@D)/ref.log 2>&1
+	@start=$$(date +%s); \
+	( $(call equiv_gates_run,$(@D),$(SYN_TOP),$(SYN_WC_LIBS),rst_n) ) > $(@D)/run.log 2>&1; \
+	echo $$? $$(( $$(date +%s) - start )) > $@
+
+# NETLIST SIMULATION
+# The 512-pixel netlist runs one top-level test from unknown register
+# values, without the checkers that bind into RTL instances, and with a
+# check that the control outputs are known from the first reset on.
+SYN_GLS       := $(SYN_BUILD)/gls
+GLS_TEST      ?= rot90_small_linear
+GLS_SEED      ?= 1
+GLS_CELLS     := $(wildcard $(ASAP7_DIR)/verilog/stdcell/asap7sc7p5t_*_RVT_*.v) \
+	$(ASAP7_DIR)/verilog/stdcell/empty.v
+GLS_MODELS    := dv/models/$(SYN_MACRO).v dv/models/ajg_known_outputs.sv
+GLS_DEFINES   := AJG_GATES
+
+gls: $(MODEL_SRCS)
+	@rm -rf $(SYN_GLS) && mkdir -p $(SYN_GLS)/synth
+	$(call synth_run,$(abspath $(RTL_F)),$(SYN_TOP),MAX_LINE=$(PNR_MAX_LINE),$(SYN_DEFINES),$(SYN_SDC),$(SYN_WC_LIBS),$(SYN_LEFS),$(SYN_GLS)/synth,$(SYN_UNITS)) \
+	  > $(SYN_GLS)/synth/synth.log 2>&1 || { tail -20 $(SYN_GLS)/synth/synth.log; exit 1; }
+	$(call gls_run,$(TB_F),$(SYN_GLS)/synth/$(SYN_TOP).v $(GLS_CELLS) $(GLS_MODELS),$(MODEL_SRCS),tb,$(GLS_SEED),MAX_LINE=$(PNR_MAX_LINE),$(GLS_DEFINES),+TEST=$(GLS_TEST) +SEED=$(GLS_SEED)) \
+	  2>&1 | tee $(SYN_GLS)/sim.log; test $${PIPESTATUS[0]} -eq 0

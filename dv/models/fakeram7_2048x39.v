@@ -22,7 +22,8 @@ module fakeram7_2048x39 (
   reg [WIDTH-1:0] mem[0:DEPTH-1];
   reg [WIDTH-1:0] rd_out_q;
 
-  // Output holds on write and idle cycles
+  // Enables are active high, as in the platform's own model. The output
+  // holds on write and idle cycles.
   always @(posedge clk) begin
     if (ce_in) begin
       if (we_in) begin

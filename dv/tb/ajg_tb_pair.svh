@@ -42,9 +42,13 @@ logic         irq_b;
 // partner stays in reset and dut sees no pulse.
 always @* frame_lock_in = pair_on & frame_lock_out_b;
 
+`ifdef AJG_GATES
+ajg_top dut_b (
+`else
 ajg_top #(
     .MAX_LINE(MAX_LINE)
 ) dut_b (
+`endif
     .clk            (clk),
     .rst_n          (rst_b_n),
     .apb_psel       (apb_psel_b),

@@ -49,9 +49,14 @@ module tb #(
   logic         frame_lock_out;
   logic         irq;
 
+  // A synthesized netlist is built for one size and takes no parameter.
+`ifdef AJG_GATES
+  ajg_top dut (
+`else
   ajg_top #(
       .MAX_LINE(MAX_LINE)
   ) dut (
+`endif
       .clk            (clk),
       .rst_n          (rst_n),
       .apb_psel       (apb_psel),
