@@ -25,8 +25,9 @@ and the gap is listed in the known issues.
      - every region's line stride is a multiple of 8 (1,088 words for a
        half-width region), and the mapping proof covers shared locations as
        well as port conflicts
-     - not yet written: the mapping proof and full-size NV12 and P010 ROT 90
-       tests come with the two-plane formats
+     - formal map ml72, ml512 and ml2160 (every row of both tables), tbw
+       prove_planar; eye_rot90_tile32_nv12, eye_rot90_tile32_p010 and the
+       LINEAR pair at full MAX_LINE
    * - LATCH_LINE equal to PREFETCH_LINE with a page flip: the walker reads
        the old active copy in the latch cycle and fetches band 0 from the
        old buffer while STATUS shows the new one

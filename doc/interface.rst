@@ -599,8 +599,9 @@ The deadline of band ``b`` is the slot cycle of its first window slot (the
 slot at ``u = 0`` of its first window line), which is ``L = 16`` cycles
 before that slot's DE. The band's data must be complete in the buffer by
 then. A band's data is complete 10 cycles after the R handshake of its last
-beat, when neither the R path nor the scatter behind it is backed up, and a
-band that completes in its deadline cycle is on time.
+beat (11 when that beat is RGB565 or NV12, whose beats take two scatter
+cycles), when neither the R path nor the scatter behind it is backed up, and
+a band that completes in its deadline cycle is on time.
 
 Conversion
 ----------

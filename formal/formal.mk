@@ -1,22 +1,31 @@
 FORMAL_DIR   := $(ROOT)/formal
 FORMAL_BUILD := $(BUILD)/formal
-FORMAL_RUNS  := tbuf:prove tbuf:cover map:ml16 map:ml24 map:ml32 map:ml2160 \
-	tbw:prove tbw:cover axr:prove axr:cover
+FORMAL_RUNS  := tbuf:prove tbuf:cover map:ml16 map:ml24 map:ml32 map:ml72 map:ml512 \
+	map:ml2160 tbw:prove tbw:cover tbw:prove_planar tbw:cover_planar axr:prove axr:cover
+FORMAL_RESULTS := $(foreach run,$(FORMAL_RUNS),$(FORMAL_BUILD)/$(subst :,_,$(run)).result)
 
 .PHONY: formal
 
 # FORMAL PROOFS
-# A run passes only when sby exits with 0 and its status file reads PASS.
-# FAIL, UNKNOWN, TIMEOUT, ERROR or a missing status fails the target.
+# The runs go in parallel. A run passes only when sby exits with 0 and its
+# status file reads PASS. FAIL, UNKNOWN, TIMEOUT, ERROR or a missing status
+# fails the target.
 formal:
-	@mkdir -p $(FORMAL_BUILD)
-	@failed=0; for run in $(FORMAL_RUNS); do \
-	  file=$${run%%:*}; task=$${run##*:}; dir=$(FORMAL_BUILD)/$${file}_$$task; \
-	  start=$$(date +%s); \
-	  (cd $(FORMAL_DIR) && TMPDIR=/tmp sby -f -d $$dir $$file.sby $$task) > $$dir.log 2>&1; \
-	  code=$$?; status=$$(cut -d' ' -f1 $$dir/status 2>/dev/null); \
-	  if [ $$code -eq 0 ] && [ "$$status" = PASS ]; then result=PASS; \
-	  else result="FAIL (exit $$code, status $${status:-none})"; failed=1; fi; \
-	  echo "formal: $$file $$task $$result in $$(( $$(date +%s) - start )) s"; \
-	  if [ "$$result" != PASS ]; then grep -E 'failed assertion|ERROR|unreached' $$dir.log | head -5; fi; \
+	@mkdir -p $(FORMAL_BUILD) && rm -f $(FORMAL_RESULTS)
+	@$(MAKE) --no-print-directory -k -j $(JOBS) $(FORMAL_RESULTS) || true
+	@failed=0; for run in $(FORMAL_RESULTS); do \
+	  if [ -f $$run ]; then cat $$run; else echo "formal: $$run missing"; failed=1; fi; \
+	  grep -q ' PASS in ' $$run 2>/dev/null || failed=1; \
 	done; exit $$failed
+
+# File and task come from the result name, as file_task.
+$(FORMAL_BUILD)/%.result:
+	@file=$$(echo $* | cut -d_ -f1); task=$$(echo $* | cut -d_ -f2-); dir=$(FORMAL_BUILD)/$*; \
+	start=$$(date +%s); \
+	(cd $(FORMAL_DIR) && TMPDIR=/tmp sby -f -d $$dir $$file.sby $$task) > $$dir.log 2>&1; \
+	code=$$?; status=$$(cut -d' ' -f1 $$dir/status 2>/dev/null); \
+	if [ $$code -eq 0 ] && [ "$$status" = PASS ]; then result=PASS; \
+	else result="FAIL (exit $$code, status $${status:-none})"; fi; \
+	{ echo "formal: $$file $$task $$result in $$(( $$(date +%s) - start )) s"; \
+	  if [ "$$result" != PASS ]; then grep -E 'failed assertion|ERROR|unreached' $$dir.log | head -5; fi; \
+	} > $@

@@ -1,7 +1,10 @@
 [tasks]
-prove
-cover
-bmc
+prove rgb
+cover rgb
+bmc rgb
+prove_planar two_plane
+cover_planar two_plane
+bmc_planar two_plane
 
 [options]
 prove: mode prove
@@ -10,18 +13,26 @@ cover: mode cover
 cover: depth 8
 bmc: mode bmc
 bmc: depth 8
-timeout 400
+prove_planar: mode prove
+prove_planar: depth 1
+cover_planar: mode cover
+cover_planar: depth 8
+bmc_planar: mode bmc
+bmc_planar: depth 8
+timeout 900
 
 [engines]
 smtbmc bitwuzla
 
 [script]
-read_slang -I . ajg_tbw.v ajg_tbw_formal.sv --top ajg_tbw_formal -G MAX_LINE=16
+rgb: read_slang -I . ajg_tbw.v ajg_tbw_formal.sv --top ajg_tbw_formal -G MAX_LINE=16
+two_plane: read_slang -I . ajg_tbw.v ajg_tbw_formal.sv --top ajg_tbw_formal -G MAX_LINE=72 -G PLANAR=1
 prep -top ajg_tbw_formal
 memory_map
 opt -fast
 
 [files]
 ../rtl/include/ajg_defs.vh
+../rtl/include/ajg_bank.vh
 ../rtl/ajg_tbw.v
 ajg_tbw_formal.sv

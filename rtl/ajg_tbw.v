@@ -33,16 +33,24 @@ module ajg_tbw (
 
   parameter MAX_LINE = 2160;
 
+  `include "ajg_bank.vh"
+
   localparam SB_AW = $clog2(2 * MAX_LINE);
 
   localparam LANES = AJG_SUBBANKS;  // words written per scatter cycle
+  localparam PLANES = 2;
   localparam POS_W = AJG_COORD_W + 1;  // element position, beat origin plus offset
   localparam REL_W = AJG_COORD_W + 2;  // signed position relative to the crop
+  localparam EIGHTS_W = POS_W - 3;  // chroma band coordinate / 8
   localparam U_W = $clog2(MAX_LINE);
   localparam WORD_ADDR_W = $clog2(AJG_BANK_LINES * MAX_LINE);
-  localparam HALF_W = 16;  // RGB565 element
-  localparam OFFSET_X_W = 7;
+  localparam HALF_W = 16;  // RGB565 and NV12 chroma element
+  localparam BYTE_W = 8;
+  localparam OFFSET_X_W = 8;
   localparam OFFSET_Y_W = 2;
+  localparam PS_LINES = 2 * AJG_BANK_LINES;  // luma and chroma lines on the pair stride
+  localparam [3:0] CHROMA_LINE_TOP = 4'd0;  // chroma row 8g - 1
+  localparam [3:0] CHROMA_LINE_BOTTOM = 4'd9;  // chroma element 8g + 8
 
   input clk;
   input rst_n;
@@ -76,53 +84,120 @@ module ajg_tbw (
   output tbw_beat_bank;
 
   // DERIVED CONFIGURATION
-  reg tbw_cfg_two_cycle_q;  // RGB565, 16 elements a beat
+  // Entry 0 of the per-plane arrays serves RGB and luma, entry 1 chroma.
+  reg tbw_cfg_two_cycle_q;  // RGB565 and NV12, 16 bytes a scatter cycle
   reg tbw_cfg_rgb_q;
+  reg tbw_cfg_planar_q;  // NV12 and P010
   reg tbw_cfg_down_q;  // u falls as the source position rises
-  reg [2:0] tbw_cfg_skew_q;
-  reg [AJG_COORD_W-1:0] tbw_cfg_u_first_q;
+  reg [2:0] tbw_cfg_skew_q;  // RGB and chroma
+  reg [2:0] tbw_cfg_luma_skew_q;
   reg [POS_W-1:0] tbw_cfg_u_last_q;
+  reg [AJG_COORD_W-1:0] tbw_cfg_u_first_q[0:PLANES-1];
+  reg [AJG_COORD_W-1:0] tbw_cfg_origin_x_q[0:PLANES-1];
+  reg [AJG_COORD_W-1:0] tbw_cfg_origin_y_q[0:PLANES-1];
+  reg [POS_W-1:0] tbw_cfg_extent_x_q[0:PLANES-1];
+  reg [POS_W-1:0] tbw_cfg_extent_y_q[0:PLANES-1];
 
+  wire tbw_rgb = (cfg_fmt == AJG_FMT_RGB565) || (cfg_fmt == AJG_FMT_ARGB8888) ||
+      (cfg_fmt == AJG_FMT_ARGB2101010);
+  wire tbw_planar = (cfg_fmt == AJG_FMT_NV12) || (cfg_fmt == AJG_FMT_P010);
+  wire [AJG_COORD_W-1:0] tbw_half_x = {1'b0, cfg_src_x[AJG_COORD_W-1:1]};
+  wire [AJG_COORD_W-1:0] tbw_half_y = {1'b0, cfg_src_y[AJG_COORD_W-1:1]};
   wire [AJG_COORD_W-1:0] tbw_u_first = cfg_transposed ? cfg_src_y : cfg_src_x;
   wire [AJG_COORD_W-1:0] tbw_u_extent = cfg_transposed ? cfg_src_h : cfg_src_w;
 
+  // A crop with an odd origin covers one more chroma element, and one more
+  // luma pair, than half its size.
+  wire [POS_W-1:0] tbw_pairs_x = {1'b0, cfg_src_w} + {{AJG_COORD_W{1'b0}}, cfg_src_x[0]};
+  wire [POS_W-1:0] tbw_pairs_y = {1'b0, cfg_src_h} + {{AJG_COORD_W{1'b0}}, cfg_src_y[0]};
+  wire [POS_W-1:0] tbw_chroma_w = (tbw_pairs_x + 1'b1) >> 1;
+  wire [POS_W-1:0] tbw_chroma_h = (tbw_pairs_y + 1'b1) >> 1;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tbw_cfg_two_cycle_q <= 1'b0;
-      tbw_cfg_rgb_q       <= 1'b0;
-      tbw_cfg_down_q      <= 1'b0;
-      tbw_cfg_skew_q      <= 3'd0;
-      tbw_cfg_u_first_q   <= {AJG_COORD_W{1'b0}};
-      tbw_cfg_u_last_q    <= {POS_W{1'b0}};
+      tbw_cfg_two_cycle_q   <= 1'b0;
+      tbw_cfg_rgb_q         <= 1'b0;
+      tbw_cfg_planar_q      <= 1'b0;
+      tbw_cfg_down_q        <= 1'b0;
+      tbw_cfg_skew_q        <= 3'd0;
+      tbw_cfg_luma_skew_q   <= 3'd0;
+      tbw_cfg_u_last_q      <= {POS_W{1'b0}};
+      tbw_cfg_u_first_q[0]  <= {AJG_COORD_W{1'b0}};
+      tbw_cfg_u_first_q[1]  <= {AJG_COORD_W{1'b0}};
+      tbw_cfg_origin_x_q[0] <= {AJG_COORD_W{1'b0}};
+      tbw_cfg_origin_x_q[1] <= {AJG_COORD_W{1'b0}};
+      tbw_cfg_origin_y_q[0] <= {AJG_COORD_W{1'b0}};
+      tbw_cfg_origin_y_q[1] <= {AJG_COORD_W{1'b0}};
+      tbw_cfg_extent_x_q[0] <= {POS_W{1'b0}};
+      tbw_cfg_extent_x_q[1] <= {POS_W{1'b0}};
+      tbw_cfg_extent_y_q[0] <= {POS_W{1'b0}};
+      tbw_cfg_extent_y_q[1] <= {POS_W{1'b0}};
     end else begin
-      tbw_cfg_two_cycle_q <= (cfg_fmt == AJG_FMT_RGB565);
-      tbw_cfg_rgb_q <= (cfg_fmt == AJG_FMT_RGB565) || (cfg_fmt == AJG_FMT_ARGB8888) ||
-          (cfg_fmt == AJG_FMT_ARGB2101010);
-      case (cfg_rot)
-        AJG_ROT_0: tbw_cfg_down_q <= cfg_mirror;
-        AJG_ROT_90: tbw_cfg_down_q <= 1'b1;
-        AJG_ROT_180: tbw_cfg_down_q <= !cfg_mirror;
-        default: tbw_cfg_down_q <= 1'b0;
-      endcase
+      tbw_cfg_two_cycle_q <= (cfg_fmt == AJG_FMT_RGB565) || (cfg_fmt == AJG_FMT_NV12);
+      tbw_cfg_rgb_q <= tbw_rgb;
+      tbw_cfg_planar_q <= tbw_planar;
+
+      // Two-plane positions always rise with the source position.
+      if (tbw_planar) begin
+        tbw_cfg_down_q <= 1'b0;
+      end else begin
+        case (cfg_rot)
+          AJG_ROT_0: tbw_cfg_down_q <= cfg_mirror;
+          AJG_ROT_90: tbw_cfg_down_q <= 1'b1;
+          AJG_ROT_180: tbw_cfg_down_q <= !cfg_mirror;
+          default: tbw_cfg_down_q <= 1'b0;
+        endcase
+      end
+
       case ({
         cfg_layout, cfg_transposed
       })
-        {AJG_LAYOUT_LINEAR, 1'b1} : tbw_cfg_skew_q <= 3'd1;
-        {AJG_LAYOUT_TILE32, 1'b1} : tbw_cfg_skew_q <= 3'd2;
-        {AJG_LAYOUT_TILE32, 1'b0} : tbw_cfg_skew_q <= 3'd4;
-        default: tbw_cfg_skew_q <= 3'd0;
+        {
+          AJG_LAYOUT_LINEAR, 1'b1
+        } : begin
+          tbw_cfg_skew_q      <= 3'd1;
+          tbw_cfg_luma_skew_q <= 3'd1;
+        end
+        {
+          AJG_LAYOUT_TILE32, 1'b1
+        } : begin
+          tbw_cfg_skew_q      <= 3'd2;
+          tbw_cfg_luma_skew_q <= 3'd4;
+        end
+        {
+          AJG_LAYOUT_TILE32, 1'b0
+        } : begin
+          tbw_cfg_skew_q      <= 3'd4;
+          tbw_cfg_luma_skew_q <= 3'd2;
+        end
+        default: begin
+          tbw_cfg_skew_q      <= 3'd0;
+          tbw_cfg_luma_skew_q <= 3'd0;
+        end
       endcase
-      tbw_cfg_u_first_q <= tbw_u_first;
-      tbw_cfg_u_last_q  <= {1'b0, tbw_u_first} + {1'b0, tbw_u_extent} - 1'b1;
+
+      tbw_cfg_u_last_q <= {1'b0, tbw_u_first} + {1'b0, tbw_u_extent} - 1'b1;
+      tbw_cfg_u_first_q[0] <= (tbw_planar && !cfg_transposed) ? tbw_half_x : tbw_u_first;
+      tbw_cfg_u_first_q[1] <= cfg_transposed ? tbw_half_y : tbw_half_x;
+
+      tbw_cfg_origin_x_q[0] <= {cfg_src_x[AJG_COORD_W-1:1], cfg_src_x[0] && !tbw_planar};
+      tbw_cfg_origin_y_q[0] <= cfg_src_y;
+      tbw_cfg_extent_x_q[0] <= tbw_planar ? tbw_pairs_x : {1'b0, cfg_src_w};
+      tbw_cfg_extent_y_q[0] <= {1'b0, cfg_src_h};
+      tbw_cfg_origin_x_q[1] <= tbw_half_x;
+      tbw_cfg_origin_y_q[1] <= tbw_half_y;
+      tbw_cfg_extent_x_q[1] <= tbw_chroma_w;
+      tbw_cfg_extent_y_q[1] <= tbw_chroma_h;
     end
   end
 
   // BEAT HANDSHAKE
   reg  tbw_run_q;
-  reg  tbw_half_q;  // second scatter cycle of an RGB565 beat
+  reg  tbw_half_q;  // second scatter cycle of a two-cycle beat
 
   wire tbw_take_s0 = axr_beat_valid && tbw_run_q;
   wire tbw_last_s0 = !tbw_cfg_two_cycle_q || tbw_half_q;
+  wire tbw_pair_s0 = tbw_cfg_planar_q && !axr_beat_plane;  // luma words hold two samples
 
   assign tbw_beat_ready = tbw_run_q && tbw_last_s0;
 
@@ -143,7 +218,11 @@ module ajg_tbw (
   reg tbw_last_s1;
   reg tbw_bank_s1;
   reg tbw_write_s1;
+  reg tbw_chroma_s1;
+  reg tbw_pair_s1;
   reg [AJG_GROUP_W-1:0] tbw_group_s1;
+  reg [EIGHTS_W-1:0] tbw_group_above_s1;  // chroma eights of the row above the band
+  reg [EIGHTS_W-1:0] tbw_group_below_s1;
   reg [POS_W-1:0] tbw_x_s1[0:LANES-1];
   reg [POS_W-1:0] tbw_y_s1[0:LANES-1];
   reg [AJG_WORD_W-1:0] tbw_data_s1[0:LANES-1];
@@ -158,12 +237,16 @@ module ajg_tbw (
       tbw_valid_s1 <= tbw_take_s0;
       tbw_last_s1  <= tbw_last_s0;
       tbw_bank_s1  <= axr_beat_bank;
-      tbw_write_s1 <= tbw_cfg_rgb_q && !axr_beat_plane;
+      tbw_write_s1 <= tbw_cfg_rgb_q ? !axr_beat_plane : tbw_cfg_planar_q;
     end
   end
 
   always @(posedge clk) begin
+    tbw_chroma_s1 <= axr_beat_plane;
+    tbw_pair_s1 <= tbw_pair_s0;
     tbw_group_s1 <= axr_beat_group;
+    tbw_group_above_s1 <= {{(EIGHTS_W - AJG_GROUP_W) {1'b0}}, axr_beat_group} - 1'b1;
+    tbw_group_below_s1 <= {{(EIGHTS_W - AJG_GROUP_W) {1'b0}}, axr_beat_group} + 1'b1;
   end
 
   genvar j;
@@ -172,34 +255,59 @@ module ajg_tbw (
       localparam [2:0] LANE = j;
       reg [OFFSET_X_W-1:0] offset_x;
       reg [OFFSET_Y_W-1:0] offset_y;
+      wire [HALF_W-1:0] half_word = axr_beat_data[(LANES*tbw_half_q+j)*HALF_W+:HALF_W];
 
       // Lane offsets are bit fields of the beat index, lane and half, so no
       // adder is needed before the position add.
       always @(*) begin
         case ({
-          cfg_layout, tbw_cfg_two_cycle_q
+          cfg_layout, tbw_pair_s0, tbw_cfg_two_cycle_q
         })
           {
-            AJG_LAYOUT_LINEAR, 1'b0
+            AJG_LAYOUT_LINEAR, 2'b00
           } : begin
-            offset_x = {1'b0, axr_beat_index, LANE};
+            offset_x = {2'd0, axr_beat_index, LANE};
             offset_y = 2'd0;
           end
           {
-            AJG_LAYOUT_LINEAR, 1'b1
+            AJG_LAYOUT_LINEAR, 2'b01
           } : begin
-            offset_x = {axr_beat_index, tbw_half_q, LANE};
+            offset_x = {1'd0, axr_beat_index, tbw_half_q, LANE};
             offset_y = 2'd0;
           end
           {
-            AJG_LAYOUT_TILE32, 1'b0
+            AJG_LAYOUT_LINEAR, 2'b10
           } : begin
-            offset_x = {3'd0, axr_beat_index[2:1], LANE[1:0]};
+            offset_x = {1'd0, axr_beat_index, LANE, 1'b0};
+            offset_y = 2'd0;
+          end
+          {
+            AJG_LAYOUT_LINEAR, 2'b11
+          } : begin
+            offset_x = {axr_beat_index, tbw_half_q, LANE, 1'b0};
+            offset_y = 2'd0;
+          end
+          {
+            AJG_LAYOUT_TILE32, 2'b00
+          } : begin
+            offset_x = {4'd0, axr_beat_index[2:1], LANE[1:0]};
             offset_y = {axr_beat_index[0], LANE[2]};
           end
-          default: begin
-            offset_x = {2'd0, axr_beat_index, LANE[1:0]};
+          {
+            AJG_LAYOUT_TILE32, 2'b01
+          } : begin
+            offset_x = {3'd0, axr_beat_index, LANE[1:0]};
             offset_y = {tbw_half_q, LANE[2]};
+          end
+          {
+            AJG_LAYOUT_TILE32, 2'b10
+          } : begin
+            offset_x = {3'd0, axr_beat_index, LANE[0], 1'b0};
+            offset_y = LANE[2:1];
+          end
+          default: begin
+            offset_x = {2'd0, axr_beat_index, tbw_half_q, LANE[0], 1'b0};
+            offset_y = LANE[2:1];
           end
         endcase
       end
@@ -207,39 +315,56 @@ module ajg_tbw (
       always @(posedge clk) begin
         tbw_x_s1[j] <= {1'b0, axr_beat_x} + {{(POS_W - OFFSET_X_W) {1'b0}}, offset_x};
         tbw_y_s1[j] <= {1'b0, axr_beat_y} + {{(POS_W - OFFSET_Y_W) {1'b0}}, offset_y};
-        if (tbw_cfg_two_cycle_q) begin
+        if (!tbw_cfg_two_cycle_q) begin
+          tbw_data_s1[j] <= axr_beat_data[j*AJG_WORD_W+:AJG_WORD_W];
+        end else if (tbw_pair_s0) begin
           tbw_data_s1[j] <= {
-            {(AJG_WORD_W - HALF_W) {1'b0}}, axr_beat_data[(LANES*tbw_half_q+j)*HALF_W+:HALF_W]
+            {BYTE_W{1'b0}}, half_word[HALF_W-1:BYTE_W], {BYTE_W{1'b0}}, half_word[BYTE_W-1:0]
           };
         end else begin
-          tbw_data_s1[j] <= axr_beat_data[j*AJG_WORD_W+:AJG_WORD_W];
+          tbw_data_s1[j] <= {{(AJG_WORD_W - HALF_W) {1'b0}}, half_word};
         end
       end
     end
   endgenerate
 
-  // STAGE 2: CROP OFFSETS, LINE AND U
+  // STAGE 2: CROP OFFSETS, LINE AND POSITION
   reg tbw_valid_s2;
   reg tbw_last_s2;
   reg tbw_bank_s2;
   reg tbw_write_s2;
+  reg [2:0] tbw_skew_s2;
+  reg [POS_W-1:0] tbw_extent_x_s2;
+  reg [POS_W-1:0] tbw_extent_y_s2;
   reg [REL_W-1:0] tbw_rel_x_s2[0:LANES-1];
   reg [REL_W-1:0] tbw_rel_y_s2[0:LANES-1];
   reg [REL_W-1:0] tbw_u_s2[0:LANES-1];
-  reg [2:0] tbw_line_s2[0:LANES-1];  // band line mod 8, for the skew
+  reg [2:0] tbw_line_s2[0:LANES-1];  // region line mod 8, for the skew
   reg [LANES-1:0] tbw_group_hit_s2;
   reg [WORD_ADDR_W-1:0] tbw_line_base_s2[0:LANES-1];
   reg [AJG_WORD_W-1:0] tbw_data_s2[0:LANES-1];
 
-  // l * MAX_LINE as a constant table
+  // Line starts as constant tables: l * MAX_LINE for RGB and transposed luma,
+  // n * AJG_PAIR_STRIDE for the other luma lines (n = l) and the chroma lines
+  // (n = 16 + k).
   wire [WORD_ADDR_W-1:0] tbw_line_base[0:AJG_BANK_LINES-1];
+  wire [WORD_ADDR_W-1:0] tbw_pair_base[0:PS_LINES-1];
   genvar n;
   generate
     for (n = 0; n < AJG_BANK_LINES; n = n + 1) begin : g_line_base
       localparam integer LINE_BASE = n * MAX_LINE;
       assign tbw_line_base[n] = LINE_BASE[WORD_ADDR_W-1:0];
     end
+    for (n = 0; n < PS_LINES; n = n + 1) begin : g_pair_base
+      localparam integer PAIR_BASE = n * AJG_PAIR_STRIDE;
+      assign tbw_pair_base[n] = PAIR_BASE[WORD_ADDR_W-1:0];
+    end
   endgenerate
+
+  wire tbw_on_pair_stride = tbw_cfg_planar_q && (tbw_chroma_s1 || !cfg_transposed);
+  wire [AJG_COORD_W-1:0] tbw_u_first_s1 = tbw_cfg_u_first_q[tbw_chroma_s1];
+  wire [AJG_COORD_W-1:0] tbw_origin_x_s1 = tbw_cfg_origin_x_q[tbw_chroma_s1];
+  wire [AJG_COORD_W-1:0] tbw_origin_y_s1 = tbw_cfg_origin_y_q[tbw_chroma_s1];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -255,20 +380,51 @@ module ajg_tbw (
     end
   end
 
+  always @(posedge clk) begin
+    tbw_skew_s2 <= tbw_pair_s1 ? tbw_cfg_luma_skew_q : tbw_cfg_skew_q;
+    tbw_extent_x_s2 <= tbw_cfg_extent_x_q[tbw_chroma_s1];
+    tbw_extent_y_s2 <= tbw_cfg_extent_y_q[tbw_chroma_s1];
+  end
+
   generate
     for (j = 0; j < LANES; j = j + 1) begin : g_lane_s2
-      wire [POS_W-1:0] position = cfg_transposed ? tbw_y_s1[j] : tbw_x_s1[j];
       wire [POS_W-1:0] band_coord = cfg_transposed ? tbw_x_s1[j] : tbw_y_s1[j];
-      wire [REL_W-1:0] minuend = tbw_cfg_down_q ? {1'b0, tbw_cfg_u_last_q} : {1'b0, position};
-      wire [REL_W-1:0] subtrahend = tbw_cfg_down_q ? {1'b0, position} : {2'b00, tbw_cfg_u_first_q};
+      wire [POS_W-1:0] along = cfg_transposed ? tbw_y_s1[j] :
+          tbw_pair_s1 ? {1'b0, tbw_x_s1[j][POS_W-1:1]} : tbw_x_s1[j];
+      wire [REL_W-1:0] minuend = tbw_cfg_down_q ? {1'b0, tbw_cfg_u_last_q} : {1'b0, along};
+      wire [REL_W-1:0] subtrahend = tbw_cfg_down_q ? {1'b0, along} : {2'b00, tbw_u_first_s1};
+
+      // Chroma line k = c - 8g + 1 is kept from 0 to 9 (1 to 9 transposed),
+      // which the three neighbouring eights of the band decide.
+      wire [EIGHTS_W-1:0] eights = band_coord[POS_W-1:3];
+      wire [2:0] eighth = band_coord[2:0];
+      wire chroma_in = (eights == {{(EIGHTS_W - AJG_GROUP_W) {1'b0}}, tbw_group_s1});
+      wire chroma_above = (eights == tbw_group_above_s1) && (eighth == 3'd7) && !cfg_transposed;
+      wire chroma_below = (eights == tbw_group_below_s1) && (eighth == 3'd0);
+      wire group_hit = (band_coord[POS_W-1:4] == {1'b0, tbw_group_s1});
+
+      reg [3:0] line;
+      always @(*) begin
+        if (tbw_chroma_s1) begin
+          if (chroma_in) line = {1'b0, eighth} + 1'b1;
+          else if (chroma_above) line = CHROMA_LINE_TOP;
+          else line = CHROMA_LINE_BOTTOM;
+        end else if (tbw_pair_s1 && cfg_transposed) begin
+          line = {1'b0, band_coord[3:1]};
+        end else begin
+          line = band_coord[3:0];
+        end
+      end
 
       always @(posedge clk) begin
-        tbw_rel_x_s2[j] <= {1'b0, tbw_x_s1[j]} - {2'b00, cfg_src_x};
-        tbw_rel_y_s2[j] <= {1'b0, tbw_y_s1[j]} - {2'b00, cfg_src_y};
+        tbw_rel_x_s2[j] <= {1'b0, tbw_x_s1[j]} - {2'b00, tbw_origin_x_s1};
+        tbw_rel_y_s2[j] <= {1'b0, tbw_y_s1[j]} - {2'b00, tbw_origin_y_s1};
         tbw_u_s2[j] <= minuend - subtrahend;
-        tbw_line_s2[j] <= band_coord[2:0];
-        tbw_group_hit_s2[j] <= (band_coord[POS_W-1:4] == {1'b0, tbw_group_s1});
-        tbw_line_base_s2[j] <= tbw_line_base[band_coord[3:0]];
+        tbw_line_s2[j] <= line[2:0];
+        tbw_group_hit_s2[j] <= tbw_chroma_s1 ? (chroma_in || chroma_above || chroma_below) :
+            group_hit;
+        tbw_line_base_s2[j] <= tbw_on_pair_stride ? tbw_pair_base[{tbw_chroma_s1, line}] :
+            tbw_line_base[line];
         tbw_data_s2[j] <= tbw_data_s1[j];
       end
     end
@@ -298,12 +454,12 @@ module ajg_tbw (
     for (j = 0; j < LANES; j = j + 1) begin : g_lane_s3
       wire [REL_W-1:0] rel_x = tbw_rel_x_s2[j];
       wire [REL_W-1:0] rel_y = tbw_rel_y_s2[j];
-      wire in_x = !rel_x[REL_W-1] && (rel_x[REL_W-2:0] < {1'b0, cfg_src_w});
-      wire in_y = !rel_y[REL_W-1] && (rel_y[REL_W-2:0] < {1'b0, cfg_src_h});
+      wire in_x = !rel_x[REL_W-1] && (rel_x[REL_W-2:0] < tbw_extent_x_s2);
+      wire in_y = !rel_y[REL_W-1] && (rel_y[REL_W-2:0] < tbw_extent_y_s2);
       wire keep = tbw_valid_s2 && tbw_write_s2 && in_x && in_y && tbw_group_hit_s2[j];
       wire [2:0] line = tbw_line_s2[j];
-      wire [2:0] skew = ({3{tbw_cfg_skew_q[0]}} & line[2:0]) |
-          ({3{tbw_cfg_skew_q[1]}} & {line[1:0], 1'b0}) | ({3{tbw_cfg_skew_q[2]}} & {line[0], 2'b00});
+      wire [2:0] skew = ({3{tbw_skew_s2[0]}} & line[2:0]) |
+          ({3{tbw_skew_s2[1]}} & {line[1:0], 1'b0}) | ({3{tbw_skew_s2[2]}} & {line[0], 2'b00});
       wire [2:0] sub_bank = tbw_u_s2[j][2:0] + skew;
       /* verilator lint_off UNUSEDSIGNAL */
       // The low three bits select the sub-bank, not the word.

@@ -1,9 +1,11 @@
 #!/usr/bin/env bash
-# Usage: dv/mutants/draw.sh [count]. Prints new table rows on stdout.
+# Usage: dv/mutants/draw.sh [count [rtl/file.v ...]]. Prints new table rows on stdout.
 set -euo pipefail
 cd "$(dirname "$0")/../.."
 
 count=${1:-10}
+shift $(($# > 0))
+only=" $* "
 table=dv/mutants/mutants.tsv
 units=" cfg tgen walk axr tbw tbuf trd cvt out mon "
 
@@ -23,6 +25,7 @@ candidates() {
     unit=${unit%.v}
     unit=${unit%%_*}
     [[ $units == *" $unit "* ]] || continue
+    [[ $only == "  " || $only == *" rtl/$file "* ]] || continue
     awk -v file="rtl/$file" -v unit="$unit" '
       BEGIN {
         split(" == @ != @ && @ || @ < @ > @ >= @ + @ - @1'"'"'b0@1'"'"'b1@[1]", from, "@")
@@ -52,13 +55,18 @@ candidates() {
 
 # DRAW
 # One shuffle of every candidate line not yet in the table, then half of
-# the rows from control lines and at most a fifth of them from one unit.
+# the rows from control lines and, over the whole design, at most a fifth of
+# them from one unit.
 last=$(awk -F '\t' '$1 ~ /^m[0-9]+$/ {n = substr($1, 2) + 0; if (n > max) max = n} END {print max + 0}' "$table")
 candidates \
   | awk -F '\t' 'NR == FNR {if ($1 ~ /^m[0-9]/) seen[$3 FS $4] = 1; next} !(($2 FS $3) in seen)' "$table" - \
   | shuf --random-source=<(random_source) \
-  | awk -F '\t' -v count="$count" -v last="$last" '
-      BEGIN { quota["control"] = int(count / 2); quota["data"] = count - quota["control"]; cap = int((count + 4) / 5) }
+  | awk -F '\t' -v count="$count" -v last="$last" -v files="$only" '
+      BEGIN {
+        quota["control"] = int(count / 2)
+        quota["data"] = count - quota["control"]
+        cap = files ~ /rtl/ ? count : int((count + 4) / 5)
+      }
       quota[$4] > 0 && taken[$1] < cap {
         quota[$4]--
         taken[$1]++

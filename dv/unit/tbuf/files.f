@@ -4,6 +4,8 @@
 ../../../rtl/ajg_tbuf.v
 ../../../rtl/checkers/ajg_tbw_chk.sv
 ../../../rtl/checkers/ajg_tbw_bind.sv
+../../../rtl/checkers/ajg_tbw_formal_chk.sv
+../../../rtl/checkers/ajg_tbw_formal_bind.sv
 ../../../rtl/checkers/ajg_tbuf_chk.sv
 ../../../rtl/checkers/ajg_tbuf_bind.sv
 tb_tbuf.sv

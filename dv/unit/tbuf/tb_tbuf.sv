@@ -6,10 +6,16 @@ module tb;
   `include "ajg_defs.vh"
 
   parameter MAX_LINE = 512;
-  parameter ITERATIONS = 24;
+  parameter ITERATIONS = 64;
 
   localparam SB_AW = $clog2(2 * MAX_LINE);
+  localparam SB_WORDS = 2 * MAX_LINE;
   localparam TIMEOUT = 200000;
+  localparam KEY_SUB = 65536;  // location key: sub-bank * KEY_SUB + address
+
+  // Pair stride of the two-plane regions, MAX_LINE / 2 + 1 rounded up to 8
+  localparam PS = ((MAX_LINE / 2 + 1 + 7) / 8) * 8;
+  localparam CHROMA_BASE = 16 * PS;
 
   // DUT SIGNALS
   logic clk = 1'b0;
@@ -138,6 +144,7 @@ module tb;
     int x;
     int y;
     int beats;
+    bit plane;
     bit bank;
     bit last;
   } request_t;
@@ -150,46 +157,74 @@ module tb;
   request_t flight[$];  // accepted, beats still to return
   int flight_next[$];  // next beat index of each flight entry
 
-  int expect_word[2][int];  // (sub-bank, address) key to expected word
+  int unsigned expect_word[2][int];  // location key to expected word
   bit written[2][int];
+  int unsigned shadow[2][int];  // bank contents last read back, by location key
   int band_index[2] = '{-1, -1};  // -1 while the bank holds no band
   int group_of[2];
   int beats_sent[2];
   int beats_done[2];
   int done_seen[2];
   bit last_taken[2];
+  int last_beat_cycle[2];  // cycle in which the bank's latest beat was offered
+  int done_delay[5];  // fewest cycles from the offer of a band's last beat to band_done, by FMT
+  int words_checked;
 
   always @(posedge clk) cycle <= cycle + 1;
 
+  // FORMATS
+  function automatic bit planar();
+    return cfg_fmt == AJG_FMT_NV12 || cfg_fmt == AJG_FMT_P010;
+  endfunction
+
+  // Element size in bytes, from the memory format table
+  function automatic int element_bytes(bit plane);
+    case (cfg_fmt)
+      AJG_FMT_RGB565: return 2;
+      AJG_FMT_NV12: return plane ? 2 : 1;
+      AJG_FMT_P010: return plane ? 4 : 2;
+      default: return 4;
+    endcase
+  endfunction
+
   // SOURCE IMAGE
-  function automatic int unsigned pixel(int x, int y);
+  function automatic int unsigned hash(int x, int y, bit plane);
     int unsigned h;
-    h = (x * 32'h9E3779B1) ^ (y * 32'h85EBCA77) ^ seed_mix;
+    h = (x * 32'h9E3779B1) ^ (y * 32'h85EBCA77) ^ seed_mix ^ (plane ? 32'h5BD1E995 : 0);
     h = h ^ (h >> 15);
     h = h * 32'h2C1B3C6D;
     return h ^ (h >> 13);
   endfunction
 
-  function automatic int unsigned stored(int x, int y);
-    if (cfg_fmt == AJG_FMT_RGB565) return pixel(x, y) & 32'hFFFF;
-    return pixel(x, y);
+  // Element (x, y) of a plane as stored, in its low bytes
+  function automatic int unsigned stored(bit plane, int x, int y);
+    case (element_bytes(
+        plane
+    ))
+      1: return hash(x, y, plane) & 32'hFF;
+      2: return hash(x, y, plane) & 32'hFFFF;
+      default: return hash(x, y, plane);
+    endcase
   endfunction
 
-  function automatic int elements_per_beat();
-    return (cfg_fmt == AJG_FMT_RGB565) ? 16 : 8;
-  endfunction
-
-  // Element e of beat k of a request, as the memory formats define it
-  function automatic void element_position(request_t r, int k, int e, output int x, output int y);
+  // Byte b of beat k of a request: the element it belongs to and the byte
+  // within the element, from the LINEAR and TILE32 addressing rules. A
+  // TILE32 request stays in one micro-tile row of one tile.
+  function automatic void element_of_byte(request_t r, int k, int b, output int x, output int y,
+                                          output int byte_in);
+    int e = element_bytes(r.plane);
+    int offset = 32 * k + b;
     if (cfg_layout == AJG_LAYOUT_LINEAR) begin
-      x = r.x + k * elements_per_beat() + e;
+      x = r.x + offset / e;
       y = r.y;
-    end else if (cfg_fmt == AJG_FMT_RGB565) begin
-      x = r.x + 4 * k + (e % 4);
-      y = r.y + e / 4;
+      byte_in = offset % e;
     end else begin
-      x = r.x + 4 * (k / 2) + (e % 4);
-      y = r.y + 2 * (k % 2) + e / 4;
+      int micro = offset / (16 * e);
+      int in_micro = offset % (16 * e);
+      int element = in_micro / e;
+      x = r.x + 4 * micro + element % 4;
+      y = r.y + element / 4;
+      byte_in = in_micro % e;
     end
   endfunction
 
@@ -199,12 +234,30 @@ module tb;
     return (cfg_layout == AJG_LAYOUT_TILE32) ? 4 : 0;
   endfunction
 
+  function automatic int luma_skew();
+    if (cfg_transposed) return (cfg_layout == AJG_LAYOUT_TILE32) ? 4 : 1;
+    return (cfg_layout == AJG_LAYOUT_TILE32) ? 2 : 0;
+  endfunction
+
   function automatic int location(int l, int u);
     int sub_bank;
     int addr;
     sub_bank = (u + skew() * l) % 8;
     addr = (l * MAX_LINE + u) / 8;
-    return sub_bank * 65536 + addr;
+    return sub_bank * KEY_SUB + addr;
+  endfunction
+
+  // Two-plane region word: index base + line * stride + pos
+  function automatic int region_location(bit chroma, int line, int pos);
+    int base = chroma ? CHROMA_BASE : 0;
+    int stride = (!chroma && cfg_transposed) ? MAX_LINE : PS;
+    int a = chroma ? skew() : luma_skew();
+    int index = base + line * stride + pos;
+    if (pos < 0 || pos >= stride) begin
+      $error("region position %0d outside stride %0d", pos, stride);
+      errors++;
+    end
+    return ((pos + a * line) % 8) * KEY_SUB + index / 8;
   endfunction
 
   // Source pixel of window position (u, v), from the orientation table
@@ -275,61 +328,104 @@ module tb;
     return cfg_transposed ? cfg_src_w : cfg_src_h;
   endfunction
 
-  // Expected contents of a bank holding 16-group g
-  function automatic void plan_expect(bit bank, int g);
+  function automatic int max2(int a, int b);
+    return a > b ? a : b;
+  endfunction
+
+  function automatic int min2(int a, int b);
+    return a < b ? a : b;
+  endfunction
+
+  // Crop chroma range, SRC / 2 to (SRC + size - 1) / 2
+  function automatic void chroma_range(output int i_lo, output int i_hi, output int j_lo,
+                                       output int j_hi);
+    i_lo = cfg_src_x / 2;
+    i_hi = (cfg_src_x + cfg_src_w - 1) / 2;
+    j_lo = cfg_src_y / 2;
+    j_hi = (cfg_src_y + cfg_src_h - 1) / 2;
+  endfunction
+
+  // EXPECTED BANK CONTENTS
+  task automatic expect_at(bit bank, int key, int unsigned word);
+    if (expect_word[bank].exists(key)) begin
+      $error("mapping puts two band words on sub-bank %0d address %0d", key / KEY_SUB,
+             key % KEY_SUB);
+      errors++;
+    end
+    if (key % KEY_SUB >= SB_WORDS) begin
+      $error("mapping puts a word at address %0d, past the sub-bank", key % KEY_SUB);
+      errors++;
+    end
+    expect_word[bank][key] = word;
+  endtask
+
+  // Window pixels of the band, placed by the orientation table
+  task automatic expect_rgb(bit bank, int g);
     int x;
     int y;
     int band_coord;
-    expect_word[bank].delete();
-    written[bank].delete();
     for (int v = 0; v < out_h(); v++) begin
       for (int u = 0; u < out_w(); u++) begin
         source_of(u, v, x, y);
         band_coord = cfg_transposed ? x : y;
-        if (band_coord / 16 == g) begin
-          int key;
-          key = location(band_coord % 16, u);
-          if (expect_word[bank].exists(key)) begin
-            $error("mapping puts two band words on sub-bank %0d address %0d", key / 65536,
-                   key % 65536);
-            errors++;
-          end
-          expect_word[bank][key] = stored(x, y);
-        end
+        if (band_coord / 16 == g) expect_at(bank, location(band_coord % 16, u), stored(0, x, y));
       end
     end
-  endfunction
+  endtask
+
+  // Luma pairs and chroma elements of the band, placed by the region table
+  task automatic expect_planar(bit bank, int g);
+    int i_lo;
+    int i_hi;
+    int j_lo;
+    int j_hi;
+    chroma_range(i_lo, i_hi, j_lo, j_hi);
+
+    for (int y = cfg_src_y; y < cfg_src_y + cfg_src_h; y++) begin
+      for (int m = cfg_src_x / 2; m <= (cfg_src_x + cfg_src_w - 1) / 2; m++) begin
+        int x = 2 * m;
+        int band_coord = cfg_transposed ? x : y;
+        int unsigned word;
+        int line;
+        int pos;
+        if (band_coord / 16 != g) continue;
+        word = (stored(0, x + 1, y) << 16) | stored(0, x, y);
+        line = cfg_transposed ? (x % 16) / 2 : y % 16;
+        pos  = cfg_transposed ? y - cfg_src_y : m - cfg_src_x / 2;
+        expect_at(bank, region_location(1'b0, line, pos), word);
+      end
+    end
+
+    for (int j = j_lo; j <= j_hi; j++) begin
+      for (int i = i_lo; i <= i_hi; i++) begin
+        int k = (cfg_transposed ? i : j) - 8 * g + 1;
+        int pos = cfg_transposed ? j - j_lo : i - i_lo;
+        if (k < (cfg_transposed ? 1 : 0) || k > 9) continue;
+        expect_at(bank, region_location(1'b1, k, pos), stored(1, i, j));
+      end
+    end
+  endtask
+
+  task automatic plan_expect(bit bank, int g);
+    expect_word[bank].delete();
+    written[bank].delete();
+    if (planar()) expect_planar(bank, g);
+    else expect_rgb(bank, g);
+  endtask
 
   // REQUESTS OF A BAND
-  function automatic void plan_requests(bit bank, int g, ref request_t list[$]);
-    int band_lo;
-    int band_hi;
-    int x_lo;
-    int x_hi;
-    int y_lo;
-    int y_hi;
-    int per_beat;
+  // Blocks (LINEAR) or micro-tiles (TILE32) that cover an element rectangle
+  // of one plane, in requests of up to 8 beats.
+  function automatic void cover_blocks(bit bank, bit plane, int x_lo, int x_hi, int y_lo, int y_hi,
+                                       ref request_t list[$]);
+    int e = element_bytes(plane);
     request_t r;
-    if (cfg_transposed) begin
-      band_lo = (g * 16 > cfg_src_x) ? g * 16 : cfg_src_x;
-      band_hi = (g * 16 + 15 < cfg_src_x + cfg_src_w - 1) ? g * 16 + 15 : cfg_src_x + cfg_src_w - 1;
-      x_lo = band_lo;
-      x_hi = band_hi;
-      y_lo = cfg_src_y;
-      y_hi = cfg_src_y + cfg_src_h - 1;
-    end else begin
-      band_lo = (g * 16 > cfg_src_y) ? g * 16 : cfg_src_y;
-      band_hi = (g * 16 + 15 < cfg_src_y + cfg_src_h - 1) ? g * 16 + 15 : cfg_src_y + cfg_src_h - 1;
-      y_lo = band_lo;
-      y_hi = band_hi;
-      x_lo = cfg_src_x;
-      x_hi = cfg_src_x + cfg_src_w - 1;
-    end
-    list.delete();
-    r.bank   = bank;
-    r.last   = 1'b0;
-    per_beat = elements_per_beat();
+    if (x_lo > x_hi || y_lo > y_hi) return;
+    r.bank  = bank;
+    r.plane = plane;
+    r.last  = 1'b0;
     if (cfg_layout == AJG_LAYOUT_LINEAR) begin
+      int per_beat = 32 / e;
       for (int y = y_lo; y <= y_hi; y++) begin
         int x = x_lo - x_lo % per_beat;
         while (x <= x_hi) begin
@@ -343,22 +439,62 @@ module tb;
         end
       end
     end else begin
-      int tiles_per_request = (cfg_fmt == AJG_FMT_RGB565) ? 8 : 4;
-      int beats_per_tile = (cfg_fmt == AJG_FMT_RGB565) ? 1 : 2;
+      // a beat holds two micro-tiles of 1-byte elements, half of one of
+      // 4-byte elements, and one otherwise
+      int columns = (e == 1) ? 8 : 4;
+      int beats_per_step = (e == 4) ? 2 : 1;
       for (int y = y_lo - y_lo % 4; y <= y_hi; y += 4) begin
-        int x = x_lo - x_lo % 4;
+        int x = x_lo - x_lo % columns;
         while (x <= x_hi) begin
-          int tiles = $urandom_range(1, tiles_per_request);
-          int left = (x_hi - x) / 4 + 1;
-          int to_tile_end = (32 - x % 32) / 4;
-          if (tiles > left) tiles = left;
-          if (tiles > to_tile_end) tiles = to_tile_end;
+          int steps = $urandom_range(1, 8 / beats_per_step);
+          int left = (x_hi - x) / columns + 1;
+          int to_tile_end = (32 - x % 32) / columns;
+          if (steps > left) steps = left;
+          if (steps > to_tile_end) steps = to_tile_end;
           r.x = x;
           r.y = y;
-          r.beats = tiles * beats_per_tile;
+          r.beats = steps * beats_per_step;
           list.push_back(r);
-          x += tiles * 4;
+          x += steps * columns;
         end
+      end
+    end
+  endfunction
+
+  function automatic void plan_requests(bit bank, int g, ref request_t list[$]);
+    request_t luma[$];
+    request_t chroma[$];
+    int band_lo;
+    int band_hi;
+    int lo = cfg_transposed ? cfg_src_x : cfg_src_y;
+    int hi = lo + (cfg_transposed ? cfg_src_w : cfg_src_h) - 1;
+    int x_hi = cfg_src_x + cfg_src_w - 1;
+    int y_hi = cfg_src_y + cfg_src_h - 1;
+    band_lo = max2(g * 16, lo);
+    band_hi = min2(g * 16 + 15, hi);
+    list.delete();
+    if (cfg_transposed) cover_blocks(bank, 1'b0, band_lo, band_hi, cfg_src_y, y_hi, luma);
+    else cover_blocks(bank, 1'b0, cfg_src_x, x_hi, band_lo, band_hi, luma);
+
+    // chroma columns 8g to 8g + 8, or rows 8g - 1 to 8g + 8, in the crop
+    if (planar()) begin
+      int i_lo;
+      int i_hi;
+      int j_lo;
+      int j_hi;
+      chroma_range(i_lo, i_hi, j_lo, j_hi);
+      if (cfg_transposed) begin
+        cover_blocks(bank, 1'b1, max2(8 * g, i_lo), min2(8 * g + 8, i_hi), j_lo, j_hi, chroma);
+      end else begin
+        cover_blocks(bank, 1'b1, i_lo, i_hi, max2(8 * g - 1, j_lo), min2(8 * g + 8, j_hi), chroma);
+      end
+    end
+
+    while (luma.size() != 0 || chroma.size() != 0) begin
+      if (chroma.size() == 0 || (luma.size() != 0 && $urandom_range(0, 1))) begin
+        list.push_back(luma.pop_front());
+      end else begin
+        list.push_back(chroma.pop_front());
       end
     end
     list[list.size()-1].last = 1'b1;
@@ -438,26 +574,25 @@ module tb;
     axr_req_ready  = 1'b0;
   endtask
 
-  task automatic send_beat(request_t r, int k);
+  task automatic send_beat(request_t r, int k, int group);
     logic [AJG_BEAT_W-1:0] data;
     int x;
     int y;
-    int per_beat = elements_per_beat();
-    data = '0;
-    for (int e = 0; e < per_beat; e++) begin
-      element_position(r, k, e, x, y);
-      if (per_beat == 16) data[e*16+:16] = pixel(x, y) & 32'hFFFF;
-      else data[e*32+:32] = pixel(x, y);
+    int byte_in;
+    for (int b = 0; b < 32; b++) begin
+      element_of_byte(r, k, b, x, y, byte_in);
+      data[8*b+:8] = stored(r.plane, x, y) >> (8 * byte_in);
     end
     axr_beat_valid = 1'b1;
     axr_beat_data = data;
     axr_beat_resp = ($urandom_range(0, 31) == 0) ? AJG_RESP_SLVERR : AJG_RESP_OKAY;
     axr_beat_index = k[AJG_LEN_W-1:0];
     axr_beat_bank = r.bank;
-    axr_beat_plane = 1'b0;
+    axr_beat_plane = r.plane;
     axr_beat_x = r.x[AJG_COORD_W-1:0];
     axr_beat_y = r.y[AJG_COORD_W-1:0];
-    axr_beat_group = group_of[r.bank][AJG_GROUP_W-1:0];
+    axr_beat_group = group[AJG_GROUP_W-1:0];
+    last_beat_cycle[r.bank] = cycle;
     forever begin
       bit took = tbw_beat_ready;
       @(negedge clk);
@@ -480,7 +615,7 @@ module tb;
         request_t r = flight[pick];
         int k = flight_next[pick];
         if ($urandom_range(0, 4) == 0) @(negedge clk);
-        send_beat(r, k);
+        send_beat(r, k, group_of[r.bank]);
         sent++;
         if (k + 1 == r.beats) begin
           flight.delete(pick);
@@ -496,43 +631,68 @@ module tb;
   typedef struct {
     int stamp;
     bit bank;
-    int key0;
-    int key1;
-    int sub0;
-    int sub1;
+    bit sweep;  // every sub-bank at one address
+    logic [AJG_SUBBANKS-1:0] enable;
+    int addr[AJG_SUBBANKS];
   } read_t;
 
   read_t reads[$];
 
-  task automatic read_bank(bit bank, int g);
-    int band_lo;
-    int band_hi;
+  task automatic issue_read(read_t rd);
+    rd.stamp = cycle;
+    trd_rd_bank = rd.bank;
+    trd_rd_en = rd.enable;
+    trd_rd_addr = '0;
+    for (int s = 0; s < AJG_SUBBANKS; s++) begin
+      if (rd.enable[s]) trd_rd_addr[s*SB_AW+:SB_AW] = rd.addr[s];
+    end
+    reads.push_back(rd);
+    @(negedge clk);
+  endtask
+
+  // RGB reads as trd makes them, two words of one line at u and u + 1
+  task automatic read_pairs(bit bank, int g);
     int lo = cfg_transposed ? cfg_src_x : cfg_src_y;
     int hi = lo + (cfg_transposed ? cfg_src_w : cfg_src_h) - 1;
-    band_lo = (g * 16 > lo) ? g * 16 : lo;
-    band_hi = (g * 16 + 15 < hi) ? g * 16 + 15 : hi;
-    for (int c = band_lo; c <= band_hi; c++) begin
+    for (int c = max2(g * 16, lo); c <= min2(g * 16 + 15, hi); c++) begin
       for (int u = 0; u < out_w(); u += 2) begin
         read_t rd;
-        rd.key0 = location(c % 16, u);
-        rd.key1 = location(c % 16, u + 1);
-        rd.sub0 = rd.key0 / 65536;
-        rd.sub1 = rd.key1 / 65536;
+        int key0 = location(c % 16, u);
+        int key1 = location(c % 16, u + 1);
         rd.bank = bank;
-        rd.stamp = cycle;
-        trd_rd_bank = bank;
-        trd_rd_en = '0;
-        trd_rd_en[rd.sub0] = 1'b1;
-        trd_rd_en[rd.sub1] = 1'b1;
-        trd_rd_addr = '0;
-        trd_rd_addr[rd.sub0*SB_AW+:SB_AW] = rd.key0 % 65536;
-        trd_rd_addr[rd.sub1*SB_AW+:SB_AW] = rd.key1 % 65536;
-        reads.push_back(rd);
-        @(negedge clk);
+        rd.sweep = 1'b0;
+        rd.enable = '0;
+        rd.enable[key0/KEY_SUB] = 1'b1;
+        rd.enable[key1/KEY_SUB] = 1'b1;
+        rd.addr[key0/KEY_SUB] = key0 % KEY_SUB;
+        rd.addr[key1/KEY_SUB] = key1 % KEY_SUB;
+        issue_read(rd);
       end
+    end
+  endtask
+
+  // Every address of every sub-bank, which also shows that nothing outside
+  // the band changed since the last sweep
+  task automatic sweep_bank(bit bank);
+    for (int a = 0; a < SB_WORDS; a++) begin
+      read_t rd;
+      rd.bank   = bank;
+      rd.sweep  = 1'b1;
+      rd.enable = '1;
+      for (int s = 0; s < AJG_SUBBANKS; s++) rd.addr[s] = a;
+      issue_read(rd);
     end
     trd_rd_en = '0;
     repeat (3) @(negedge clk);
+  endtask
+
+  task automatic read_bank(bit bank, int g);
+    words_checked = 0;
+    if (!planar()) read_pairs(bank, g);
+    sweep_bank(bank);
+    check(words_checked >= expect_word[bank].size(), $sformatf(
+          "bank %0d: %0d band words read back of %0d", bank, words_checked, expect_word[bank].size()
+          ));
   endtask
 
   // MONITORS
@@ -541,37 +701,51 @@ module tb;
       // read data, AJG_TBUF_RD_LAT after the enable
       while (reads.size() != 0 && reads[0].stamp + AJG_TBUF_RD_LAT == cycle) begin
         automatic read_t rd = reads.pop_front();
-        automatic int unsigned got0 = tbuf_rd_data[rd.sub0*32+:32];
-        automatic int unsigned got1 = tbuf_rd_data[rd.sub1*32+:32];
-        if (!expect_word[rd.bank].exists(rd.key0) || !expect_word[rd.bank].exists(rd.key1)) begin
-          $error("read of a location outside the band");
-          errors++;
-        end else if (got0 != expect_word[rd.bank][rd.key0] ||
-                     got1 != expect_word[rd.bank][rd.key1]) begin
-          if (errors < 10) begin
-            $error("bank %0d read %08x %08x, expected %08x %08x (sub-banks %0d %0d)", rd.bank,
-                   got0, got1, expect_word[rd.bank][rd.key0], expect_word[rd.bank][rd.key1],
-                   rd.sub0, rd.sub1);
+        for (int s = 0; s < AJG_SUBBANKS; s++) begin
+          automatic int key = s * KEY_SUB + rd.addr[s];
+          automatic int unsigned got = tbuf_rd_data[s*32+:32];
+          if (!rd.enable[s]) continue;
+          if (expect_word[rd.bank].exists(key)) begin
+            words_checked++;
+            if (got != expect_word[rd.bank][key]) begin
+              if (errors < 10) begin
+                $error("bank %0d sub-bank %0d address %0d read %08x, expected %08x", rd.bank, s,
+                       rd.addr[s], got, expect_word[rd.bank][key]);
+              end
+              errors++;
+            end
+          end else if (!rd.sweep) begin
+            $error("read of a location outside the band");
+            errors++;
+          end else if (shadow[rd.bank].exists(key) && got != shadow[rd.bank][key]) begin
+            if (errors < 10) begin
+              $error("bank %0d sub-bank %0d address %0d outside the band changed from %08x to %08x",
+                     rd.bank, s, rd.addr[s], shadow[rd.bank][key], got);
+            end
+            errors++;
           end
-          errors++;
+          if (rd.sweep) shadow[rd.bank][key] = got;
         end
       end
 
-      // scatter writes, each band word once with its own pixel
+      // scatter writes, each band word once with its own element
       for (int s = 0; s < AJG_SUBBANKS; s++) begin
         if (tbw_wr_en[s]) begin
-          automatic int key = s * 65536 + tbw_wr_addr[s*SB_AW+:SB_AW];
+          automatic int key = s * KEY_SUB + tbw_wr_addr[s*SB_AW+:SB_AW];
           automatic int unsigned word = tbw_wr_data[s*32+:32];
           if (!expect_word[tbw_wr_bank].exists(key)) begin
-            $error("write to sub-bank %0d address %0d outside the band", s, key % 65536);
+            if (errors < 10) begin
+              $error("write of %08x to sub-bank %0d address %0d outside the band", word, s,
+                     key % KEY_SUB);
+            end
             errors++;
           end else if (written[tbw_wr_bank].exists(key)) begin
-            $error("sub-bank %0d address %0d written twice", s, key % 65536);
+            $error("sub-bank %0d address %0d written twice", s, key % KEY_SUB);
             errors++;
           end else if (word != expect_word[tbw_wr_bank][key]) begin
             if (errors < 10) begin
-              $error("sub-bank %0d address %0d written %08x, expected %08x", s, key % 65536, word,
-                     expect_word[tbw_wr_bank][key]);
+              $error("sub-bank %0d address %0d written %08x, expected %08x", s, key % KEY_SUB,
+                     word, expect_word[tbw_wr_bank][key]);
             end
             errors++;
           end
@@ -601,6 +775,7 @@ module tb;
           errors++;
         end else begin
           done_seen[b]++;
+          done_delay[cfg_fmt] = min2(done_delay[cfg_fmt], cycle - last_beat_cycle[b]);
           if (!last_taken[b] || beats_done[b] != beats_sent[b] || flight_has(b)) begin
             $error("band %0d done early", tbuf_band_done_band);
             errors++;
@@ -657,16 +832,22 @@ module tb;
   endtask
 
   // SCENARIOS
-  task automatic random_config(int combo);
+  // combo bits: 0 layout, 1 transposed, 3:2 format (ARGB, RGB565, NV12,
+  // P010); variant bits: 0 odd SRC_X, 1 odd SRC_Y
+  task automatic random_config(int combo, int variant);
     cfg_layout = combo[0];
     cfg_transposed = combo[1];
-    if (combo[2]) cfg_fmt = AJG_FMT_RGB565;
-    else cfg_fmt = ($urandom_range(0, 3) == 0) ? AJG_FMT_ARGB2101010 : AJG_FMT_ARGB8888;
+    case (combo[3:2])
+      2'd0: cfg_fmt = ($urandom_range(0, 3) == 0) ? AJG_FMT_ARGB2101010 : AJG_FMT_ARGB8888;
+      2'd1: cfg_fmt = AJG_FMT_RGB565;
+      2'd2: cfg_fmt = AJG_FMT_NV12;
+      default: cfg_fmt = AJG_FMT_P010;
+    endcase
     if (cfg_transposed) cfg_rot = $urandom_range(0, 1) ? AJG_ROT_90 : AJG_ROT_270;
     else cfg_rot = $urandom_range(0, 1) ? AJG_ROT_0 : AJG_ROT_180;
     cfg_mirror = $urandom_range(0, 1);
-    cfg_src_x  = $urandom_range(0, 200);
-    cfg_src_y  = $urandom_range(0, 200);
+    cfg_src_x  = 2 * $urandom_range(0, 100) + variant[0];
+    cfg_src_y  = 2 * $urandom_range(0, 100) + variant[1];
     if (cfg_transposed) begin
       cfg_src_h = 2 * $urandom_range(1, MAX_LINE / 2);
       cfg_src_w = $urandom_range(1, 40);
@@ -722,6 +903,43 @@ module tb;
       read_bank(bank, group_of[bank]);
       release_bank(bank);
     end
+  endtask
+
+  // A band whose only beat lies outside it writes nothing, so the sweep
+  // learns what the bank holds.
+  task automatic learn_bank(bit bank, int band);
+    request_t r;
+    cfg_fmt = AJG_FMT_ARGB8888;
+    cfg_layout = AJG_LAYOUT_LINEAR;
+    cfg_rot = AJG_ROT_0;
+    cfg_mirror = 1'b0;
+    cfg_transposed = 1'b0;
+    cfg_src_x = 0;
+    cfg_src_y = 0;
+    cfg_src_w = 8;
+    cfg_src_h = 1;
+    repeat (3) @(negedge clk);
+    expect_word[bank].delete();
+    written[bank].delete();
+    shadow[bank].delete();
+    r.x = 0;
+    r.y = 0;
+    r.beats = 1;
+    r.plane = 1'b0;
+    r.bank = bank;
+    r.last = 1'b1;
+    group_of[bank] = 1;
+    req_list.delete();
+    req_list.push_back(r);
+    start_band(bank, band);
+    fork
+      issue_requests(-1);
+      return_beats(-1);
+    join
+    wait_full(bank);
+    take_bank(bank);
+    sweep_bank(bank);
+    release_bank(bank);
   endtask
 
   task automatic abort_scenario();
@@ -823,7 +1041,7 @@ module tb;
 
   task automatic reset_scenario();
     request_t list[$];
-    random_config(2);
+    random_config(2, 0);
     cfg_src_w = 16;
     cfg_src_h = 128;
     cfg_src_x = 32;
@@ -863,6 +1081,7 @@ module tb;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     seed_mix = seed * 32'h01000193;
     process::self().srandom(seed);
+    done_delay = '{default: 1000};
     idle_inputs();
     cfg_fmt = AJG_FMT_ARGB8888;
     cfg_layout = AJG_LAYOUT_LINEAR;
@@ -877,8 +1096,11 @@ module tb;
     rst_n = 1'b1;
     repeat (2) @(negedge clk);
 
+    learn_bank(0, 250);
+    learn_bank(1, 251);
+
     for (int i = 0; i < ITERATIONS; i++) begin
-      random_config(i % 8);
+      random_config(i % 16, (i / 16) % 4);
       fill_and_check(2 * i);
       $display("iteration %0d: fmt %0d layout %0d rot %0d mirror %0d crop %0d,%0d %0dx%0d done", i,
                cfg_fmt, cfg_layout, cfg_rot, cfg_mirror, cfg_src_x, cfg_src_y, cfg_src_w,
@@ -887,18 +1109,24 @@ module tb;
 
     abort_scenario();
     $display("abort and drain done");
+    shadow[0].delete();
+    shadow[1].delete();
     reset_scenario();
-    random_config(7);
+    random_config(7, 3);
     fill_and_check(200);
+    random_config(15, 3);
+    fill_and_check(202);
     $display("reset under traffic done");
 
+    $display("band done after the last beat is offered, cycles by FMT 0 to 4: %0d %0d %0d %0d %0d",
+             done_delay[0], done_delay[1], done_delay[2], done_delay[3], done_delay[4]);
     if (errors == 0) $display("PASS tb_tbuf seed %0d", seed);
     else $error("FAIL tb_tbuf seed %0d: %0d errors", seed, errors);
     $finish;
   end
 
   initial begin
-    #(2 * TIMEOUT * 100);
+    #(2 * TIMEOUT * 1000);
     $error("timeout");
     $finish;
   end
