@@ -1186,6 +1186,7 @@ task automatic run_test(string name, int seed);
     "flip_at_latch_edge": test_flip(seed);
     "commit_checks": test_commit_checks(seed);
     "deadline_edge": test_deadline_edge(seed);
+    "deadline_edge_two_cycle": test_deadline_edge_two_cycle(seed);
     "arready_hold": test_arready_hold(seed);
     "axi_error": test_axi_error(seed, 0);
     "axi_error_tile32": test_axi_error(seed, 1);

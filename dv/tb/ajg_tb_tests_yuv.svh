@@ -294,3 +294,179 @@ task automatic test_eye_yuv(int seed, bit tiled, int fmt, int src_x = 0, int lea
            mem.max_total);
   frame_failure("eye frame", report);
 endtask
+
+// DEADLINE EDGE WITH TWO SCATTER CYCLES
+localparam int R_QUIET = 16;  // cycles before the held beat with no other beat on R
+
+function automatic longint plane_address(const ref regfile_t regs, input int plane, input int x, input int y);
+  int bytes = element_bytes(regs[AJG_REG_FMT/4], plane);
+  longint pitch = regs[AJG_REG_PITCH/4];
+  longint start = base_addr(regs);
+  if (plane == 1) start += regs[AJG_REG_PLANE1_OFFSET/4];
+  if (!regs[AJG_REG_LAYOUT/4][0]) return start + y * pitch + x * bytes;
+  return start + (y / 32) * 32 * pitch + (x / 32) * 1024 * bytes + ((y % 32) / 4) * 128 * bytes +
+         ((x % 32) / 4) * 16 * bytes + (y % 4) * 4 * bytes + (x % 4) * bytes;
+endfunction
+
+// Band 0 of a two-plane source: its luma samples and every chroma element
+// that its pixels filter, which can lie in the next band's columns or rows
+function automatic void band0_blocks_yuv(const ref regfile_t regs, ref longint blocks[$]);
+  int src_x = regs[AJG_REG_SRC_X/4], src_y = regs[AJG_REG_SRC_Y/4];
+  int src_w = regs[AJG_REG_SRC_W/4], src_h = regs[AJG_REG_SRC_H/4];
+  int i_high = (src_x + src_w - 1) / 2;
+  int j_low = src_y / 2, j_high = (src_y + src_h - 1) / 2;
+  bit rising;
+  int band = band_first(regs, rising) / 16;
+  bit seen[longint];
+
+  blocks.delete();
+  for (int y = src_y; y < src_y + src_h; y++)
+    for (int x = src_x; x < src_x + src_w; x++) begin
+      int i0 = x / 2, i1 = (x + 1) / 2;
+      int jn = y / 2, jf = y % 2 ? y / 2 + 1 : y / 2 - 1;
+      longint addrs[5];
+      if ((transposed(regs) ? x : y) / 16 != band) continue;
+      if (i1 > i_high) i1 = i_high;
+      if (jf < j_low) jf = j_low;
+      if (jf > j_high) jf = j_high;
+      addrs[0] = plane_address(regs, 0, x, y);
+      addrs[1] = plane_address(regs, 1, i0, jn);
+      addrs[2] = plane_address(regs, 1, i0, jf);
+      addrs[3] = plane_address(regs, 1, i1, jn);
+      addrs[4] = plane_address(regs, 1, i1, jf);
+      foreach (addrs[k]) begin
+        longint block = addrs[k] / 32 * 32;
+        if (!seen.exists(block)) begin
+          seen[block] = 1;
+          blocks.push_back(block);
+        end
+      end
+    end
+endfunction
+
+// Band 0 of the small frame in one format completes one cycle before its
+// deadline, in it and one cycle after it. The held beat must be the last
+// block of band 0 to arrive, on an otherwise quiet R channel, because the
+// completion time holds only when the scatter is not backed up.
+task automatic deadline_two_cycle_run(int seed, int fmt, int rot);
+  regfile_t regs;
+  frame_report_t report;
+  longint first, deadline, release_at, chroma, blocks[$];
+  bit [31:0] count;
+  int underflows = 0;
+  int frame0;
+  string name = fmt == FMT_NV12 ? "NV12" : "RGB565";
+
+  init_bench(seed, cycle + 400_000);
+  mem.lat_min = 10;
+  mem.lat_max = 30;
+  regs = small_config(fmt, 0, rot, 0);
+  if (fmt == FMT_NV12)
+    set_yuv_source(regs, fmt, 0, rot, 0, 0, 0, regs[AJG_REG_SRC_W/4], regs[AJG_REG_SRC_H/4], test_rng.range(0, 3));
+  chroma = fmt == FMT_NV12 ? base_addr(regs) + regs[AJG_REG_PLANE1_OFFSET/4] : -1;
+  fill_image(regs, 0, seed);
+  frame0 = mon.frames_started;
+  start_block(regs);
+  mon.fill_allowed = 1;
+  next_frame(report);
+  if (fmt == FMT_NV12) band0_blocks_yuv(regs, blocks);
+  else band0_blocks(regs, blocks);
+  $display("deadline_edge_two_cycle: %s LINEAR ROT %0d, %0d blocks in band 0, complete %0d cycles after the last",
+           name, rot * 90, blocks.size(), BAND_COMPLETE_TWO_CYCLE);
+
+  for (int delta = -1; delta <= 1; delta++) begin
+    int want_fill_x = regs[AJG_REG_WIN_X/4], want_fill_y = regs[AJG_REG_WIN_Y/4];
+    longint arrival[longint];
+    longint held, held_addr = -1, last_other = -1, complete;
+    int near = 0, missing = 0, want_slack;
+    bit late, in_band = 0;
+    string plane, where;
+
+    frame_start(frame0 + 2 + delta, first);
+    deadline = first + window_de_offset(active_regs, 0, 0) - L_DEADLINE;
+    release_at = deadline - BAND_COMPLETE_TWO_CYCLE + delta;
+    snoop.clear();
+    snoop.recording = 1;
+    mem.watch_blocks(blocks, release_at);
+    next_frame(report, 1);
+    snoop.recording = 0;
+    held = mem.held_done;
+    complete = held + BAND_COMPLETE_TWO_CYCLE;
+    where = $sformatf("%s seed %0d, held beat on R in cycle %0d, deadline %0d", name, seed, held, deadline);
+
+    // Held beat and the first arrival of every other beat. A block shared
+    // with band 1 can be read again for it after the held burst, so only
+    // reads accepted up to the held burst count for band 0.
+    foreach (snoop.beats[i]) begin
+      longint addr = snoop.beats[i].addr, r_cycle = snoop.beats[i].r_cycle;
+      if (r_cycle == held) held_addr = addr;
+      else begin
+        if (r_cycle < held && r_cycle >= held - R_QUIET) near++;
+        if (snoop.beats[i].ar_cycle <= mem.watch_last_ar && !arrival.exists(addr)) arrival[addr] = r_cycle;
+      end
+    end
+    foreach (blocks[i]) begin
+      if (blocks[i] == held_addr) in_band = 1;
+      else if (!arrival.exists(blocks[i])) missing++;
+      else if (arrival[blocks[i]] > last_other) last_other = arrival[blocks[i]];
+    end
+    plane = fmt != FMT_NV12 ? "single plane" : held_addr >= chroma ? "chroma" : "luma";
+    $display("deadline_edge_two_cycle: %s band 0 last needed beat 0x%010h (%s) on R in cycle %0d, deadline %0d (%0d), DE %0d, other blocks by cycle %0d",
+             name, held_addr, plane, held, deadline, held - deadline, deadline + L_DEADLINE, last_other);
+
+    // the case has to run as placed
+    if (held < 0) begin
+      tb_error($sformatf("%s seed %0d: the held beat of band 0 was never sent", name, seed));
+      continue;
+    end
+    if (held != release_at)
+      tb_error($sformatf("%s: accepted %0d cycles after its release, so the case did not run", where,
+                         held - release_at));
+    if (!in_band) tb_error($sformatf("%s: beat 0x%010h is not a block of band 0", where, held_addr));
+    else if (arrival.exists(held_addr) && arrival[held_addr] < held)
+      tb_error($sformatf("%s: block 0x%010h also arrived in cycle %0d", where, held_addr, arrival[held_addr]));
+    if (missing > 0 || last_other > held)
+      tb_error($sformatf("%s: not the last block of band 0 (%0d blocks missing, last other in cycle %0d)", where,
+                         missing, last_other));
+    if (near > 0)
+      tb_error($sformatf("%s: %0d other beats on R in the %0d cycles before", where, near, R_QUIET));
+
+    // outcome
+    late = complete > deadline;
+    if (!late) begin
+      want_slack = active_regs[AJG_REG_V_ACTIVE_START/4] + active_regs[AJG_REG_WIN_Y/4] -
+                   line_of_offset(active_regs, complete - first);
+      if (report.out.fill || report.int_status[AJG_INT_UNDERFLOW] || report.status[AJG_STATUS_FRAME_FAILED])
+        tb_error($sformatf("%s: band 0 complete in cycle %0d, on time, but the frame failed (fill %0d, INT_STATUS 0x%02h, STATUS 0x%08h)",
+                           where, complete, report.out.fill, report.int_status, report.status));
+      if (report.first_slack != want_slack)
+        tb_error($sformatf("%s: FIRST_SLACK %0d, expected %0d", where, report.first_slack, want_slack));
+    end else begin
+      underflows++;
+      if (!report.out.fill || report.out.fill_x != want_fill_x || report.out.fill_y != want_fill_y)
+        tb_error($sformatf("%s: band 0 complete in cycle %0d, late, fill from (%0d, %0d), expected from (%0d, %0d)",
+                           where, complete, report.out.fill ? report.out.fill_x : -1,
+                           report.out.fill ? report.out.fill_y : -1, want_fill_x, want_fill_y));
+      if (!report.int_status[AJG_INT_UNDERFLOW] || !report.status[AJG_STATUS_FRAME_FAILED])
+        tb_error($sformatf("%s: band 0 late, INT_STATUS 0x%02h and STATUS 0x%08h without UNDERFLOW or FRAME_FAILED",
+                           where, report.int_status, report.status));
+      if (report.first_slack != -1 || report.min_slack != -1)
+        tb_error($sformatf("%s: band 0 late, MIN_SLACK %0d FIRST_SLACK %0d, expected -1", where, report.min_slack,
+                           report.first_slack));
+      reg_write(AJG_REG_INT_STATUS, 1 << AJG_INT_UNDERFLOW);
+    end
+  end
+  reg_read(AJG_REG_UNDERFLOW_COUNT, count);
+  if (count[15:0] != underflows)
+    tb_error($sformatf("%s seed %0d: UNDERFLOW_COUNT %0d, expected %0d", name, seed, count[15:0], underflows));
+  mon.fill_allowed = 0;
+  next_frame(report);
+endtask
+
+// RGB565, then NV12 after a reset, at 90 degrees on odd seeds and 270 on even
+task automatic test_deadline_edge_two_cycle(int seed);
+  int rot = seed % 2 ? 1 : 3;
+  stop_after_errors();
+  deadline_two_cycle_run(seed, FMT_RGB565, rot);
+  deadline_two_cycle_run(seed, FMT_NV12, rot);
+endtask
