@@ -40,6 +40,12 @@ Sign-off
 Weaknesses found by reasoning
 -----------------------------
 
+* The reader's look-ahead FIFO (32 entries of 224 bits) and its block
+  windows are built of flops, about 11,000 of them, which makes the reader
+  the largest unit (about 44,700 cells at MAX_LINE 2160 in ``make synth``).
+  A 1R1W register file behind a wrapper would hold the FIFO in far less
+  area.
+
 * The ASAP7 fakeram LEF and Liberty files state no polarity for the chip
   and write enables. The RAM wrapper and the simulation model take them as
   active high, as the platform's own behavioural models do.
