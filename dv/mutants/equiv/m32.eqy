@@ -1,0 +1,21 @@
+[gold]
+read_slang -I @GOLD@/include @GOLD@/ajg_tbw.v --top ajg_tbw
+prep -top ajg_tbw
+
+[gate]
+read_slang -I @GATE@/include @GATE@/ajg_tbw.v --top ajg_tbw
+prep -top ajg_tbw
+
+[match *]
+gold-nomatch tbw_last_s3
+gate-nomatch tbw_last_s3
+gold-nomatch tbw_valid_s3
+gate-nomatch tbw_valid_s3
+
+[collect *]
+join *
+
+[strategy sby]
+use sby
+depth 5
+engine smtbmc yices

@@ -1,0 +1,29 @@
+[gold]
+# Units out of the fault's reach are black boxes, so their inputs are compared
+# and their outputs are free.
+read_slang -F @GOLD@/ajg.f --top ajg_top --blackboxed-module ajg_cfg --blackboxed-module ajg_tgen --blackboxed-module ajg_axr --blackboxed-module ajg_tbw --blackboxed-module ajg_tbuf --blackboxed-module ajg_trd --blackboxed-module ajg_cvt --blackboxed-module ajg_out --blackboxed-module ajg_mon --blackboxed-module ajg_ram_sp
+prep -top ajg_top
+
+[gate]
+read_slang -F @GATE@/ajg.f --top ajg_top --blackboxed-module ajg_cfg --blackboxed-module ajg_tgen --blackboxed-module ajg_axr --blackboxed-module ajg_tbw --blackboxed-module ajg_tbuf --blackboxed-module ajg_trd --blackboxed-module ajg_cvt --blackboxed-module ajg_out --blackboxed-module ajg_mon --blackboxed-module ajg_ram_sp
+prep -top ajg_top
+
+[match *]
+gold-nomatch *walk_tile_full_m1_s3
+gate-nomatch *walk_tile_full_m1_s3
+gold-nomatch *walk_run_tile_beats_m1
+gate-nomatch *walk_run_tile_beats_m1
+gold-nomatch *walk_it_tail
+gate-nomatch *walk_it_tail
+
+[collect *]
+join *
+
+[partition *]
+amend *walk_it_tiles_left_q
+amend *walk_it_head_q
+
+[strategy sby]
+use sby
+depth 5
+engine abc pdr
