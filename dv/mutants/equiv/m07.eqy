@@ -15,6 +15,10 @@ gate-nomatch tgen_state_q
 [collect *]
 join *
 
+[strategy sat]
+use sat
+depth 5
+
 [strategy sby]
 use sby
 depth 5

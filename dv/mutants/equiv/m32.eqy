@@ -15,6 +15,10 @@ gate-nomatch tbw_valid_s3
 [collect *]
 join *
 
+[strategy sat]
+use sat
+depth 5
+
 [strategy sby]
 use sby
 depth 5

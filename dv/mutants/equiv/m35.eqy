@@ -41,6 +41,10 @@ gate-nomatch u_tbuf.tbuf_wr_owned
 [collect *]
 join *
 
+[strategy sat]
+use sat
+depth 5
+
 [strategy sby]
 use sby
 depth 5

@@ -1,11 +1,11 @@
 [gold]
 # Units out of the fault's reach are black boxes, so their inputs are compared
 # and their outputs are free.
-read_slang -F @GOLD@/ajg.f --top ajg_top --blackboxed-module ajg_cfg --blackboxed-module ajg_tgen --blackboxed-module ajg_axr --blackboxed-module ajg_tbw --blackboxed-module ajg_tbuf --blackboxed-module ajg_trd --blackboxed-module ajg_cvt --blackboxed-module ajg_out --blackboxed-module ajg_mon --blackboxed-module ajg_ram_sp
+read_slang -F @GOLD@/ajg.f --top ajg_top --blackboxed-module ajg_cfg --blackboxed-module ajg_tgen --blackboxed-module ajg_axr --blackboxed-module ajg_tbw --blackboxed-module ajg_tbuf --blackboxed-module ajg_trd --blackboxed-module ajg_cvt --blackboxed-module ajg_out --blackboxed-module ajg_mon
 prep -top ajg_top
 
 [gate]
-read_slang -F @GATE@/ajg.f --top ajg_top --blackboxed-module ajg_cfg --blackboxed-module ajg_tgen --blackboxed-module ajg_axr --blackboxed-module ajg_tbw --blackboxed-module ajg_tbuf --blackboxed-module ajg_trd --blackboxed-module ajg_cvt --blackboxed-module ajg_out --blackboxed-module ajg_mon --blackboxed-module ajg_ram_sp
+read_slang -F @GATE@/ajg.f --top ajg_top --blackboxed-module ajg_cfg --blackboxed-module ajg_tgen --blackboxed-module ajg_axr --blackboxed-module ajg_tbw --blackboxed-module ajg_tbuf --blackboxed-module ajg_trd --blackboxed-module ajg_cvt --blackboxed-module ajg_out --blackboxed-module ajg_mon
 prep -top ajg_top
 
 [match *]
@@ -20,8 +20,13 @@ gate-nomatch *walk_it_tail
 join *
 
 [partition *]
+# Readers of the head flag and tile count take their gold logic, reset included.
 amend *walk_it_tiles_left_q
 amend *walk_it_head_q
+
+[strategy sat]
+use sat
+depth 5
 
 [strategy sby]
 use sby
