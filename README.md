@@ -93,11 +93,11 @@ The reference model runs on its own and prints the expected frame CRC:
 | color matrix of the model | within 1 LSB at 10 bits of double precision | within 1 LSB | `make model-check` |
 | line and branch coverage | 90% | 99.5% of lines, 99.7% of branches; 29 of 29 cover points hit, none waived | `make coverage` |
 | formal proofs | bank ownership, nothing lost or duplicated, mapping, tags | all proved in full (no bounded proof), the mapping for every row of the RGB and two-plane tables | `make formal` |
-| mutants | 30, at most two waived | 38 rows: 28 killed, 8 proved equivalent, 2 waived (reset values that are reloaded before use) | `make mutants` |
+| mutants | 30, at most two waived | 38 rows: 28 killed, 9 proved equivalent, 1 waived (a reset value that is loaded before use, whose proof is too slow for CI) | `make mutants` |
 | clock, full size (MAX_LINE 2160) | 450 MHz at the slow corner | met: worst setup slack +107.8 ps with an ideal clock and +98.3 ps by the synthesizer's layout estimate; 108,338 cells, 48 RAM macros | `make synth` |
 | layout at a 512-pixel maximum line | routed, no DRC, no negative slack at WC and BC, equivalent to the RTL | every net routed, no router DRC violation; setup +327.5 ps and hold +42.5 ps at WC, setup +800.3 ps and hold +6.0 ps at BC, every arc timed; each unit's synthesized netlist proved equal to its RTL, and the routed netlist to the synthesized one | `make pnr` |
 | gate-level test | every control output known after reset from X, one top-level test passes | all nine control outputs known from the end of reset; rot90_small_linear seed 1 passes on the synthesized MAX_LINE 512 netlist | `make gls` |
-| CI run time on 8 cores | about half an hour | about 51 min in clean clones while other jobs shared the machine: 34 min for `.ci/run` up to the proofs, package installs included, and 17 min for the mutants | `.ci/run`, `make mutants` |
+| CI run time on 8 cores | about half an hour | about 38 min in clean clones: 34 min for `.ci/run` up to the proofs, package installs included, while other jobs shared the machine, and 4 min for the mutants | `.ci/run`, `make mutants` |
 
 ## Known issues
 
