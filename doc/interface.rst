@@ -318,16 +318,39 @@ zero unless given.
      - QOS_WM
      - RW
      - 7:0 WM1, 15:8 WM2, in lines
+   * - 0x0C0
+     - COLOR_CTRL
+     - RW
+     - 0 DEGAMMA_EN, 1 REGAMMA_EN, 2 LUT3D_EN, 4 SET (0 set A, 1 set B)
+   * - 0x0C4
+     - COLOR_TABLE
+     - RW, live
+     - 2:0 table: 0 to 2 degamma R, G, B, 3 to 5 regamma R, G, B,
+       6 3D LUT, 7 reserved; 8 SET
+   * - 0x0C8
+     - COLOR_INDEX
+     - RW, live
+     - curves: 7:0 point; 3D LUT: 4:0 R node, 12:8 G node, 20:16 B node
+   * - 0x0CC
+     - COLOR_DATA
+     - RW, port
+     - curves: 16:0 (degamma) or 12:0 (regamma) point; 3D LUT: 12:0 R,
+       28:16 G of the entry
+   * - 0x0D0
+     - COLOR_DATA_B
+     - RW, live
+     - 12:0 B of a 3D LUT entry
 
 Bits not named read as zero and ignore writes.
 
 Shadow and active copies
 ------------------------
 
-Every RW register except CTRL.ENABLE, COMMIT and INT_ENABLE is a shadow
-register. A read returns the shadow value. The block works from an active
-copy, which takes all shadow values at once when a commit is applied. Only
-CTRL.ENABLE and INT_ENABLE act directly.
+Every RW register except CTRL.ENABLE, COMMIT, INT_ENABLE and the color
+table port (COLOR_TABLE, COLOR_INDEX, COLOR_DATA and COLOR_DATA_B) is a
+shadow register. A read returns the shadow value. The block works from an
+active copy, which takes all shadow values at once when a commit is
+applied. Only CTRL.ENABLE, INT_ENABLE and the table port act directly.
 
 A write of 1 to COMMIT bit 0 runs the commit checks on the shadow values as
 they stand in the cycle in which the write completes. Call that cycle ``W``
@@ -391,8 +414,11 @@ check sets its bit of REJECT_CAUSE.
      - OUT_H is at most 4,080
 
 The minimum H_TOTAL of 128 pixels makes every line at least 64 cycles long,
-longer than the output delay D, so LATCH_LINE >= 1 guarantees that the last
-pixels of a frame have left before its successor's settings take effect.
+longer than the 50 cycles from a slot to its output (``L + D``), so
+LATCH_LINE >= 1 guarantees that the last pixels of a frame have left before
+its successor's settings take effect. The color pipeline raised ``D`` from
+16 to 34 cycles, and the minimum line length still covers it, so the check
+keeps its value.
 
 Frame timing
 ------------
@@ -417,9 +443,9 @@ Inside the window, ``u = x - WIN_X`` and ``v = y - WIN_Y``.
 
 The cycle given above is the slot's cycle on the timing generator's
 cadence. The generator asserts the slot's data enable (DE) ``L = 16`` cycles
-later, and the pair leaves on ``pix_valid`` exactly ``D = 16`` cycles after
-its DE, in every format, orientation and state of the block. A pair
-therefore leaves 32 cycles after its slot cycle. The lead ``L`` lets the
+later, and the pair leaves on ``pix_valid`` exactly ``D = 34`` cycles after
+its DE, in every format, orientation, color setting and state of the block.
+A pair therefore leaves 50 cycles after its slot cycle. The lead ``L`` lets the
 band deadline fall before the DE of the slot that needs the band. ``pix_line_start`` marks the first
 active pair of each line and ``pix_frame_start`` the first active pair of
 the frame. An active slot always produces a pair, and no other cycle does.
@@ -679,11 +705,201 @@ range scaled by 1023/876 for luma and 1023/896 for chroma.
      - 2340
      - 7706
 
+Color pipeline
+--------------
+
+The converted pixels pass through three color stages before the output
+stage, in this order: degamma, regamma and a 3D LUT. COLOR_CTRL enables
+each stage on its own and picks the table set (A or B) that all three use.
+COLOR_CTRL is a shadow register like the others, so a frame uses one set
+and one group of enables from its first pixel to its last. It resets to
+zero, with every stage off. The stages add a fixed delay that does not
+depend on the enables, which is part of ``D``.
+
+Every component value is a fraction of full scale: a 10-bit code ``c``
+stands for ``c / 1024``, 16-bit linear light ``y`` for ``y / 65536`` and
+a 12-bit code ``z`` for ``z / 4096``. A stage that is off passes its input
+on as the same fraction:
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - input
+     - output
+     - when off
+   * - degamma
+     - 10-bit code ``c``
+     - 16-bit linear ``y``
+     - ``y = c << 6``
+   * - regamma
+     - 16-bit linear ``y``
+     - 12-bit code ``z``
+     - ``z = y >> 4``
+   * - 3D LUT
+     - 12-bit code ``z`` per component
+     - 10-bit code
+     - ``min(1023, (z + 2) >> 2)``
+
+With every stage off the output therefore equals the converter's output
+exactly, and so does every combination of stages loaded with the identity
+tables below.
+
+Curves
+~~~~~~
+
+Degamma and regamma are piecewise linear curves, one for each of R, G and
+B. Their segments are spaced logarithmically. Inputs below 32 have one
+segment per code, and every range from ``2^n`` to ``2^(n+1) - 1`` above it
+is cut into 16 equal segments. A curve is given by its points ``P[0]`` to
+``P[M]``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - curve
+     - input
+     - points
+     - point format
+     - output
+   * - degamma
+     - 10 bits
+     - 113 (M = 112)
+     - 17 bits unsigned
+     - 16 bits
+   * - regamma
+     - 16 bits
+     - 209 (M = 208)
+     - 13 bits unsigned
+     - 12 bits
+
+For an input ``x``:
+
+* ``k = 0`` when ``x < 32``, and otherwise ``k = msb(x) - 4``, where
+  ``msb(x)`` is the position of the highest set bit
+* the segment is ``p = 16 k + (x >> k)`` and the fraction ``f = x mod 2^k``
+* the output is ``clip(P[p] + (((P[p+1] - P[p]) * f) >>> k))``, with an
+  arithmetic (flooring) shift and ``clip`` limiting to 0 to 65535
+  (degamma) or 0 to 4095 (regamma)
+
+Point ``p`` lies at input ``x_p = p`` for ``p < 32``, and at
+``x_p = (p - 16 j) << j`` with ``j = (p >> 4) - 1`` above, so the last
+point lies at 1,024 (degamma) or 65,536 (regamma), one past the largest
+input. The identity curves are ``P[p] = x_p << 6`` (degamma) and
+``P[p] = x_p >> 4`` (regamma). They reproduce the stage-off output for
+every input.
+
+3D LUT
+~~~~~~
+
+The 3D LUT has 17 x 17 x 17 nodes. Node ``(i, j, k)`` holds an entry of
+three 13-bit unsigned components (R, G, B), on the 12-bit output scale, so
+that 4,096 is full scale. An input ``(r, g, b)`` of 12 bits a component
+lies in the cube at node ``(r >> 8, g >> 8, b >> 8)`` with the 8-bit
+fractions ``fr = r & 255``, ``fg = g & 255`` and ``fb = b & 255``. Write
+``Cxyz`` for the entry at node ``(i + x, j + y, k + z)``. The cube is
+split into six tetrahedra by the order of the fractions, and each output
+component is
+
+``v = 256 C000 + w1 (CA - C000) + w2 (CB - CA) + w3 (C111 - CB)``
+
+``out = clip((v + 512) >>> 10)``, limited to 0 to 1023, with:
+
+.. list-table::
+   :header-rows: 1
+
+   * - condition
+     - CA
+     - CB
+     - w1, w2, w3
+   * - ``fr > fg`` and ``fg > fb``
+     - C100
+     - C110
+     - fr, fg, fb
+   * - ``fr > fg``, ``fg <= fb`` and ``fr > fb``
+     - C100
+     - C101
+     - fr, fb, fg
+   * - ``fr > fg`` and ``fr <= fb``
+     - C001
+     - C101
+     - fb, fr, fg
+   * - ``fr <= fg`` and ``fb > fg``
+     - C001
+     - C011
+     - fb, fg, fr
+   * - ``fr <= fg``, ``fb <= fg`` and ``fb > fr``
+     - C010
+     - C011
+     - fg, fb, fr
+   * - ``fr <= fg``, ``fb <= fg`` and ``fb <= fr``
+     - C010
+     - C110
+     - fg, fr, fb
+
+This is the tetrahedral interpolation of ffmpeg's lut3d filter. The
+identity table holds ``(256 i, 256 j, 256 k)`` at node ``(i, j, k)``. A
+.cube table value ``t`` (0 to 1) is loaded as ``round(4096 t)``.
+
+Table port
+~~~~~~~~~~
+
+Tables are written and read back through COLOR_TABLE, COLOR_INDEX,
+COLOR_DATA and COLOR_DATA_B. Each of the seven tables exists in set A and
+set B. COLOR_TABLE picks the table and the set, and COLOR_INDEX the entry:
+a curve point (0 to M), or a 3D LUT node with R in 4:0, G in 12:8 and B in
+20:16 (each 0 to 16). The table contents are not reset.
+
+A write of COLOR_DATA writes the entry, taking every bit of PWDATA
+whatever PSTRB is. A curve point comes from the low bits. A 3D LUT entry
+takes R and G from COLOR_DATA and B from COLOR_DATA_B, so B is written
+first. A read of COLOR_DATA returns the entry in the same layout and loads
+COLOR_DATA_B with its B. Each COLOR_DATA access that completes without
+PSLVERR then steps COLOR_INDEX: a curve point counts up and wraps from M to
+0, and a 3D LUT node steps R first, then G, then B, each wrapping from 16
+to 0 with a carry into the next, the order of a .cube file. COLOR_TABLE,
+COLOR_INDEX and COLOR_DATA_B are ordinary registers with no wait states.
+
+A COLOR_DATA access is refused, with PSLVERR and no change to any table or
+register, when COLOR_TABLE selects table 7, when COLOR_INDEX is outside the
+table (a point above M, or a node component above 16), or when its set is
+the active SET and its stage is enabled in the active copy. Tables of a
+stage that is off in the active copy, and the set not in use, can be
+written and read at any time.
+
+Every COLOR_DATA access takes at least one wait state. With ``A`` the first
+cycle of its access phase (PSEL and PENABLE high), the access is decided in
+the cycles from ``A + 1`` on, one at a time, until it completes:
+
+* If the access is refused by the active copy of that cycle, it completes
+  in that cycle with PSLVERR.
+* Otherwise, if the table's RAMs are not read for a pixel in that cycle,
+  the access takes them: a write writes the entry and completes in that
+  cycle, and a read reads it and completes in the next cycle with the
+  data. The refusal is not checked again in that next cycle.
+* Otherwise the access waits with PREADY low.
+
+The degamma RAMs are read for a window pair in the cycle ``DE + 13`` of its
+DE, the regamma RAMs in ``DE + 18`` and the 3D LUT RAMs in ``DE + 23``,
+when that stage is enabled in the active copy, in a failed frame too. Seen
+from the output, these are the cycles 21, 16 and 11 before the pair's
+``pix_valid``. A wait therefore ends at the next cycle without a window
+pair, at the latest at the end of the window line.
+
+The active copy changes in the cycle after the latch ``T``. An access
+decided in ``T`` or earlier is checked against the old copy, and one
+decided in ``T + 1`` or later against the new one. No window pair is read
+near the latch, because the window lines of a frame start after its
+prefetch line and those of the previous frame leave before its latch line,
+so an access is never kept waiting across the latch. A COMMIT that changes
+SET while an access waits therefore does not meet it in practice, and if
+it did, the rule above would decide it.
+
 Output and frame CRC
 --------------------
 
 An active pixel outside the window shows BG_COLOR. A window pixel shows its
-converted source pixel, or FILL_COLOR in a failed frame as described below.
+converted source pixel after the color stages, or FILL_COLOR in a failed frame as described below.
 
 FRAME_CRC is the CRC-32 of IEEE 802.3 (reflected, polynomial 0x04C11DB7,
 initial value and final XOR 0xFFFFFFFF) over every active pixel of the
@@ -766,9 +982,9 @@ as failed, even when none of its pixels was filled.
 Clearing CTRL.ENABLE in a write that completes in cycle ``W`` stops new
 reads, lets the outstanding ones complete, and shows FILL_COLOR on every
 active pair whose DE is in cycle ``W + 2`` or later, that is every pair on
-``pix_valid`` from cycle ``W + 18`` to the end of the frame. A disable in
+``pix_valid`` from cycle ``W + 36`` to the end of the frame. A disable in
 the four cycles between two frames applies to the frame that follows. The
-generator stops at the end of that frame, and STATUS.RUNNING falls 32
+generator stops at the end of that frame, and STATUS.RUNNING falls 50
 cycles after the frame end, when the frame's last pair has left. Setting
 ENABLE again, during that frame or later, starts the next frame from line
 0. STATUS.IDLE is set when the
@@ -797,6 +1013,10 @@ Programming notes
 -----------------
 
 * A page flip is a write of BUF_SEL and a COMMIT before the latch line.
+* New color tables are loaded into the set not in use, while the frames
+  go on, and taken into use with a write of COLOR_CTRL.SET and a COMMIT
+  before the latch line. A full set is 3 x 113 + 3 x 209 + 4,913 entries,
+  and each 3D LUT entry takes two writes.
 * The first band must be fetched between prefetch and its deadline. A short
   first band leaves little time before the second band is due, because the
   fetch of a transposed LINEAR band takes about as long whatever its width.

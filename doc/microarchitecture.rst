@@ -19,7 +19,7 @@ The constants live in ``rtl/include/ajg_defs.vh``.
      - value
      - meaning
    * - AJG_D
-     - 16
+     - 34
      - cycles from a slot's DE to its ``pix_valid``, in every mode
    * - AJG_L
      - 16
@@ -30,9 +30,12 @@ The constants live in ``rtl/include/ajg_defs.vh``.
    * - AJG_CVT_LAT
      - 8
      - ``trd_pix_valid`` to ``cvt_pix_valid``
+   * - AJG_CLR_LAT
+     - 18
+     - ``cvt_pix_valid`` to ``clr_pix_valid``
    * - AJG_OUT_LAT
      - 4
-     - ``cvt_pix_valid`` to ``pix_valid``
+     - ``clr_pix_valid`` to ``pix_valid``
    * - AJG_TBUF_RD_LAT
      - 2
      - ``trd_rd_en`` to ``tbuf_rd_data``
@@ -411,8 +414,88 @@ words as stored, already clamped to the crop: ``C(i0, jn)`` in bits 31:0,
 ``C(i0, jf)`` in 63:32, ``C(i1, jn)`` in 95:64 and ``C(i1, jf)`` in
 127:96. The chroma buses are zero for RGB formats. cvt unpacks every
 sample to 10 bits, weights the four elements 3, 1, 3 and 1, and applies
-the color matrix within its fixed depth, and out picks the window pixel,
-BG_COLOR or FILL_COLOR and computes the CRC.
+the color matrix within its fixed depth. clr applies the color stages, and
+out picks the window pixel, BG_COLOR or FILL_COLOR and computes the CRC.
+
+Color stages
+------------
+
+clr works on the pairs from cvt, one lane per pixel, and every lane holds
+its own copy of every table, so each pixel reads its own RAMs. A stage that
+is off still takes its cycles and its bypass value is selected at its last
+stage, so the depth is ``AJG_CLR_LAT`` in every mode. The RAMs of a stage
+that is off are not read. Cycle 0 is the cycle in which ``cvt_pix_valid``
+is high, and each row ends in a register.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cycle
+     - work
+   * - 0
+     - degamma segment, fraction and RAM addresses
+   * - 1
+     - degamma RAM read (``AJG_CLR_DG_READ``)
+   * - 2
+     - end points from the even and odd RAMs, slope ``P[p+1] - P[p]``
+   * - 3
+     - slope times fraction
+   * - 4
+     - shift, add, clip, or the bypass
+   * - 5 to 9
+     - regamma in the same five steps, RAM read in cycle 6
+       (``AJG_CLR_RG_READ``)
+   * - 10
+     - 3D LUT node, fractions, tetrahedron and the eight sub-table
+       addresses
+   * - 11
+     - 3D LUT RAM read (``AJG_CLR_LUT_READ``)
+   * - 12
+     - the tetrahedron's four vertices from the eight corners
+   * - 13
+     - vertex differences and the ordered weights
+   * - 14
+     - weights times differences
+   * - 15
+     - sum of the three products and ``256 C000``
+   * - 16
+     - round, shift, clip, or the bypass
+   * - 17
+     - output register
+
+A curve's points are split into an even and an odd RAM, so one read of each
+returns both end points of any segment. The 3D LUT is split by the parity of
+the node index on each axis into eight sub-tables, so the eight corners of
+any cube lie in eight different RAMs. Sub-table ``(R % 2, G % 2, B % 2)``
+holds node ``(i, j, k)`` at ``81 (i >> 1) + 9 (j >> 1) + (k >> 1)``. Both
+sets share each RAM, with the set in the top address bit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - RAM
+     - words x bits
+     - count
+     - macro
+   * - degamma even or odd points, one component, one lane
+     - 128 x 17 (set in bit 6, 57 or 56 points a set)
+     - 12
+     - fakeram7_128x64
+   * - regamma even or odd points, one component, one lane
+     - 256 x 13 (set in bit 7, 105 or 104 points a set)
+     - 12
+     - fakeram7_256x32
+   * - 3D LUT sub-table, one lane
+     - 2,048 x 39 (set in bit 10, at most 729 entries a set)
+     - 16
+     - fakeram7_2048x39
+
+A table access from cfg writes the entry into both lanes' RAMs, or reads it
+from lane 0, in a cycle that cfg presents it (``cfg_tbl_req``) and that the
+stage's RAMs are not read for a pixel. clr raises ``clr_tbl_grant`` in that
+cycle and returns read data on ``clr_tbl_rdata`` in the next. A pixel read of
+a stage is known a cycle ahead from the valid bit of the stage before the
+read, so a RAM never sees a table access and a pixel read in one cycle.
 
 Monitor
 -------

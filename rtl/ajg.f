@@ -2,6 +2,7 @@
 ajg_rst_sync.v
 ajg_fifo.v
 ajg_ram_sp.v
+ajg_ram_2p.v
 ajg_cfg.v
 ajg_cfg_check.v
 ajg_cfg_status.v
@@ -17,6 +18,7 @@ ajg_trd_plan.v
 ajg_trd_asm.v
 ajg_cvt_csc.v
 ajg_cvt.v
+ajg_clr.v
 ajg_out_crc.v
 ajg_out.v
 ajg_mon.v

@@ -70,6 +70,18 @@ module ajg_cfg (
     cfg_qos_level2,
     cfg_qos_wm1,
     cfg_qos_wm2,
+    cfg_dg_en,
+    cfg_rg_en,
+    cfg_lut_en,
+    cfg_color_set,
+    cfg_tbl_req,
+    cfg_tbl_write,
+    cfg_tbl_sel,
+    cfg_tbl_set,
+    cfg_tbl_index,
+    cfg_tbl_wdata,
+    clr_tbl_grant,
+    clr_tbl_rdata,
     irq
 );
 
@@ -177,7 +189,34 @@ module ajg_cfg (
   output [AJG_QOS_W-1:0] cfg_qos_level2;
   output [AJG_WM_W-1:0] cfg_qos_wm1;
   output [AJG_WM_W-1:0] cfg_qos_wm2;
+  output cfg_dg_en;
+  output cfg_rg_en;
+  output cfg_lut_en;
+  output cfg_color_set;
+  output cfg_tbl_req;
+  output cfg_tbl_write;
+  output [AJG_TBL_SEL_W-1:0] cfg_tbl_sel;
+  output cfg_tbl_set;
+  output [AJG_TBL_INDEX_W-1:0] cfg_tbl_index;
+  output [AJG_LUT_ENTRY_W-1:0] cfg_tbl_wdata;
+  input clr_tbl_grant;
+  input [AJG_LUT_ENTRY_W-1:0] clr_tbl_rdata;
   output irq;
+
+  // Placeholder until the color registers land
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire cfg_color_unused = clr_tbl_grant ^ (^clr_tbl_rdata);
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign cfg_dg_en = 1'b0;
+  assign cfg_rg_en = 1'b0;
+  assign cfg_lut_en = 1'b0;
+  assign cfg_color_set = 1'b0;
+  assign cfg_tbl_req = 1'b0;
+  assign cfg_tbl_write = 1'b0;
+  assign cfg_tbl_sel = {AJG_TBL_SEL_W{1'b0}};
+  assign cfg_tbl_set = 1'b0;
+  assign cfg_tbl_index = {AJG_TBL_INDEX_W{1'b0}};
+  assign cfg_tbl_wdata = {AJG_LUT_ENTRY_W{1'b0}};
 
 
   // APB ACCESS

@@ -10,10 +10,10 @@ module ajg_out (
     tgen_de_frame_first,
     tgen_de_frame_last,
     mon_fill,
-    cvt_pix_valid,
-    cvt_pix_empty,
-    cvt_pix0,
-    cvt_pix1,
+    clr_pix_valid,
+    clr_pix_empty,
+    clr_pix0,
+    clr_pix1,
     pix_valid,
     pix_data,
     pix_line_start,
@@ -27,7 +27,7 @@ module ajg_out (
   `include "ajg_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam ALIGN = AJG_TRD_LAT + AJG_CVT_LAT;  // DE to cvt output
+  localparam ALIGN = AJG_TRD_LAT + AJG_CVT_LAT + AJG_CLR_LAT;  // DE to clr output
   localparam PAIR_W = 2 * AJG_COLOR_W;
 
   // SLOT FLAGS
@@ -51,11 +51,11 @@ module ajg_out (
   input mon_fill;
   // The slot flags already say which cycles carry a window pair.
   /* verilator lint_off UNUSEDSIGNAL */
-  input cvt_pix_valid;
+  input clr_pix_valid;
   /* verilator lint_on UNUSEDSIGNAL */
-  input cvt_pix_empty;
-  input [AJG_COLOR_W-1:0] cvt_pix0;
-  input [AJG_COLOR_W-1:0] cvt_pix1;
+  input clr_pix_empty;
+  input [AJG_COLOR_W-1:0] clr_pix0;
+  input [AJG_COLOR_W-1:0] clr_pix1;
   output pix_valid;
   output [59:0] pix_data;
   output pix_line_start;
@@ -97,10 +97,10 @@ module ajg_out (
       out_pair_next = {cfg_fill_color, cfg_fill_color};
     end else if (!out_flags_s0[FLAG_WIN]) begin
       out_pair_next = {cfg_bg_color, cfg_bg_color};
-    end else if (cvt_pix_empty) begin
+    end else if (clr_pix_empty) begin
       out_pair_next = {cfg_fill_color, cfg_fill_color};
     end else begin
-      out_pair_next = {cvt_pix1, cvt_pix0};
+      out_pair_next = {clr_pix1, clr_pix0};
     end
   end
 

@@ -13,6 +13,10 @@ module ajg_ram_sp (
 
   parameter DEPTH = 256;
   parameter WIDTH = 32;
+  // Read only where macros are mapped.
+  /* verilator lint_off UNUSEDPARAM */
+  parameter MACRO_ALWAYS = 0;  // 1: a macro even at 4,096 bits or fewer
+  /* verilator lint_on UNUSEDPARAM */
 
   localparam AW = $clog2(DEPTH);
 
@@ -26,7 +30,7 @@ module ajg_ram_sp (
   localparam PAD_W = COLS * MACRO_WIDTH - WIDTH;
 `ifdef AJG_SYNTH_MACROS
   localparam MACRO_MAX_BITS = 4096;
-  localparam USE_MACROS = (DEPTH * WIDTH > MACRO_MAX_BITS);
+  localparam USE_MACROS = (MACRO_ALWAYS != 0) || (DEPTH * WIDTH > MACRO_MAX_BITS);
 `else
   localparam USE_MACROS = 0;
 `endif

@@ -104,7 +104,7 @@ module ajg_tgen (
   localparam [TGEN_CYC_W-1:0] TGEN_CYC_MAX = {TGEN_CYC_W{1'b1}};
   localparam TGEN_SUM_W = AJG_COORD_W + 2;  // coordinate sums before halving
   localparam TGEN_VPOS_W = AJG_BAND_W + 4;  // window line plus skip
-  localparam TGEN_DRAIN_W = 6;
+  localparam TGEN_DRAIN_W = $clog2(AJG_L + AJG_D);
   localparam [TGEN_DRAIN_W-1:0] TGEN_DRAIN_LAST = AJG_L + AJG_D - 1;
 
   // DE PIPELINE FIELDS

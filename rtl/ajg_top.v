@@ -190,6 +190,22 @@ module ajg_top #(
   wire [             AJG_WORD_W-1:0] trd_pix_word1;
   wire [           4*AJG_WORD_W-1:0] trd_pix_chroma0;
   wire [           4*AJG_WORD_W-1:0] trd_pix_chroma1;
+  wire                               cfg_dg_en;
+  wire                               cfg_rg_en;
+  wire                               cfg_lut_en;
+  wire                               cfg_color_set;
+  wire                               cfg_tbl_req;
+  wire                               cfg_tbl_write;
+  wire [          AJG_TBL_SEL_W-1:0] cfg_tbl_sel;
+  wire                               cfg_tbl_set;
+  wire [        AJG_TBL_INDEX_W-1:0] cfg_tbl_index;
+  wire [        AJG_LUT_ENTRY_W-1:0] cfg_tbl_wdata;
+  wire                               clr_tbl_grant;
+  wire [        AJG_LUT_ENTRY_W-1:0] clr_tbl_rdata;
+  wire                               clr_pix_valid;
+  wire                               clr_pix_empty;
+  wire [            AJG_COLOR_W-1:0] clr_pix0;
+  wire [            AJG_COLOR_W-1:0] clr_pix1;
   wire                               cvt_pix_valid;
   wire                               cvt_pix_empty;
   wire [            AJG_COLOR_W-1:0] cvt_pix0;
@@ -287,6 +303,18 @@ module ajg_top #(
       .cfg_qos_level2    (cfg_qos_level2),
       .cfg_qos_wm1       (cfg_qos_wm1),
       .cfg_qos_wm2       (cfg_qos_wm2),
+      .cfg_dg_en         (cfg_dg_en),
+      .cfg_rg_en         (cfg_rg_en),
+      .cfg_lut_en        (cfg_lut_en),
+      .cfg_color_set     (cfg_color_set),
+      .cfg_tbl_req       (cfg_tbl_req),
+      .cfg_tbl_write     (cfg_tbl_write),
+      .cfg_tbl_sel       (cfg_tbl_sel),
+      .cfg_tbl_set       (cfg_tbl_set),
+      .cfg_tbl_index     (cfg_tbl_index),
+      .cfg_tbl_wdata     (cfg_tbl_wdata),
+      .clr_tbl_grant     (clr_tbl_grant),
+      .clr_tbl_rdata     (clr_tbl_rdata),
       .irq               (irq)
   );
 
@@ -540,6 +568,31 @@ module ajg_top #(
       .cvt_pix1       (cvt_pix1)
   );
 
+  ajg_clr u_clr (
+      .clk          (clk),
+      .rst_n        (rst_sync_n),
+      .cfg_dg_en    (cfg_dg_en),
+      .cfg_rg_en    (cfg_rg_en),
+      .cfg_lut_en   (cfg_lut_en),
+      .cfg_color_set(cfg_color_set),
+      .cfg_tbl_req  (cfg_tbl_req),
+      .cfg_tbl_write(cfg_tbl_write),
+      .cfg_tbl_sel  (cfg_tbl_sel),
+      .cfg_tbl_set  (cfg_tbl_set),
+      .cfg_tbl_index(cfg_tbl_index),
+      .cfg_tbl_wdata(cfg_tbl_wdata),
+      .clr_tbl_grant(clr_tbl_grant),
+      .clr_tbl_rdata(clr_tbl_rdata),
+      .cvt_pix_valid(cvt_pix_valid),
+      .cvt_pix_empty(cvt_pix_empty),
+      .cvt_pix0     (cvt_pix0),
+      .cvt_pix1     (cvt_pix1),
+      .clr_pix_valid(clr_pix_valid),
+      .clr_pix_empty(clr_pix_empty),
+      .clr_pix0     (clr_pix0),
+      .clr_pix1     (clr_pix1)
+  );
+
   ajg_out u_out (
       .clk                (clk),
       .rst_n              (rst_sync_n),
@@ -551,10 +604,10 @@ module ajg_top #(
       .tgen_de_frame_first(tgen_de_frame_first),
       .tgen_de_frame_last (tgen_de_frame_last),
       .mon_fill           (mon_fill),
-      .cvt_pix_valid      (cvt_pix_valid),
-      .cvt_pix_empty      (cvt_pix_empty),
-      .cvt_pix0           (cvt_pix0),
-      .cvt_pix1           (cvt_pix1),
+      .clr_pix_valid      (clr_pix_valid),
+      .clr_pix_empty      (clr_pix_empty),
+      .clr_pix0           (clr_pix0),
+      .clr_pix1           (clr_pix1),
       .pix_valid          (pix_valid),
       .pix_data           (pix_data),
       .pix_line_start     (pix_line_start),

@@ -47,7 +47,12 @@
 #define AJG_REG_FILL_COLOR      0x0ACu
 #define AJG_REG_QOS_LEVEL       0x0B0u
 #define AJG_REG_QOS_WM          0x0B4u
-#define AJG_REG_SPAN            0x0B8u  /* first offset past the map */
+#define AJG_REG_COLOR_CTRL      0x0C0u
+#define AJG_REG_COLOR_TABLE     0x0C4u
+#define AJG_REG_COLOR_INDEX     0x0C8u
+#define AJG_REG_COLOR_DATA      0x0CCu
+#define AJG_REG_COLOR_DATA_B    0x0D0u
+#define AJG_REG_SPAN            0x0D4u  /* first offset past the map */
 
 /* ID */
 #define AJG_ID_MAGIC_SHIFT   16
@@ -188,5 +193,41 @@ enum ajg_csc_mode {
 #define AJG_QOS_WM1_SHIFT    0
 #define AJG_QOS_WM2_SHIFT    8
 #define AJG_QOS_WM_MASK      0x0000FFFFu
+
+/* COLOR_CTRL */
+#define AJG_COLOR_DEGAMMA_EN 0x00000001u
+#define AJG_COLOR_REGAMMA_EN 0x00000002u
+#define AJG_COLOR_LUT3D_EN   0x00000004u
+#define AJG_COLOR_SET_B      0x00000010u
+
+/* COLOR_TABLE */
+enum ajg_color_table {
+    AJG_TABLE_DEGAMMA_R = 0,
+    AJG_TABLE_DEGAMMA_G = 1,
+    AJG_TABLE_DEGAMMA_B = 2,
+    AJG_TABLE_REGAMMA_R = 3,
+    AJG_TABLE_REGAMMA_G = 4,
+    AJG_TABLE_REGAMMA_B = 5,
+    AJG_TABLE_LUT3D     = 6
+};
+#define AJG_COLOR_TABLE_MASK  0x00000007u
+#define AJG_COLOR_TABLE_SET_B 0x00000100u
+
+/* COLOR_INDEX */
+#define AJG_COLOR_INDEX_POINT_MASK 0x000000FFu
+#define AJG_COLOR_INDEX_R_SHIFT    0
+#define AJG_COLOR_INDEX_G_SHIFT    8
+#define AJG_COLOR_INDEX_B_SHIFT    16
+#define AJG_COLOR_INDEX_NODE_MASK  0x1Fu
+
+/* COLOR_DATA and COLOR_DATA_B */
+#define AJG_COLOR_DATA_R_SHIFT 0
+#define AJG_COLOR_DATA_G_SHIFT 16
+#define AJG_COLOR_COMP_MASK    0x1FFFu
+#define AJG_DEGAMMA_POINTS     113u
+#define AJG_REGAMMA_POINTS     209u
+#define AJG_LUT3D_NODES        17u
+#define AJG_DEGAMMA_POINT_MASK 0x0001FFFFu
+#define AJG_REGAMMA_POINT_MASK 0x00001FFFu
 
 #endif

@@ -7,8 +7,8 @@ module ajg_out_chk (
     tgen_de_line_first,
     tgen_de_frame_first,
     tgen_de_frame_last,
-    cvt_pix_valid,
-    cvt_pix_empty,
+    clr_pix_valid,
+    clr_pix_empty,
     pix_valid,
     pix_line_start,
     pix_frame_start,
@@ -24,14 +24,14 @@ module ajg_out_chk (
   input logic tgen_de_line_first;
   input logic tgen_de_frame_first;
   input logic tgen_de_frame_last;
-  input logic cvt_pix_valid;
-  input logic cvt_pix_empty;
+  input logic clr_pix_valid;
+  input logic clr_pix_empty;
   input logic pix_valid;
   input logic pix_line_start;
   input logic pix_frame_start;
   input logic out_crc_valid;
 
-  logic [4:0] settle_q;
+  logic [$clog2(AJG_D + 1)-1:0] settle_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -48,9 +48,9 @@ module ajg_out_chk (
   assert property (@(posedge clk) disable iff (!rst_n) settled |-> pix_valid == $past(
       tgen_de, AJG_D
   ));
-  a_cvt_window :
-  assert property (@(posedge clk) disable iff (!rst_n) settled |-> cvt_pix_valid == $past(
-      tgen_de_win, AJG_TRD_LAT + AJG_CVT_LAT
+  a_clr_window :
+  assert property (@(posedge clk) disable iff (!rst_n) settled |-> clr_pix_valid == $past(
+      tgen_de_win, AJG_TRD_LAT + AJG_CVT_LAT + AJG_CLR_LAT
   ));
 
   // FLAGS
@@ -67,6 +67,6 @@ module ajg_out_chk (
       tgen_de && tgen_de_frame_last, AJG_D
   ));
   a_empty_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) cvt_pix_empty |-> cvt_pix_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) clr_pix_empty |-> clr_pix_valid);
 
 endmodule

@@ -27,11 +27,12 @@ localparam AJG_MAX_OUT_H = 4080; // the last band index fits AJG_BAND_W
 localparam AJG_CHROMA_LINES = 10; // chroma lines of a band in the bank
 
 // PIPELINE CONSTANTS
-localparam AJG_D          = 16;  // DE to pixel output, every mode
+localparam AJG_D          = 34;  // DE to pixel output, every mode
 localparam AJG_L          = 16;  // band deadline lead before the first window slot
 localparam AJG_TRD_LAT    = 4;   // DE to trd output
 localparam AJG_CVT_LAT    = 8;   // trd output to cvt output
-localparam AJG_OUT_LAT    = AJG_D - AJG_TRD_LAT - AJG_CVT_LAT;
+localparam AJG_CLR_LAT    = 18;  // cvt output to clr output
+localparam AJG_OUT_LAT    = AJG_D - AJG_TRD_LAT - AJG_CVT_LAT - AJG_CLR_LAT;
 localparam AJG_TBUF_RD_LAT = 2;  // read enable to read data
 localparam AJG_LOCK_DELAY = 4;   // lock pulse to frame start
 localparam AJG_MIN_H_TOTAL = 128;
@@ -58,6 +59,31 @@ localparam [1:0] AJG_CSC_709_LIMITED  = 2'd0;
 localparam [1:0] AJG_CSC_709_FULL     = 2'd1;
 localparam [1:0] AJG_CSC_2020_LIMITED = 2'd2;
 localparam [1:0] AJG_CSC_2020_FULL    = 2'd3;
+
+// COLOR PIPELINE
+localparam AJG_DG_POINT_W  = 17;   // degamma point
+localparam AJG_RG_POINT_W  = 13;   // regamma point
+localparam AJG_LIN_W       = 16;   // linear light
+localparam AJG_GAMMA_W     = 12;   // regamma output and 3D LUT input
+localparam AJG_LUT_COMP_W  = 13;   // one component of a 3D LUT entry
+localparam AJG_LUT_ENTRY_W = 3 * AJG_LUT_COMP_W;
+localparam AJG_DG_POINTS   = 113;
+localparam AJG_RG_POINTS   = 209;
+localparam AJG_LUT_NODES   = 17;   // along each axis
+localparam AJG_TBL_SEL_W   = 3;
+localparam AJG_TBL_INDEX_W = 15;   // {B, G, R} nodes of 5 bits, or a curve point
+localparam AJG_CLR_DG_READ  = 1;   // clr input to the degamma RAM read
+localparam AJG_CLR_RG_READ  = 6;   // clr input to the regamma RAM read
+localparam AJG_CLR_LUT_READ = 11;  // clr input to the 3D LUT RAM read
+
+// COLOR TABLES
+localparam [2:0] AJG_TBL_DG_R  = 3'd0;
+localparam [2:0] AJG_TBL_DG_G  = 3'd1;
+localparam [2:0] AJG_TBL_DG_B  = 3'd2;
+localparam [2:0] AJG_TBL_RG_R  = 3'd3;
+localparam [2:0] AJG_TBL_RG_G  = 3'd4;
+localparam [2:0] AJG_TBL_RG_B  = 3'd5;
+localparam [2:0] AJG_TBL_LUT   = 3'd6;
 
 // FRAME LOCK MODES
 localparam [1:0] AJG_LOCK_OFF    = 2'd0;

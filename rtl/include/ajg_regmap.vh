@@ -49,6 +49,11 @@ localparam [11:0] AJG_REG_BG_COLOR        = 12'h0A8;
 localparam [11:0] AJG_REG_FILL_COLOR      = 12'h0AC;
 localparam [11:0] AJG_REG_QOS_LEVEL       = 12'h0B0;
 localparam [11:0] AJG_REG_QOS_WM          = 12'h0B4;
+localparam [11:0] AJG_REG_COLOR_CTRL      = 12'h0C0;
+localparam [11:0] AJG_REG_COLOR_TABLE     = 12'h0C4;
+localparam [11:0] AJG_REG_COLOR_INDEX     = 12'h0C8;
+localparam [11:0] AJG_REG_COLOR_DATA      = 12'h0CC;
+localparam [11:0] AJG_REG_COLOR_DATA_B    = 12'h0D0;
 
 // ID AND VERSION
 localparam [15:0] AJG_ID_MAGIC   = 16'h414A;
@@ -112,4 +117,21 @@ localparam AJG_QOS_LEVEL1_LSB = 4;
 localparam AJG_QOS_LEVEL2_LSB = 8;
 localparam AJG_QOS_WM1_LSB    = 0;
 localparam AJG_QOS_WM2_LSB    = 8;
+// COLOR_CTRL FIELDS
+localparam AJG_COLOR_DG_EN  = 0;
+localparam AJG_COLOR_RG_EN  = 1;
+localparam AJG_COLOR_LUT_EN = 2;
+localparam AJG_COLOR_SET    = 4;
+
+// COLOR_TABLE FIELDS
+localparam AJG_COLOR_TABLE_LSB = 0;
+localparam AJG_COLOR_TABLE_MSB = 2;
+localparam AJG_COLOR_TABLE_SET = 8;
+
+// COLOR_INDEX AND COLOR_DATA FIELDS
+localparam AJG_COLOR_INDEX_R_LSB = 0;
+localparam AJG_COLOR_INDEX_G_LSB = 8;
+localparam AJG_COLOR_INDEX_B_LSB = 16;
+localparam AJG_COLOR_DATA_R_LSB  = 0;
+localparam AJG_COLOR_DATA_G_LSB  = 16;
 /* verilator lint_on UNUSEDPARAM */
