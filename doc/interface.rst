@@ -1006,7 +1006,10 @@ alone. The internal reset ends on the second rising edge of ``clk`` after
 ``rst_n`` rises. Until then ``apb_pready``, ``axi_arvalid``,
 ``axi_rready``, ``pix_valid``, ``frame_lock_out`` and ``irq`` are low. An
 APB transfer in progress waits with PREADY low and completes in the first
-cycle after the internal reset ends, with reset values. The registers take
+cycle after the internal reset ends, with reset values. A COLOR_DATA
+transfer in progress counts that cycle as its first access cycle ``A``
+and follows the table port rules from there, on the tables' contents,
+which the reset does not change. The registers take
 their reset values and the generator is stopped until a commit and ENABLE.
 
 Programming notes
