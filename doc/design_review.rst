@@ -5,7 +5,8 @@ The plan was reviewed before any RTL was written by reviewers who had only
 the requirements and the plan. They worked concrete cases through it and
 reported faults they could show. A second reading of the plan later added
 three cases, and a review of the two-plane buffer plan, the old-frame read
-rule and the output height limit added six more. Every row below held against the plan, and the plan and the
+rule and the output height limit added six more. The color pipeline plan
+was reviewed in the same way before its RTL, and its rows close the table. Every row below held against the plan, and the plan and the
 specification were changed as shown. The last column names the test or run
 that covers the row. A row whose test is not yet in the regression says so,
 and the gap is listed in the known issues.
@@ -153,3 +154,44 @@ and the gap is listed in the known issues.
      - low
      - the capture wins and VALID stays set with the new fields
      - err_info_clear_edge
+   * - gamma 2.4 degamma then regamma: 16-bit linear light maps codes 0 to
+       7 all to 0, so no pair of tables returns each of them within 1 LSB
+     - medium
+     - the round-trip target holds for sRGB on every code and for gamma
+       2.4 from code 13 up
+     - make model-check (round trip of both curves)
+   * - every color stage off: a release 1.0 test measures D = 16, but the
+       color unit adds its fixed depth in every mode, and the line must
+       stay longer than the delay
+     - low
+     - D becomes 34 (16 + 18) in every mode, once; the 64-cycle minimum
+       line still exceeds L + D = 50 cycles, so H_TOTAL >= 128 stands
+     - D measured on every line of every test (make regress);
+       commit_checks at H_TOTAL 126 and 128
+   * - a window that fills whole lines at one pair every cycle: a table
+       access to the set not in use waits for the whole window, not for the
+       end of one line as the first text said
+     - medium
+     - the specification states the true limit (the next cycle without a
+       window pair of that stage, at the latest the lines before the next
+       window)
+     - color_wait at cadence 1/1
+   * - a reset while a COLOR_DATA write waits: after the reset the table,
+       index and data registers are zero, and the write would land in
+       degamma R, set A, point 0
+     - medium
+     - a COLOR_DATA transfer in progress at reset completes in the cycle
+       after its first access cycle with PSLVERR and changes nothing
+     - color_reset
+   * - a steep 3D LUT compared with ffmpeg at the same 10-bit code differs by
+       3 LSB near white, because the block's last node lies at code 1,024
+       and a .cube table's at 1,023
+     - medium
+     - the specification states the block's grid, and the model is compared
+       with ffmpeg at matching grid positions; a programming note tells
+       software to resample a table that must be exact at full scale
+     - make model-check (ffmpeg lut3d comparison)
+   * - a curve read: what COLOR_DATA_B then holds was not stated
+     - low
+     - a curve read leaves COLOR_DATA_B as it is; a 3D LUT read loads it
+     - color_tables

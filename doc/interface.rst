@@ -837,7 +837,9 @@ component is
      - C110
      - fg, fr, fb
 
-This is the tetrahedral interpolation of ffmpeg's lut3d filter. The
+The tetrahedra and weights are those of ffmpeg's lut3d filter, but the
+grid is the block's own: node 16 lies at ``z = 4096``, one code past the
+largest input, where a .cube table puts its last node at full scale. The
 identity table holds ``(256 i, 256 j, 256 k)`` at node ``(i, j, k)``. A
 .cube table value ``t`` (0 to 1) is loaded as ``round(4096 t)``.
 
@@ -853,8 +855,9 @@ a curve point (0 to M), or a 3D LUT node with R in 4:0, G in 12:8 and B in
 A write of COLOR_DATA writes the entry, taking every bit of PWDATA
 whatever PSTRB is. A curve point comes from the low bits. A 3D LUT entry
 takes R and G from COLOR_DATA and B from COLOR_DATA_B, so B is written
-first. A read of COLOR_DATA returns the entry in the same layout and loads
-COLOR_DATA_B with its B. Each COLOR_DATA access that completes without
+first. A read of COLOR_DATA returns the entry in the same layout, and a
+read of a 3D LUT entry also loads COLOR_DATA_B with its B. A curve read
+leaves COLOR_DATA_B as it is. Each COLOR_DATA access that completes without
 PSLVERR then steps COLOR_INDEX: a curve point counts up and wraps from M to
 0, and a 3D LUT node steps R first, then G, then B, each wrapping from 16
 to 0 with a carry into the next, the order of a .cube file. COLOR_TABLE,
@@ -884,7 +887,10 @@ DE, the regamma RAMs in ``DE + 18`` and the 3D LUT RAMs in ``DE + 23``,
 when that stage is enabled in the active copy, in a failed frame too. Seen
 from the output, these are the cycles 21, 16 and 11 before the pair's
 ``pix_valid``. A wait therefore ends at the next cycle without a window
-pair, at the latest at the end of the window line.
+pair. A window that fills whole lines at one pair every cycle has no such
+cycle until the window ends, so the wait can then last the whole window.
+The lines before the window (at least three, by the commit checks) always
+end it.
 
 The active copy changes in the cycle after the latch ``T``. An access
 decided in ``T`` or earlier is checked against the old copy, and one
@@ -1007,9 +1013,10 @@ alone. The internal reset ends on the second rising edge of ``clk`` after
 ``axi_rready``, ``pix_valid``, ``frame_lock_out`` and ``irq`` are low. An
 APB transfer in progress waits with PREADY low and completes in the first
 cycle after the internal reset ends, with reset values. A COLOR_DATA
-transfer in progress counts that cycle as its first access cycle ``A``
-and follows the table port rules from there, on the tables' contents,
-which the reset does not change. The registers take
+transfer in progress is refused instead: that cycle counts as its first
+access cycle ``A``, and it completes in ``A + 1`` with PSLVERR and changes
+nothing, because the table, index and data registers it was meant for
+have been reset. The tables keep their contents through a reset. The registers take
 their reset values and the generator is stopped until a commit and ENABLE.
 
 Programming notes
@@ -1020,6 +1027,10 @@ Programming notes
   go on, and taken into use with a write of COLOR_CTRL.SET and a COMMIT
   before the latch line. A full set is 3 x 113 + 3 x 209 + 4,913 entries,
   and each 3D LUT entry takes two writes.
+* A .cube table loaded as it is sits on the block's grid, whose last node
+  is one code past full scale, so near white it reads the table up to
+  1/64 of a node step early. Software that needs the table exact at full
+  scale resamples it to the block's grid before loading.
 * The first band must be fetched between prefetch and its deadline. A short
   first band leaves little time before the second band is due, because the
   fetch of a transposed LINEAR band takes about as long whatever its width.
