@@ -64,6 +64,8 @@ static uint32_t write_mask(unsigned offset)
         return AJG_QOS_LEVEL_MASK;
     case AJG_REG_QOS_WM:
         return AJG_QOS_WM_MASK;
+    case AJG_REG_COLOR_CTRL:
+        return AJG_COLOR_DEGAMMA_EN | AJG_COLOR_REGAMMA_EN | AJG_COLOR_LUT3D_EN | AJG_COLOR_SET_B;
     default:
         return 0;
     }
@@ -453,6 +455,8 @@ static uint32_t compute_pixel(unsigned x, unsigned y)
     unsigned win_y = ajg_model_reg(AJG_REG_WIN_Y);
     unsigned out_w = ajg_model_out_w();
     unsigned out_h = ajg_model_out_h();
+    uint32_t color_ctrl = ajg_model_reg(AJG_REG_COLOR_CTRL);
+    uint32_t pixel;
     unsigned sx, sy;
 
     if (x < win_x || x >= win_x + out_w || y < win_y || y >= win_y + out_h)
@@ -460,7 +464,11 @@ static uint32_t compute_pixel(unsigned x, unsigned y)
 
     ajg_map_window(rotation(), mirrored(), ajg_model_reg(AJG_REG_SRC_W),
                    ajg_model_reg(AJG_REG_SRC_H), x - win_x, y - win_y, &sx, &sy);
-    return ajg_source_pixel(ajg_model_reg(AJG_REG_SRC_X) + sx, ajg_model_reg(AJG_REG_SRC_Y) + sy);
+    pixel = ajg_source_pixel(ajg_model_reg(AJG_REG_SRC_X) + sx, ajg_model_reg(AJG_REG_SRC_Y) + sy);
+
+    if (color_ctrl & (AJG_COLOR_DEGAMMA_EN | AJG_COLOR_REGAMMA_EN | AJG_COLOR_LUT3D_EN))
+        pixel = (uint32_t)ajg_color_pixel((int)color_ctrl, (int)pixel);
+    return pixel;
 }
 
 static void build_frame(void)

@@ -26,7 +26,19 @@ int ajg_model_reject_cause(int max_line);
    formats ignore */
 int ajg_model_convert(int fmt, int csc_mode, int element, int cb, int cr);
 
-/* Drops the cached frame after any change to registers or memory */
+/* Color tables and stages in the COLOR_TABLE, COLOR_INDEX and COLOR_DATA
+   layouts. Fields are masked to their widths, and an index outside the table
+   is ignored. */
+void ajg_model_table_write(int table, int set, int index, int data, int data_b);
+int  ajg_model_table_read(int table, int set, int index);
+int  ajg_model_table_read_b(int table, int set, int index);
+void ajg_model_table_identity(int table, int set);
+int  ajg_color_degamma(int set, int comp, int code);
+int  ajg_color_regamma(int set, int comp, int lin);
+int  ajg_color_lut3d(int set, int r, int g, int b);
+int  ajg_color_pixel(int ctrl, int pixel);
+
+/* Drops the cached frame after any change to registers, memory or tables */
 void ajg_model_invalidate(void);
 
 /* MEMORY */
@@ -48,6 +60,9 @@ uint32_t ajg_element_read(unsigned plane, unsigned x, unsigned y);
 /* CONVERSION */
 void     ajg_csc(unsigned mode, int y, int cb, int cr, int *r, int *g, int *b);
 uint32_t ajg_source_pixel(unsigned x, unsigned y);
+
+/* COLOR TABLES */
+unsigned ajg_color_point_input(unsigned point);
 
 /* CRC */
 uint32_t ajg_crc_bytes(uint32_t state, const uint8_t *data, unsigned length);

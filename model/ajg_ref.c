@@ -4,6 +4,7 @@
 #include <string.h>
 
 #include "ajg_model.h"
+#include "ajg_tables.h"
 #include "../sw/ajg_regs.h"
 
 #define MAX_LINE       2160
@@ -21,6 +22,8 @@ struct settings {
     unsigned active_w, active_h;
     int active_given;
     uint32_t bg;
+    int degamma, regamma;
+    const char *cube_file;
     int seed;
     int print_crc;
     const char *rotated_file;
@@ -45,6 +48,9 @@ static const char usage_text[] =
     "  --bg RGB             BG_COLOR, 30 bits with R in 29:20 (0)\n"
     "  --seed N             test image seed (1)\n"
     "  --buf N              BUF_SEL 0 or 1 (0)\n"
+    "  --degamma CURVE      load srgb, gamma24 or identity into set A and enable it\n"
+    "  --regamma CURVE      the same for regamma\n"
+    "  --lut3d FILE         load a 17-node .cube table into set A and enable it\n"
     "  --crc                print the expected FRAME_CRC as 8 hex digits\n"
     "  --dump-source FILE   write the crop as raw elements in the source format\n"
     "  --dump-rotated FILE  write the turned crop before conversion, OUT_W x OUT_H\n"
@@ -99,6 +105,15 @@ static unsigned parse_choice(const char *text, const char *const *names, unsigne
     return 0;
 }
 
+static int parse_curve(const char *text)
+{
+    int curve = ajg_curve_by_name(text);
+
+    if (curve < 0)
+        fail("unknown curve", text);
+    return curve;
+}
+
 static void parse_options(int argc, char **argv, struct settings *s)
 {
     static const char *const formats[] = {"rgb565", "argb8888", "argb2101010", "nv12", "p010"};
@@ -117,6 +132,9 @@ static void parse_options(int argc, char **argv, struct settings *s)
         {"bg", required_argument, NULL, 'b'},
         {"seed", required_argument, NULL, 'e'},
         {"buf", required_argument, NULL, 'u'},
+        {"degamma", required_argument, NULL, 'd'},
+        {"regamma", required_argument, NULL, 'g'},
+        {"lut3d", required_argument, NULL, 'L'},
         {"crc", no_argument, NULL, 'C'},
         {"dump-source", required_argument, NULL, 'S'},
         {"dump-rotated", required_argument, NULL, 'R'},
@@ -128,6 +146,8 @@ static void parse_options(int argc, char **argv, struct settings *s)
     memset(s, 0, sizeof *s);
     s->fmt = AJG_FMT_ARGB8888;
     s->seed = 1;
+    s->degamma = -1;
+    s->regamma = -1;
 
     while ((option = getopt_long(argc, argv, "", options, NULL)) != -1) {
         switch (option) {
@@ -146,6 +166,9 @@ static void parse_options(int argc, char **argv, struct settings *s)
         case 'b': s->bg = parse_number(optarg, AJG_COLOR_MASK); break;
         case 'e': s->seed = (int)parse_number(optarg, 0xFFFFFFFFu); break;
         case 'u': s->buffer = parse_number(optarg, 1); break;
+        case 'd': s->degamma = parse_curve(optarg); break;
+        case 'g': s->regamma = parse_curve(optarg); break;
+        case 'L': s->cube_file = optarg; break;
         case 'C': s->print_crc = 1; break;
         case 'S': s->source_file = optarg; break;
         case 'R': s->rotated_file = optarg; break;
@@ -166,6 +189,28 @@ static void parse_options(int argc, char **argv, struct settings *s)
 }
 
 /* REGISTER SETTINGS */
+static void program_color(const struct settings *s)
+{
+    static double cube[AJG_CUBE_NODES][3];
+    unsigned ctrl = 0;
+
+    if (s->degamma >= 0) {
+        ajg_load_degamma(0, (enum ajg_curve)s->degamma);
+        ctrl |= AJG_COLOR_DEGAMMA_EN;
+    }
+    if (s->regamma >= 0) {
+        ajg_load_regamma(0, (enum ajg_curve)s->regamma);
+        ctrl |= AJG_COLOR_REGAMMA_EN;
+    }
+    if (s->cube_file) {
+        if (ajg_cube_read(s->cube_file, cube) != 0)
+            fail("cannot load", s->cube_file);
+        ajg_cube_load(0, cube);
+        ctrl |= AJG_COLOR_LUT3D_EN;
+    }
+    ajg_model_set(AJG_REG_COLOR_CTRL, (int)ctrl);
+}
+
 static unsigned round_up(unsigned value, unsigned step)
 {
     return (value + step - 1) / step * step;
@@ -223,6 +268,7 @@ static void program(const struct settings *s)
     ajg_model_set(AJG_REG_PREFETCH_LINE, PREFETCH_LINE);
     ajg_model_set(AJG_REG_LATCH_LINE, LATCH_LINE);
     ajg_model_set(AJG_REG_BG_COLOR, (int)s->bg);
+    program_color(s);
 
     /* the frame is still computed, but the block would refuse these settings */
     cause = ajg_model_reject_cause(MAX_LINE);
