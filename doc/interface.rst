@@ -850,7 +850,9 @@ Tables are written and read back through COLOR_TABLE, COLOR_INDEX,
 COLOR_DATA and COLOR_DATA_B. Each of the seven tables exists in set A and
 set B. COLOR_TABLE picks the table and the set, and COLOR_INDEX the entry:
 a curve point (0 to M), or a 3D LUT node with R in 4:0, G in 12:8 and B in
-20:16 (each 0 to 16). The table contents are not reset.
+20:16 (each 0 to 16). A curve uses bits 7:0 alone and the 3D LUT its three
+node fields alone. The other bits of COLOR_INDEX are kept but ignored, and
+a step changes only the fields in use. The table contents are not reset.
 
 A write of COLOR_DATA writes the entry, taking every bit of PWDATA
 whatever PSTRB is. A curve point comes from the low bits. A 3D LUT entry
