@@ -1,6 +1,7 @@
 +incdir+include
 ajg_rst_sync.v
 ajg_fifo.v
+ajg_fifo_ram.v
 ajg_ram_sp.v
 ajg_ram_2p.v
 ajg_cfg.v

@@ -1,7 +1,4 @@
 // Single-port RAM wrapper, one cycle read latency, no write mask
-//
-// Define AJG_SYNTH_MACROS for synthesis: arrays over 4,096 bits are then
-// tiled from fakeram7_2048x39 macros, and smaller ones stay inferred.
 module ajg_ram_sp (
     clk,
     ce,
@@ -20,10 +17,21 @@ module ajg_ram_sp (
 
   localparam AW = $clog2(DEPTH);
 
+  // MACRO CHOICE
+  // Under AJG_SYNTH_MACROS an array over 4,096 bits, or any array with
+  // MACRO_ALWAYS set, goes to the smallest platform macro that holds it in
+  // one piece, and larger arrays are tiled from fakeram7_2048x39.
+  localparam [1:0] KIND_2048X39 = 2'd0;
+  localparam [1:0] KIND_128X64 = 2'd1;
+  localparam [1:0] KIND_256X32 = 2'd2;
+  localparam [1:0] MACRO_KIND = ((DEPTH <= 128) && (WIDTH <= 64)) ? KIND_128X64 :
+      ((DEPTH <= 256) && (WIDTH <= 32)) ? KIND_256X32 : KIND_2048X39;
+
   // MACRO TILING
-  localparam MACRO_DEPTH = 2048;
-  localparam MACRO_WIDTH = 39;
-  localparam MACRO_AW = 11;
+  localparam MACRO_DEPTH = (MACRO_KIND == KIND_128X64) ? 128 :
+      (MACRO_KIND == KIND_256X32) ? 256 : 2048;
+  localparam MACRO_WIDTH = (MACRO_KIND == KIND_128X64) ? 64 : (MACRO_KIND == KIND_256X32) ? 32 : 39;
+  localparam MACRO_AW = $clog2(MACRO_DEPTH);
   localparam ROWS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
   localparam COLS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
   localparam ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
@@ -54,9 +62,12 @@ module ajg_ram_sp (
       if (ROWS > 1) begin : g_rows
         assign row = addr[AW-1:MACRO_AW];
         assign row_addr = addr[MACRO_AW-1:0];
-      end else begin : g_one_row
+      end else if (AW < MACRO_AW) begin : g_short
         assign row = 1'b0;
         assign row_addr = {{(MACRO_AW - AW) {1'b0}}, addr};
+      end else begin : g_full
+        assign row = 1'b0;
+        assign row_addr = addr;
       end
 
       if (PAD_W > 0) begin : g_pad
@@ -75,14 +86,34 @@ module ajg_ram_sp (
 `ifdef AJG_SYNTH_MACROS
           // Enables are active high, as in the platform's behavioural model,
           // because the macro's LEF and Liberty state no polarity.
-          fakeram7_2048x39 u_macro (
-              .clk    (clk),
-              .ce_in  (row_ce),
-              .we_in  (we),
-              .addr_in(row_addr),
-              .wd_in  (wdata_pad[c*MACRO_WIDTH+:MACRO_WIDTH]),
-              .rd_out (row_rdata[r][c*MACRO_WIDTH+:MACRO_WIDTH])
-          );
+          if (MACRO_KIND == KIND_128X64) begin : g_128x64
+            fakeram7_128x64 u_macro (
+                .clk    (clk),
+                .ce_in  (row_ce),
+                .we_in  (we),
+                .addr_in(row_addr),
+                .wd_in  (wdata_pad[c*MACRO_WIDTH+:MACRO_WIDTH]),
+                .rd_out (row_rdata[r][c*MACRO_WIDTH+:MACRO_WIDTH])
+            );
+          end else if (MACRO_KIND == KIND_256X32) begin : g_256x32
+            fakeram7_256x32 u_macro (
+                .clk    (clk),
+                .ce_in  (row_ce),
+                .we_in  (we),
+                .addr_in(row_addr),
+                .wd_in  (wdata_pad[c*MACRO_WIDTH+:MACRO_WIDTH]),
+                .rd_out (row_rdata[r][c*MACRO_WIDTH+:MACRO_WIDTH])
+            );
+          end else begin : g_2048x39
+            fakeram7_2048x39 u_macro (
+                .clk    (clk),
+                .ce_in  (row_ce),
+                .we_in  (we),
+                .addr_in(row_addr),
+                .wd_in  (wdata_pad[c*MACRO_WIDTH+:MACRO_WIDTH]),
+                .rd_out (row_rdata[r][c*MACRO_WIDTH+:MACRO_WIDTH])
+            );
+          end
 `endif
         end
       end

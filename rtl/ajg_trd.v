@@ -57,7 +57,6 @@ module ajg_trd (
   localparam SAMPLE_W = AJG_WORD_W / 2;
   localparam SLOTS = 3;
   localparam ENTRY_W = 2 * SAMPLE_W + 2 * SLOTS * AJG_WORD_W;
-  localparam LANE_W = ENTRY_W / 2;
   localparam CHROMA_W = 4 * AJG_WORD_W;
   localparam IDX_W = 4;
   localparam ENTRY_INDEX_W = 2;
@@ -280,6 +279,7 @@ module ajg_trd (
   // Read by the checker only, because the credit keeps the FIFO from filling.
   /* verilator lint_off UNUSEDSIGNAL */
   wire trd_fifo_in_ready;
+  wire [CREDIT_W-1:0] trd_fifo_count;
   /* verilator lint_on UNUSEDSIGNAL */
   wire trd_fifo_out_valid;
   wire [ENTRY_W-1:0] trd_fifo_out_data;
@@ -590,36 +590,24 @@ module ajg_trd (
   wire [ENTRY_W-1:0] trd_fifo_in_data = trd_two_plane_q ? trd_asm_entry :
       {{(ENTRY_W - PAIR_W) {1'b0}}, trd_pair_s4};
 
-  // The entry is split over two FIFOs that move in step, because synthesis
-  // keeps an array of flops only up to 4,096 bits.
-  wire [1:0] trd_fifo_in_ready_lane;
-  wire [1:0] trd_fifo_out_valid_lane;
+  wire trd_fifo_next = trd_pop_q[POP_DELAY-2];  // the pop of the next cycle
 
-  assign trd_fifo_in_ready  = &trd_fifo_in_ready_lane;
-  assign trd_fifo_out_valid = &trd_fifo_out_valid_lane;
-
-  /* verilator lint_off PINCONNECTEMPTY */
-  genvar lane;
-  generate
-    for (lane = 0; lane < 2; lane = lane + 1) begin : g_fifo
-      ajg_fifo #(
-          .WIDTH(LANE_W),
-          .DEPTH(FIFO_DEPTH)
-      ) u_fifo (
-          .clk(clk),
-          .rst_n(rst_n),
-          .flush(trd_flush),
-          .in_valid(trd_fifo_push),
-          .in_ready(trd_fifo_in_ready_lane[lane]),
-          .in_data(trd_fifo_in_data[lane*LANE_W+:LANE_W]),
-          .out_valid(trd_fifo_out_valid_lane[lane]),
-          .out_ready(trd_pop),
-          .out_data(trd_fifo_out_data[lane*LANE_W+:LANE_W]),
-          .count()
-      );
-    end
-  endgenerate
-  /* verilator lint_on PINCONNECTEMPTY */
+  ajg_fifo_ram #(
+      .WIDTH(ENTRY_W),
+      .DEPTH(FIFO_DEPTH)
+  ) u_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (trd_flush),
+      .in_valid (trd_fifo_push),
+      .in_ready (trd_fifo_in_ready),
+      .in_data  (trd_fifo_in_data),
+      .out_next (trd_fifo_next),
+      .out_valid(trd_fifo_out_valid),
+      .out_ready(trd_pop),
+      .out_data (trd_fifo_out_data),
+      .count    (trd_fifo_count)
+  );
 
   // POP
   always @(posedge clk or negedge rst_n) begin

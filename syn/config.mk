@@ -20,8 +20,9 @@ export WC_LIB_FILES = $(filter-out %/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.g
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # MACROS
-export ADDITIONAL_LEFS  = $(PLATFORM_DIR)/lef/fakeram7_2048x39.lef
-export ADDITIONAL_LIBS  = $(PLATFORM_DIR)/lib/NLDM/fakeram7_2048x39.lib
+AJG_MACROS = fakeram7_2048x39 fakeram7_128x64 fakeram7_256x32 fakeregfile_32x46
+export ADDITIONAL_LEFS  = $(foreach m,$(AJG_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS  = $(foreach m,$(AJG_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
 export GDS_ALLOW_EMPTY  = fake.*
 export MACRO_PLACE_HALO = 2 2
 

@@ -7,29 +7,31 @@ SYN_BUILD  := $(BUILD)/syn
 SYN_DIR    := $(ROOT)/syn
 SYN_SDC    := $(SYN_DIR)/ajg.sdc
 SYN_TOP    := ajg_top
-SYN_MACRO  := fakeram7_2048x39
+SYN_MACROS := fakeram7_2048x39 fakeram7_128x64 fakeram7_256x32 fakeregfile_32x46
 
 SYNTH_MAX_LINE := 2160
 PNR_MAX_LINE   := 512
 
 # Each unit keeps its module and ports through synthesis and is proved
 # alone. Units in SYN_SIZED_UNITS take the top's MAX_LINE.
-SYN_UNITS       := ajg_cfg ajg_tgen ajg_walk ajg_axr ajg_tbw ajg_tbuf ajg_trd ajg_cvt ajg_out ajg_mon
+SYN_UNITS       := ajg_cfg ajg_tgen ajg_walk ajg_axr ajg_tbw ajg_tbuf ajg_trd ajg_cvt ajg_clr ajg_out ajg_mon
 SYN_SIZED_UNITS := ajg_cfg ajg_tbw ajg_tbuf ajg_trd
 SYN_INSTANCES   := $(patsubst ajg_%,u_%,$(SYN_UNITS))
 
-# Slow corner, regular Vt, as the layout's WC corner
+# Slow corner, regular Vt, as the layout's WC corner. The macros' libraries
+# are in ns and serve every corner. They come after the cells, because the
+# first library sets the time unit (ps).
 SYN_WC_LIBS := \
 	$(ASAP7_LIBS)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
 	$(ASAP7_LIBS)/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
 	$(ASAP7_LIBS)/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
 	$(ASAP7_LIBS)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
 	$(ASAP7_LIBS)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
-	$(ASAP7_LIBS)/$(SYN_MACRO).lib
+	$(foreach m,$(SYN_MACROS),$(ASAP7_LIBS)/$(m).lib)
 SYN_LEFS := \
 	$(ASAP7_DIR)/lef/asap7_tech_1x_201209.lef \
 	$(ASAP7_DIR)/lef/asap7sc7p5t_28_R_1x_220121a.lef \
-	$(ASAP7_DIR)/lef/$(SYN_MACRO).lef
+	$(foreach m,$(SYN_MACROS),$(ASAP7_DIR)/lef/$(m).lef)
 SYN_DEFINES := AJG_SYNTH_MACROS
 
 # The platform keeps the weakest drives, scan flops and clock gates out of the
@@ -131,7 +133,7 @@ GLS_TEST      ?= rot90_small_linear
 GLS_SEED      ?= 1
 GLS_CELLS     := $(wildcard $(ASAP7_DIR)/verilog/stdcell/asap7sc7p5t_*_RVT_*.v) \
 	$(ASAP7_DIR)/verilog/stdcell/empty.v
-GLS_MODELS    := dv/models/$(SYN_MACRO).v dv/models/ajg_known_outputs.sv
+GLS_MODELS    := $(foreach m,$(SYN_MACROS),dv/models/$(m).v) dv/models/ajg_known_outputs.sv
 GLS_DEFINES   := AJG_GATES
 
 gls: $(MODEL_SRCS)

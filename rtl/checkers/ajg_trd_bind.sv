@@ -2,7 +2,8 @@
 bind ajg_trd ajg_trd_chk #(
     .MAX_LINE  (MAX_LINE),
     .FIFO_DEPTH(FIFO_DEPTH),
-    .CREDIT_W  (CREDIT_W)
+    .CREDIT_W  (CREDIT_W),
+    .ENTRY_W   (ENTRY_W)
 ) u_trd_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -25,7 +26,14 @@ bind ajg_trd ajg_trd_chk #(
     .trd_pix_chroma0(trd_pix_chroma0),
     .trd_pix_chroma1(trd_pix_chroma1),
     .trd_push_s4(trd_push_s4),
+    .trd_fifo_push(trd_fifo_push),
     .trd_fifo_in_ready(trd_fifo_in_ready),
+    .trd_fifo_in_data(trd_fifo_in_data),
+    .trd_fifo_next(trd_fifo_next),
+    .trd_pop(trd_pop),
+    .trd_fifo_out_valid(trd_fifo_out_valid),
+    .trd_fifo_out_data(trd_fifo_out_data),
+    .trd_fifo_count(trd_fifo_count),
     .trd_credit_q(trd_credit_q),
     .trd_restart(trd_restart),
     .trd_line_end(trd_line_end),

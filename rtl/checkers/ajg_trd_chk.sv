@@ -21,7 +21,14 @@ module ajg_trd_chk (
     trd_pix_chroma0,
     trd_pix_chroma1,
     trd_push_s4,
+    trd_fifo_push,
     trd_fifo_in_ready,
+    trd_fifo_in_data,
+    trd_fifo_next,
+    trd_pop,
+    trd_fifo_out_valid,
+    trd_fifo_out_data,
+    trd_fifo_count,
     trd_credit_q,
     trd_restart,
     trd_line_end,
@@ -42,6 +49,7 @@ module ajg_trd_chk (
   parameter MAX_LINE = 2160;
   parameter FIFO_DEPTH = 32;
   parameter CREDIT_W = 6;
+  parameter ENTRY_W = 224;
 
   `include "ajg_bank.vh"
 
@@ -71,7 +79,14 @@ module ajg_trd_chk (
   input logic [4*AJG_WORD_W-1:0] trd_pix_chroma0;
   input logic [4*AJG_WORD_W-1:0] trd_pix_chroma1;
   input logic trd_push_s4;
+  input logic trd_fifo_push;
   input logic trd_fifo_in_ready;
+  input logic [ENTRY_W-1:0] trd_fifo_in_data;
+  input logic trd_fifo_next;
+  input logic trd_pop;
+  input logic trd_fifo_out_valid;
+  input logic [ENTRY_W-1:0] trd_fifo_out_data;
+  input logic [CREDIT_W-1:0] trd_fifo_count;
   input logic [CREDIT_W-1:0] trd_credit_q;
   input logic trd_restart;
   input logic trd_line_end;
@@ -134,6 +149,80 @@ module ajg_trd_chk (
   assert property (@(posedge clk) disable iff (!rst_n) trd_asm_push |-> trd_fifo_in_ready);
   a_one_source :
   assert property (@(posedge clk) disable iff (!rst_n) !(trd_push_s4 && trd_asm_push));
+
+  // FIFO MODEL
+  // A plain array of the entries held, written on every push that lands,
+  // gives the entry that each pop must read and the count.
+  localparam PTR_W = $clog2(FIFO_DEPTH);
+
+  logic [ENTRY_W-1:0] model_q[FIFO_DEPTH];
+  logic [PTR_W-1:0] model_wr_q;
+  logic [PTR_W-1:0] model_rd_q;
+  logic [CREDIT_W-1:0] model_count_q;
+  logic model_pushed_q;  // an entry landed in the last cycle
+  logic [PTR_W-1:0] model_last_q;  // and this is its slot
+
+  wire model_push = trd_fifo_push && trd_fifo_in_ready && !trd_restart;
+  wire model_pop = trd_pop && trd_fifo_out_valid && !trd_restart;
+
+  function automatic logic [PTR_W-1:0] slot_after(logic [PTR_W-1:0] slot);
+    return (slot == PTR_W'(FIFO_DEPTH - 1)) ? '0 : slot + 1'b1;
+  endfunction
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      model_wr_q     <= '0;
+      model_rd_q     <= '0;
+      model_count_q  <= '0;
+      model_pushed_q <= 1'b0;
+      model_last_q   <= '0;
+    end else if (trd_restart) begin
+      model_wr_q     <= '0;
+      model_rd_q     <= '0;
+      model_count_q  <= '0;
+      model_pushed_q <= 1'b0;
+    end else begin
+      if (model_push) model_wr_q <= slot_after(model_wr_q);
+      if (model_pop) model_rd_q <= slot_after(model_rd_q);
+      model_count_q  <= model_count_q + CREDIT_W'(model_push) - CREDIT_W'(model_pop);
+      model_pushed_q <= model_push;
+      model_last_q   <= model_wr_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (model_push) model_q[model_wr_q] <= trd_fifo_in_data;
+  end
+
+  // FIFO HANDSHAKE
+  // The RAM is read in the cycle before a pop, so a pop without out_next
+  // in the cycle before it would take stale read data.
+  a_fifo_read_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n) trd_pop |-> $past(trd_fifo_next));
+  a_fifo_push_room :
+  assert property (@(posedge clk) disable iff (!rst_n) trd_fifo_push |-> trd_fifo_in_ready);
+  a_fifo_flush_empty :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trd_restart |=> (trd_fifo_count == '0) && !trd_fifo_out_valid);
+  a_fifo_count :
+  assert property (@(posedge clk) disable iff (!rst_n) trd_fifo_count == model_count_q);
+  a_fifo_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) trd_fifo_out_valid == (model_count_q != '0));
+  a_fifo_within_credit :
+  assert property (@(posedge clk) disable iff (!rst_n) trd_fifo_count <= trd_credit_q);
+  a_fifo_pop_data :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      model_pop |-> trd_fifo_out_data == model_q[model_rd_q]);
+
+  // A pop of the entry pushed in the cycle before, which only the write
+  // bypass can return, and a flush that drops held entries.
+  c_fifo_bypass :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      model_pop && model_pushed_q && (model_rd_q == model_last_q));
+  c_fifo_flush_held :
+  cover property (@(posedge clk) disable iff (!rst_n) trd_restart && (trd_fifo_count != '0));
+  c_fifo_full :
+  cover property (@(posedge clk) disable iff (!rst_n) trd_fifo_count == CREDIT_W'(FIFO_DEPTH));
 
   // BANK OWNERSHIP
   a_take_full :

@@ -1,5 +1,6 @@
 +incdir+../../../rtl/include
-../../../rtl/ajg_fifo.v
+../../../rtl/ajg_fifo_ram.v
+../../../rtl/ajg_ram_2p.v
 ../../../rtl/ajg_ram_sp.v
 ../../../rtl/ajg_tbuf.v
 ../../../rtl/ajg_trd_seq.v

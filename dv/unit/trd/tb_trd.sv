@@ -162,6 +162,10 @@ module tb;
   int pairs_checked = 0;
   int frames_run = 0;
   int flushes = 0;
+  int races = 0;
+  int race_empty_pops = 0;
+  int held_restarts = 0;
+  int cleared_pops = 0;
   int longest_wait = 0;
 
   // frame geometry
@@ -174,6 +178,11 @@ module tb;
   int done_cycle[int];
   bit flushed;
   bit fill_stop;
+  bit race;  // band 0 is displayed a few cycles after its take
+  int race_delay;
+  int race_empty;  // empty pops of this frame, whose pairs stay queued
+  bit take_seen;
+  logic empty_only = 1'b0;  // every pop must find the FIFO empty
 
   pair_t expect_q[$];
 
@@ -456,29 +465,32 @@ module tb;
   // DISPLAY
   // Every band is due LEAD cycles before the DE of its first pair, as the
   // deadline rule allows. Inside a line a pair is due every cycle.
-  task automatic display_frame(int blank_min, int blank_max, int flush_line);
+  // A race frame starts its first line race_delay cycles after band 0 is
+  // taken, before its pairs can all be in the FIFO, so some pops find it
+  // empty and others take a pair pushed in the cycle before.
+  task automatic display_frame(int blank_min, int blank_max, int flush_line, int flush_pair);
     int skip = cfg_band_skip;
     int band = -1;
     for (int v = 0; v < out_h; v++) begin
       int b = (v + skip) >> 4;
       if (b != band) begin
         int start = cycle;
-        while (!done_cycle.exists(b)) @(posedge clk);
-        while (cycle < done_cycle[b] + LEAD) @(posedge clk);
+        if (race && band < 0) begin
+          while (!take_seen) @(posedge clk);
+          repeat (race_delay) @(posedge clk);
+        end else begin
+          while (!done_cycle.exists(b)) @(posedge clk);
+          while (cycle < done_cycle[b] + LEAD) @(posedge clk);
+        end
         if (cycle - start > longest_wait) longest_wait = cycle - start;
         band = b;
       end
-      if (v == flush_line) begin
-        flushed   = 1'b1;
-        fill_stop = 1'b1;
-        mon_flush <= 1'b1;
-        @(posedge clk);
-        mon_flush <= 1'b0;
-        flushes++;
-        return;
-      end
       for (int p = 0; p < out_w / 2; p++) begin
         pair_t e;
+        if (v == flush_line && p == flush_pair) begin
+          flush_probe();
+          return;
+        end
         e.u = 2 * p;
         e.v = v;
         expect_q.push_back(e);
@@ -490,9 +502,48 @@ module tb;
     end
   endtask
 
+  // FLUSH
+  // The flush comes in mid-band while the FIFO holds pairs read ahead. Every
+  // pop from the flush cycle on must find the FIFO empty, because no band is
+  // filled after it.
+  task automatic flush_probe();
+    flushed   = 1'b1;
+    fill_stop = 1'b1;
+    tgen_de_win <= 1'b0;
+    mon_flush   <= 1'b1;
+    @(posedge clk);
+    mon_flush  <= 1'b0;
+    empty_only <= 1'b1;
+    flushes++;
+    probe_pops($urandom_range(1, 8));
+  endtask
+
+  task automatic probe_pops(int count);
+    for (int i = 0; i < count; i++) begin
+      tgen_de_win <= 1'b1;
+      @(posedge clk);
+      tgen_de_win <= 1'b0;
+      repeat ($urandom_range(0, 3)) @(posedge clk);
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (trd_bank_take) take_seen = 1'b1;
+  end
+
   // CHECK
   always @(posedge clk) begin
-    if (rst_n && trd_pix_valid && !flushed) begin
+    if (rst_n && trd_pix_valid && empty_only) begin
+      if (!trd_pix_empty) begin
+        errors++;
+        if (errors <= REPORT_LIMIT)
+          $display("[%0d] ERROR: pop after a flush or restart found an entry", cycle);
+      end
+      cleared_pops++;
+    end else if (rst_n && trd_pix_valid && race && trd_pix_empty) begin
+      race_empty++;
+      race_empty_pops++;
+    end else if (rst_n && trd_pix_valid) begin
       if (expect_q.size() == 0) begin
         errors++;
         $display("[%0d] ERROR: pair with none expected", cycle);
@@ -564,15 +615,22 @@ module tb;
 
   // FRAME
   // The settings change after the reader's frame restart, as they do at the
-  // latch line.
+  // latch line. The restart comes AJG_L + AJG_TRD_LAT cycles after the frame
+  // start and drops the pairs that a race frame left in the FIFO, so the
+  // pops that follow it must find the FIFO empty.
   task automatic run_frame(int iteration, bit new_settings);
     int flush_line = -1;
+    int flush_pair = 0;
     int blank_min = 2;
     int blank_max = 40;
     tgen_frame_start <= 1'b1;
     @(posedge clk);
     tgen_frame_start <= 1'b0;
     repeat (AJG_L + AJG_TRD_LAT + 4) @(posedge clk);
+    empty_only <= 1'b1;
+    probe_pops($urandom_range(1, 6));
+    repeat (AJG_TRD_LAT + 2) @(posedge clk);
+    empty_only <= 1'b0;
     if (new_settings) begin
       pick_settings(iteration);
       $display(
@@ -582,26 +640,36 @@ module tb;
       repeat (4) @(posedge clk);
     end
     salt = $urandom();
-    if ($urandom_range(0, 9) == 0) flush_line = $urandom_range(0, out_h - 1);
+    if ($urandom_range(0, 7) == 0) begin
+      flush_line = $urandom_range(0, out_h - 1);
+      flush_pair = $urandom_range(0, out_w / 2 - 1);
+    end
     if ($urandom_range(0, 2) == 0) blank_max = 4;
+    race = ($urandom_range(0, 4) == 0);
+    race_delay = $urandom_range(0, 8);
+    race_empty = 0;
+    take_seen = 1'b0;
     done_cycle.delete();
     expect_q.delete();
     flushed   = 1'b0;
     fill_stop = 1'b0;
+    if (race) races++;
     fork
       fill_frame();
-      display_frame(blank_min, blank_max, flush_line);
+      display_frame(blank_min, blank_max, flush_line, flush_pair);
     join
     repeat (AJG_TRD_LAT + 4) @(posedge clk);
-    if (!flushed && expect_q.size() != 0) begin
+    if (!flushed && expect_q.size() != race_empty) begin
       errors++;
-      $display("[%0d] ERROR: %0d pairs never left", cycle, expect_q.size());
+      $display("[%0d] ERROR: %0d pairs never left", cycle, expect_q.size() - race_empty);
     end
+    if (!flushed && race_empty != 0) held_restarts++;
     repeat (40) @(posedge clk);
     if (tbuf_bank_free != 2'b11) begin
       errors++;
       $display("[%0d] ERROR: banks not free after frame %0d", cycle, iteration);
     end
+    empty_only <= 1'b0;
     frames_run++;
   endtask
 
@@ -616,6 +684,9 @@ module tb;
       if (errors > REPORT_LIMIT) break;
     end
     $display("pairs checked %0d, frames %0d, flushes %0d", pairs_checked, frames_run, flushes);
+    $display("race frames %0d with %0d empty pops, restarts over held pairs %0d", races,
+             race_empty_pops, held_restarts);
+    $display("pops checked empty after a flush or restart %0d", cleared_pops);
     if (errors == 0) $display("PASS trd");
     else $display("FAIL trd: %0d errors", errors);
     $finish;

@@ -1,0 +1,57 @@
+// Behavioural model of the ASAP7 fakeregfile_32x46 1R1W register file
+module fakeregfile_32x46 (
+    rclk,
+    ren_in,
+    raddr_in,
+    rdata_out,
+    wclk,
+    wen_in,
+    waddr_in,
+    wdata_in,
+    wmask_in
+);
+
+  localparam DEPTH = 32;
+  localparam WIDTH = 46;
+  localparam AW = 5;
+
+  input rclk;
+  input ren_in;
+  input [AW-1:0] raddr_in;
+  output [WIDTH-1:0] rdata_out;
+  input wclk;
+  input wen_in;
+  input [AW-1:0] waddr_in;
+  input [WIDTH-1:0] wdata_in;
+  input [WIDTH-1:0] wmask_in;
+
+  reg [WIDTH-1:0] mem[0:DEPTH-1];
+  reg [WIDTH-1:0] rdata_out_q;
+  integer i;
+
+  // WRITE PORT
+  always @(posedge wclk) begin
+    if (wen_in) begin
+      mem[waddr_in] <= (mem[waddr_in] & ~wmask_in) | (wdata_in & wmask_in);
+    end
+  end
+
+  // READ PORT
+  // Enables are taken as active high. A bit read at the edge that writes
+  // it returns X. The collision is judged from the write port's inputs at
+  // the read edge, which is exact only while both clocks share one edge.
+  always @(posedge rclk) begin
+    if (ren_in) begin
+      for (i = 0; i < WIDTH; i = i + 1) begin
+        if (wen_in && (waddr_in == raddr_in) && wmask_in[i]) begin
+          rdata_out_q[i] <= 1'bx;
+        end else begin
+          rdata_out_q[i] <= mem[raddr_in][i];
+        end
+      end
+    end
+  end
+
+  assign rdata_out = rdata_out_q;
+
+endmodule
