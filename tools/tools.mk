@@ -13,9 +13,10 @@ sim_run = $(SIM_BIN) sim $(foreach f,$(1),-F $(f)) $(2) --top $(3) --seed $(4) \
 
 # ELABORATION
 # $(call elab_run,file list,top,parameters)
-# The RAM wrapper is read with its macro tiling, as synthesis sees it.
+# The RAM wrappers are read with their macro tiling, as synthesis sees them.
+ELAB_MODELS := fakeram7_2048x39 fakeram7_128x64 fakeram7_256x32 fakeregfile_32x46
 elab_run = $(SYNTH_BIN) lint --top $(2) --rules chip --no-latches \
-	-DAJG_SYNTH_MACROS --ours dv/models/fakeram7_2048x39.v -F $(1) \
+	-DAJG_SYNTH_MACROS $(foreach m,$(ELAB_MODELS),--ours dv/models/$(m).v) -F $(1) \
 	$(foreach p,$(3),-G$(p))
 
 tool_versions = $(SIM_BIN) --version; $(SYNTH_BIN) --version; \
