@@ -406,6 +406,20 @@ the DE. ``trd_pix_empty`` marks a pop that found the FIFO empty, which mon
 counts as an underflow. At the pop-stage start of a frame and while
 ``mon_flush`` is high, trd empties its FIFO and forgets its bank.
 
+The look-ahead FIFO (``ajg_fifo_ram``) holds 32 entries of 224 bits in one
+two-port RAM, which synthesis builds from five fakeregfile_32x46 register
+files side by side, the top 6 bits written as zero. We read the RAM one
+cycle ahead of the pop. The DE delay line that times the pop also gives the
+DE one cycle earlier (``out_next``), and in that cycle the FIFO reads the
+entry at the read pointer that the next cycle will have. An entry pushed in
+the cycle before its pop is written at the edge that reads it, and the
+register file returns unknown data for that read, so a bypass register keeps
+the pushed entry and the pop takes it from there. The FIFO's valid comes
+from its count, and a flush or frame restart clears the count and both
+pointers, so the entries that stay in the RAM are never read. The pixel
+buses carry a pair only in a cycle with ``trd_pix_valid`` high and
+``trd_pix_empty`` low.
+
 For RGB formats ``trd_pix_word0`` and ``trd_pix_word1`` are the stored words
 of pixels ``u`` and ``u + 1``. For NV12 and P010 they carry the pixels'
 luma samples in bits 15:0 (NV12 in 7:0) with zeros above, and
@@ -439,9 +453,9 @@ is high, and each row ends in a register.
    * - 2
      - end points from the even and odd RAMs, slope ``P[p+1] - P[p]``
    * - 3
-     - slope times fraction
+     - slope times each half of the fraction
    * - 4
-     - shift, add, clip, or the bypass
+     - end point plus both products, shift, clip, or the bypass
    * - 5 to 9
      - regamma in the same five steps, RAM read in cycle 6
        (``AJG_CLR_RG_READ``)
@@ -455,13 +469,27 @@ is high, and each row ends in a register.
    * - 13
      - vertex differences and the ordered weights
    * - 14
-     - weights times differences
+     - each half of a weight times its difference
    * - 15
-     - sum of the three products and ``256 C000``
+     - sum of the six products and ``256 C000``
    * - 16
      - round, shift, clip, or the bypass
    * - 17
      - output register
+
+Each stage takes its enable from the active copy in its first cycle (0, 5
+or 10) and carries it with the pair, so the RAM read and the bypass select
+of a pair always agree. The bypass value is formed at the stage's input and
+carried alongside.
+
+In cycle 0 a curve shifts its input left until the top set bit (or bit 4,
+for inputs below 32) reaches the top. The five bits there, with ``k``, give
+the segment, and the bits below are the fraction ``f`` scaled to
+``2^(k_max) f / 2^k``, so that cycle 4 shifts by the constant ``k_max`` (5
+for degamma, 11 for regamma) and never by ``k``. The flooring shift of the
+specification is kept exactly. The fraction is multiplied in two halves in
+cycle 3, and cycle 4 adds both products to the end point. The 3D LUT splits
+its 8-bit weights in the same way.
 
 A curve's points are split into an even and an odd RAM, so one read of each
 returns both end points of any segment. The 3D LUT is split by the parity of
@@ -492,10 +520,12 @@ sets share each RAM, with the set in the top address bit.
 
 A table access from cfg writes the entry into both lanes' RAMs, or reads it
 from lane 0, in a cycle that cfg presents it (``cfg_tbl_req``) and that the
-stage's RAMs are not read for a pixel. clr raises ``clr_tbl_grant`` in that
-cycle and returns read data on ``clr_tbl_rdata`` in the next. A pixel read of
-a stage is known a cycle ahead from the valid bit of the stage before the
-read, so a RAM never sees a table access and a pixel read in one cycle.
+stage's RAMs are not read for a pixel, and never in reset. clr raises
+``clr_tbl_grant`` in that cycle and returns read data on ``clr_tbl_rdata``
+in the next, muxed from lane 0's RAM outputs without a register. A pixel
+read of a stage is known a cycle ahead from the valid bit of the stage
+before the read, so a RAM never sees a table access and a pixel read in one
+cycle.
 
 Monitor
 -------

@@ -1,6 +1,5 @@
 +incdir+include
 ajg_rst_sync.v
-ajg_fifo.v
 ajg_fifo_ram.v
 ajg_ram_sp.v
 ajg_ram_2p.v
@@ -19,6 +18,8 @@ ajg_trd_plan.v
 ajg_trd_asm.v
 ajg_cvt_csc.v
 ajg_cvt.v
+ajg_clr_curve.v
+ajg_clr_lut.v
 ajg_clr.v
 ajg_out_crc.v
 ajg_out.v

@@ -29,6 +29,20 @@ module ajg_clr (
   `include "ajg_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
+  localparam LANES = 2;
+  localparam COMPS = 3;
+  localparam COMP_W = AJG_COLOR_W / COMPS;
+  localparam SUBTABLES = 8;
+  localparam DG_INDEX_W = $clog2(AJG_DG_POINTS);
+  localparam RG_INDEX_W = $clog2(AJG_RG_POINTS);
+  localparam NODE_INDEX_W = AJG_TBL_INDEX_W / COMPS;
+  localparam HALF_W = NODE_INDEX_W - 1;
+
+  // ENABLE PIPELINE LENGTHS
+  localparam DG_ON_STAGES = 4;
+  localparam RG_ON_STAGES = 4;
+  localparam LUT_ON_STAGES = 6;
+
   input clk;
   input rst_n;
   input cfg_dg_en;
@@ -52,16 +66,9 @@ module ajg_clr (
   output [AJG_COLOR_W-1:0] clr_pix0;
   output [AJG_COLOR_W-1:0] clr_pix1;
 
-  // Placeholder until the stages land: every stage off.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire clr_unused = cfg_dg_en ^ cfg_rg_en ^ cfg_lut_en ^ cfg_color_set ^ cfg_tbl_write ^
-      cfg_tbl_set ^ (^cfg_tbl_sel) ^ (^cfg_tbl_index) ^ (^cfg_tbl_wdata);
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  reg [AJG_CLR_LAT-1:0] clr_valid_q;
+  // PAIR PIPELINE
+  reg [AJG_CLR_LAT-1:0] clr_valid_q;  // bit n: valid in stage n + 1
   reg [AJG_CLR_LAT-1:0] clr_empty_q;
-  reg [2*AJG_COLOR_W-1:0] clr_pair_q[0:AJG_CLR_LAT-1];
-  integer stage;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -73,18 +80,219 @@ module ajg_clr (
     end
   end
 
-  always @(posedge clk) begin
-    clr_pair_q[0] <= {cvt_pix1, cvt_pix0};
-    for (stage = 1; stage < AJG_CLR_LAT; stage = stage + 1) begin
-      clr_pair_q[stage] <= clr_pair_q[stage-1];
+  // STAGE READS AND ENABLES
+  // Each stage takes its enable in its first cycle, and its RAMs are read in
+  // the next one. A pixel read is therefore known a cycle ahead, and both
+  // the read and the bypass follow the same sample.
+  reg clr_dg_read_s1;
+  reg clr_rg_read_s6;
+  reg clr_lut_read_s11;
+  reg [DG_ON_STAGES-1:0] clr_dg_on_q;  // stages 1 to 4
+  reg [RG_ON_STAGES-1:0] clr_rg_on_q;  // stages 6 to 9
+  reg [LUT_ON_STAGES-1:0] clr_lut_on_q;  // stages 11 to 16
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clr_dg_read_s1 <= 1'b0;
+      clr_rg_read_s6 <= 1'b0;
+      clr_lut_read_s11 <= 1'b0;
+      clr_dg_on_q <= {DG_ON_STAGES{1'b0}};
+      clr_rg_on_q <= {RG_ON_STAGES{1'b0}};
+      clr_lut_on_q <= {LUT_ON_STAGES{1'b0}};
+    end else begin
+      clr_dg_read_s1 <= cvt_pix_valid && cfg_dg_en;
+      clr_rg_read_s6 <= clr_valid_q[AJG_CLR_RG_READ-2] && cfg_rg_en;
+      clr_lut_read_s11 <= clr_valid_q[AJG_CLR_LUT_READ-2] && cfg_lut_en;
+      clr_dg_on_q <= {clr_dg_on_q[DG_ON_STAGES-2:0], cfg_dg_en};
+      clr_rg_on_q <= {clr_rg_on_q[RG_ON_STAGES-2:0], cfg_rg_en};
+      clr_lut_on_q <= {clr_lut_on_q[LUT_ON_STAGES-2:0], cfg_lut_en};
     end
   end
 
-  assign clr_tbl_grant = cfg_tbl_req;
-  assign clr_tbl_rdata = {AJG_LUT_ENTRY_W{1'b0}};
+  // TABLE ACCESS
+  // An access takes its stage's RAMs in any cycle that they are not read for
+  // a pixel. The read flags are registers, so the grant is two gates from
+  // the request. No access is taken in reset.
+  wire clr_tbl_req = cfg_tbl_req && rst_n;
+  wire clr_sel_dg = (cfg_tbl_sel <= AJG_TBL_DG_B);
+  wire clr_sel_rg = (cfg_tbl_sel >= AJG_TBL_RG_R) && (cfg_tbl_sel <= AJG_TBL_RG_B);
+  wire clr_sel_lut = (cfg_tbl_sel == AJG_TBL_LUT);
+  wire clr_dg_take = clr_tbl_req && clr_sel_dg && !clr_dg_read_s1;
+  wire clr_rg_take = clr_tbl_req && clr_sel_rg && !clr_rg_read_s6;
+  wire clr_lut_take = clr_tbl_req && clr_sel_lut && !clr_lut_read_s11;
+  wire [LANES-1:0] clr_tbl_lanes = {cfg_tbl_write, 1'b1};  // a read uses lane 0 only
+
+  assign clr_tbl_grant = clr_dg_take || clr_rg_take || clr_lut_take;
+
+  // RAM ENABLES FOR TABLE ACCESS
+  // Index lane * 3 + component for the curves, lane * 8 + sub-table for the
+  // 3D LUT. A curve point's parity picks the even or odd RAM, and a node's
+  // parity on each axis the sub-table.
+  wire [LANES*COMPS-1:0] clr_dg_tbl_even;
+  wire [LANES*COMPS-1:0] clr_dg_tbl_odd;
+  wire [LANES*COMPS-1:0] clr_rg_tbl_even;
+  wire [LANES*COMPS-1:0] clr_rg_tbl_odd;
+  wire [LANES*SUBTABLES-1:0] clr_lut_tbl_ce;
+  wire clr_tbl_odd = cfg_tbl_index[0];
+  wire [2:0] clr_tbl_sub = {
+    cfg_tbl_index[0], cfg_tbl_index[NODE_INDEX_W], cfg_tbl_index[2*NODE_INDEX_W]
+  };
+  wire [3*HALF_W-1:0] clr_tbl_half = {
+    cfg_tbl_index[3*NODE_INDEX_W-1:2*NODE_INDEX_W+1],
+    cfg_tbl_index[2*NODE_INDEX_W-1:NODE_INDEX_W+1],
+    cfg_tbl_index[NODE_INDEX_W-1:1]
+  };
+
+  genvar lane;
+  genvar comp;
+  genvar sub;
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_tbl_lane
+      for (comp = 0; comp < COMPS; comp = comp + 1) begin : g_tbl_comp
+        localparam [AJG_TBL_SEL_W-1:0] DG_SEL = AJG_TBL_DG_R + comp;
+        localparam [AJG_TBL_SEL_W-1:0] RG_SEL = AJG_TBL_RG_R + comp;
+        wire dg_hit = clr_dg_take && (cfg_tbl_sel == DG_SEL) && clr_tbl_lanes[lane];
+        wire rg_hit = clr_rg_take && (cfg_tbl_sel == RG_SEL) && clr_tbl_lanes[lane];
+        assign clr_dg_tbl_even[lane*COMPS+comp] = dg_hit && !clr_tbl_odd;
+        assign clr_dg_tbl_odd[lane*COMPS+comp]  = dg_hit && clr_tbl_odd;
+        assign clr_rg_tbl_even[lane*COMPS+comp] = rg_hit && !clr_tbl_odd;
+        assign clr_rg_tbl_odd[lane*COMPS+comp]  = rg_hit && clr_tbl_odd;
+      end
+
+      for (sub = 0; sub < SUBTABLES; sub = sub + 1) begin : g_tbl_sub
+        localparam [2:0] SUB = sub;
+        assign clr_lut_tbl_ce[lane*SUBTABLES+sub] = clr_lut_take && (clr_tbl_sub == SUB) &&
+            clr_tbl_lanes[lane];
+      end
+    end
+  endgenerate
+
+  // LANES
+  // Lane 1 is written together with lane 0 and never read back.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [LANES*COMPS*AJG_DG_POINT_W-1:0] clr_dg_rdata;
+  wire [LANES*COMPS*AJG_RG_POINT_W-1:0] clr_rg_rdata;
+  wire [LANES*AJG_LUT_ENTRY_W-1:0] clr_lut_rdata;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [LANES*COMPS*AJG_LIN_W-1:0] clr_lin_s5;
+  wire [LANES*COMPS*AJG_GAMMA_W-1:0] clr_gamma_s10;
+  wire [LANES*AJG_COLOR_W-1:0] clr_lut_s17;
+  wire [LANES*AJG_COLOR_W-1:0] clr_pix_in = {cvt_pix1, cvt_pix0};
+
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
+      // Component 0 is R, in the top field of the pixel.
+      for (comp = 0; comp < COMPS; comp = comp + 1) begin : g_comp
+        localparam CURVE = lane * COMPS + comp;
+
+        // DEGAMMA, STAGES 0 TO 4
+        ajg_clr_curve #(
+            .IN_W   (COMP_W),
+            .OUT_W  (AJG_LIN_W),
+            .POINT_W(AJG_DG_POINT_W)
+        ) u_dg (
+            .clk          (clk),
+            .clr_set      (cfg_color_set),
+            .clr_in       (clr_pix_in[lane*AJG_COLOR_W+(COMPS-1-comp)*COMP_W+:COMP_W]),
+            .clr_read_s1  (clr_dg_read_s1),
+            .clr_on_s4    (clr_dg_on_q[DG_ON_STAGES-1]),
+            .clr_out_s5   (clr_lin_s5[CURVE*AJG_LIN_W+:AJG_LIN_W]),
+            .clr_tbl_even (clr_dg_tbl_even[CURVE]),
+            .clr_tbl_odd  (clr_dg_tbl_odd[CURVE]),
+            .clr_tbl_we   (cfg_tbl_write),
+            .clr_tbl_set  (cfg_tbl_set),
+            .clr_tbl_pair (cfg_tbl_index[DG_INDEX_W-1:1]),
+            .clr_tbl_wdata(cfg_tbl_wdata[AJG_DG_POINT_W-1:0]),
+            .clr_tbl_rdata(clr_dg_rdata[CURVE*AJG_DG_POINT_W+:AJG_DG_POINT_W])
+        );
+
+        // REGAMMA, STAGES 5 TO 9
+        ajg_clr_curve #(
+            .IN_W   (AJG_LIN_W),
+            .OUT_W  (AJG_GAMMA_W),
+            .POINT_W(AJG_RG_POINT_W)
+        ) u_rg (
+            .clk          (clk),
+            .clr_set      (cfg_color_set),
+            .clr_in       (clr_lin_s5[CURVE*AJG_LIN_W+:AJG_LIN_W]),
+            .clr_read_s1  (clr_rg_read_s6),
+            .clr_on_s4    (clr_rg_on_q[RG_ON_STAGES-1]),
+            .clr_out_s5   (clr_gamma_s10[CURVE*AJG_GAMMA_W+:AJG_GAMMA_W]),
+            .clr_tbl_even (clr_rg_tbl_even[CURVE]),
+            .clr_tbl_odd  (clr_rg_tbl_odd[CURVE]),
+            .clr_tbl_we   (cfg_tbl_write),
+            .clr_tbl_set  (cfg_tbl_set),
+            .clr_tbl_pair (cfg_tbl_index[RG_INDEX_W-1:1]),
+            .clr_tbl_wdata(cfg_tbl_wdata[AJG_RG_POINT_W-1:0]),
+            .clr_tbl_rdata(clr_rg_rdata[CURVE*AJG_RG_POINT_W+:AJG_RG_POINT_W])
+        );
+      end
+
+      // 3D LUT, STAGES 10 TO 16
+      localparam GAMMA_BASE = lane * COMPS * AJG_GAMMA_W;
+
+      ajg_clr_lut u_lut (
+          .clk          (clk),
+          .clr_set      (cfg_color_set),
+          .clr_r_s10    (clr_gamma_s10[GAMMA_BASE+:AJG_GAMMA_W]),
+          .clr_g_s10    (clr_gamma_s10[GAMMA_BASE+AJG_GAMMA_W+:AJG_GAMMA_W]),
+          .clr_b_s10    (clr_gamma_s10[GAMMA_BASE+2*AJG_GAMMA_W+:AJG_GAMMA_W]),
+          .clr_read_s11 (clr_lut_read_s11),
+          .clr_on_s16   (clr_lut_on_q[LUT_ON_STAGES-1]),
+          .clr_pix_s17  (clr_lut_s17[lane*AJG_COLOR_W+:AJG_COLOR_W]),
+          .clr_tbl_ce   (clr_lut_tbl_ce[lane*SUBTABLES+:SUBTABLES]),
+          .clr_tbl_we   (cfg_tbl_write),
+          .clr_tbl_set  (cfg_tbl_set),
+          .clr_tbl_half (clr_tbl_half),
+          .clr_tbl_wdata(cfg_tbl_wdata),
+          .clr_tbl_rdata(clr_lut_rdata[lane*AJG_LUT_ENTRY_W+:AJG_LUT_ENTRY_W])
+      );
+    end
+  endgenerate
+
+  // STAGE 17 OUTPUT REGISTER
+  reg [LANES*AJG_COLOR_W-1:0] clr_pair_s18;
+
+  always @(posedge clk) begin
+    clr_pair_s18 <= clr_lut_s17;
+  end
+
   assign clr_pix_valid = clr_valid_q[AJG_CLR_LAT-1];
   assign clr_pix_empty = clr_empty_q[AJG_CLR_LAT-1];
-  assign clr_pix0 = clr_pair_q[AJG_CLR_LAT-1][AJG_COLOR_W-1:0];
-  assign clr_pix1 = clr_pair_q[AJG_CLR_LAT-1][2*AJG_COLOR_W-1:AJG_COLOR_W];
+  assign clr_pix0 = clr_pair_s18[0+:AJG_COLOR_W];
+  assign clr_pix1 = clr_pair_s18[AJG_COLOR_W+:AJG_COLOR_W];
+
+  // TABLE READ DATA
+  // The entry comes straight from lane 0's RAM outputs in the cycle after the
+  // grant, and a curve point is zero extended.
+  localparam DG_PAD_W = AJG_LUT_ENTRY_W - AJG_DG_POINT_W;
+  localparam RG_PAD_W = AJG_LUT_ENTRY_W - AJG_RG_POINT_W;
+
+  wire [AJG_LUT_ENTRY_W-1:0] clr_tbl_entry [0:(1<<AJG_TBL_SEL_W)-1];
+  reg  [  AJG_TBL_SEL_W-1:0] clr_tbl_sel_q;
+
+  generate
+    for (comp = 0; comp < COMPS; comp = comp + 1) begin : g_tbl_entry
+      assign clr_tbl_entry[AJG_TBL_DG_R+comp] = {
+        {DG_PAD_W{1'b0}}, clr_dg_rdata[comp*AJG_DG_POINT_W+:AJG_DG_POINT_W]
+      };
+      assign clr_tbl_entry[AJG_TBL_RG_R+comp] = {
+        {RG_PAD_W{1'b0}}, clr_rg_rdata[comp*AJG_RG_POINT_W+:AJG_RG_POINT_W]
+      };
+    end
+  endgenerate
+
+  assign clr_tbl_entry[AJG_TBL_LUT]   = clr_lut_rdata[0+:AJG_LUT_ENTRY_W];
+  assign clr_tbl_entry[AJG_TBL_LUT+1] = {AJG_LUT_ENTRY_W{1'b0}};  // no table 7
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clr_tbl_sel_q <= AJG_TBL_DG_R;
+    end else if (clr_tbl_grant && !cfg_tbl_write) begin
+      clr_tbl_sel_q <= cfg_tbl_sel;
+    end
+  end
+
+  assign clr_tbl_rdata = clr_tbl_entry[clr_tbl_sel_q];
 
 endmodule

@@ -11,6 +11,8 @@ ajg_trd_chk.sv
 ajg_trd_bind.sv
 ajg_cvt_chk.sv
 ajg_cvt_bind.sv
+ajg_clr_chk.sv
+ajg_clr_bind.sv
 ajg_out_chk.sv
 ajg_out_bind.sv
 ajg_cfg_chk.sv

@@ -1,11 +1,11 @@
 [gold]
 # Units out of the fault's reach are black boxes, so their inputs are compared
 # and their outputs are free.
-read_slang -F @GOLD@/ajg.f --top ajg_top --blackboxed-module ajg_cfg --blackboxed-module ajg_tgen --blackboxed-module ajg_walk --blackboxed-module ajg_axr --blackboxed-module ajg_trd --blackboxed-module ajg_cvt --blackboxed-module ajg_out --blackboxed-module ajg_mon --blackboxed-module ajg_ram_sp
+read_slang -F @GOLD@/ajg.f --top ajg_top --blackboxed-module ajg_cfg --blackboxed-module ajg_tgen --blackboxed-module ajg_walk --blackboxed-module ajg_axr --blackboxed-module ajg_trd --blackboxed-module ajg_cvt --blackboxed-module ajg_clr --blackboxed-module ajg_out --blackboxed-module ajg_mon --blackboxed-module ajg_ram_sp
 prep -top ajg_top
 
 [gate]
-read_slang -F @GATE@/ajg.f --top ajg_top --blackboxed-module ajg_cfg --blackboxed-module ajg_tgen --blackboxed-module ajg_walk --blackboxed-module ajg_axr --blackboxed-module ajg_trd --blackboxed-module ajg_cvt --blackboxed-module ajg_out --blackboxed-module ajg_mon --blackboxed-module ajg_ram_sp
+read_slang -F @GATE@/ajg.f --top ajg_top --blackboxed-module ajg_cfg --blackboxed-module ajg_tgen --blackboxed-module ajg_walk --blackboxed-module ajg_axr --blackboxed-module ajg_trd --blackboxed-module ajg_cvt --blackboxed-module ajg_clr --blackboxed-module ajg_out --blackboxed-module ajg_mon --blackboxed-module ajg_ram_sp
 prep -top ajg_top
 
 [match *]

@@ -1,0 +1,28 @@
+// Bind of the color unit checker
+bind ajg_clr ajg_clr_chk u_clr_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .cfg_dg_en    (cfg_dg_en),
+    .cfg_rg_en    (cfg_rg_en),
+    .cfg_lut_en   (cfg_lut_en),
+    .cfg_tbl_req  (cfg_tbl_req),
+    .cfg_tbl_write(cfg_tbl_write),
+    .cfg_tbl_sel  (cfg_tbl_sel),
+    .cfg_tbl_set  (cfg_tbl_set),
+    .cfg_tbl_index(cfg_tbl_index),
+    .cfg_tbl_wdata(cfg_tbl_wdata),
+    .clr_tbl_grant(clr_tbl_grant),
+    .clr_tbl_rdata(clr_tbl_rdata),
+    .cvt_pix_valid(cvt_pix_valid),
+    .cvt_pix_empty(cvt_pix_empty),
+    .clr_pix_valid(clr_pix_valid),
+    .clr_pix_empty(clr_pix_empty),
+    .dg_read      (clr_dg_read_s1),
+    .rg_read      (clr_rg_read_s6),
+    .lut_read     (clr_lut_read_s11),
+    .dg_tbl_even  (clr_dg_tbl_even),
+    .dg_tbl_odd   (clr_dg_tbl_odd),
+    .rg_tbl_even  (clr_rg_tbl_even),
+    .rg_tbl_odd   (clr_rg_tbl_odd),
+    .lut_tbl      (clr_lut_tbl_ce)
+);

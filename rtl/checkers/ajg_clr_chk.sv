@@ -1,0 +1,227 @@
+// Color unit depth, RAM access and table port checks
+module ajg_clr_chk (
+    clk,
+    rst_n,
+    cfg_dg_en,
+    cfg_rg_en,
+    cfg_lut_en,
+    cfg_tbl_req,
+    cfg_tbl_write,
+    cfg_tbl_sel,
+    cfg_tbl_set,
+    cfg_tbl_index,
+    cfg_tbl_wdata,
+    clr_tbl_grant,
+    clr_tbl_rdata,
+    cvt_pix_valid,
+    cvt_pix_empty,
+    clr_pix_valid,
+    clr_pix_empty,
+    dg_read,
+    rg_read,
+    lut_read,
+    dg_tbl_even,
+    dg_tbl_odd,
+    rg_tbl_even,
+    rg_tbl_odd,
+    lut_tbl
+);
+
+  `include "ajg_defs.vh"
+
+  localparam int LANES = 2;
+  localparam int COMPS = 3;
+  localparam int CURVES = LANES * COMPS;
+  localparam int SUBTABLES = 8;
+  localparam int NODE_W = AJG_TBL_INDEX_W / COMPS;
+
+  input logic clk;
+  input logic rst_n;
+  input logic cfg_dg_en;
+  input logic cfg_rg_en;
+  input logic cfg_lut_en;
+  input logic cfg_tbl_req;
+  input logic cfg_tbl_write;
+  input logic [AJG_TBL_SEL_W-1:0] cfg_tbl_sel;
+  input logic cfg_tbl_set;
+  input logic [AJG_TBL_INDEX_W-1:0] cfg_tbl_index;
+  input logic [AJG_LUT_ENTRY_W-1:0] cfg_tbl_wdata;
+  input logic clr_tbl_grant;
+  input logic [AJG_LUT_ENTRY_W-1:0] clr_tbl_rdata;
+  input logic cvt_pix_valid;
+  input logic cvt_pix_empty;
+  input logic clr_pix_valid;
+  input logic clr_pix_empty;
+  input logic dg_read;
+  input logic rg_read;
+  input logic lut_read;
+  input logic [CURVES-1:0] dg_tbl_even;
+  input logic [CURVES-1:0] dg_tbl_odd;
+  input logic [CURVES-1:0] rg_tbl_even;
+  input logic [CURVES-1:0] rg_tbl_odd;
+  input logic [LANES*SUBTABLES-1:0] lut_tbl;
+
+  // FIXED DEPTH
+  logic [4:0] settle_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      settle_q <= '0;
+    end else if (settle_q != AJG_CLR_LAT) begin
+      settle_q <= settle_q + 1'b1;
+    end
+  end
+
+  wire settled = (settle_q == AJG_CLR_LAT);
+
+  a_valid_delay :
+  assert property (@(posedge clk) disable iff (!rst_n) settled |-> clr_pix_valid == $past(
+      cvt_pix_valid, AJG_CLR_LAT
+  ));
+  a_empty_delay :
+  assert property (@(posedge clk) disable iff (!rst_n) settled |-> clr_pix_empty == $past(
+      cvt_pix_empty, AJG_CLR_LAT
+  ));
+
+  // PIXEL READS
+  // A stage reads its RAMs for a valid pair in its read cycle, with the
+  // enable it took in the cycle before.
+  logic [AJG_CLR_LUT_READ-1:0] valid_q;
+  logic dg_en_q;
+  logic rg_en_q;
+  logic lut_en_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_q  <= '0;
+      dg_en_q  <= 1'b0;
+      rg_en_q  <= 1'b0;
+      lut_en_q <= 1'b0;
+    end else begin
+      valid_q  <= {valid_q[AJG_CLR_LUT_READ-2:0], cvt_pix_valid};
+      dg_en_q  <= cfg_dg_en;
+      rg_en_q  <= cfg_rg_en;
+      lut_en_q <= cfg_lut_en;
+    end
+  end
+
+  wire dg_busy = valid_q[AJG_CLR_DG_READ-1] && dg_en_q;
+  wire rg_busy = valid_q[AJG_CLR_RG_READ-1] && rg_en_q;
+  wire lut_busy = valid_q[AJG_CLR_LUT_READ-1] && lut_en_q;
+
+  a_dg_read :
+  assert property (@(posedge clk) disable iff (!rst_n) dg_read == dg_busy);
+  a_rg_read :
+  assert property (@(posedge clk) disable iff (!rst_n) rg_read == rg_busy);
+  a_lut_read :
+  assert property (@(posedge clk) disable iff (!rst_n) lut_read == lut_busy);
+
+  // ONE ACCESS A RAM A CYCLE
+  a_dg_ram_shared :
+  assert property (@(posedge clk) disable iff (!rst_n) dg_read |-> !(|{dg_tbl_even, dg_tbl_odd}))
+  else $error("degamma RAM read for a pixel and a table access in one cycle");
+  a_rg_ram_shared :
+  assert property (@(posedge clk) disable iff (!rst_n) rg_read |-> !(|{rg_tbl_even, rg_tbl_odd}))
+  else $error("regamma RAM read for a pixel and a table access in one cycle");
+  a_lut_ram_shared :
+  assert property (@(posedge clk) disable iff (!rst_n) lut_read |-> !(|lut_tbl))
+  else $error("3D LUT RAM read for a pixel and a table access in one cycle");
+
+  // TABLE PORT
+  wire sel_dg = cfg_tbl_sel <= AJG_TBL_DG_B;
+  wire sel_rg = cfg_tbl_sel >= AJG_TBL_RG_R && cfg_tbl_sel <= AJG_TBL_RG_B;
+  wire sel_lut = cfg_tbl_sel == AJG_TBL_LUT;
+  wire sel_busy = (sel_dg && dg_busy) || (sel_rg && rg_busy) || (sel_lut && lut_busy);
+  wire [NODE_W-1:0] node_r = cfg_tbl_index[0+:NODE_W];
+  wire [NODE_W-1:0] node_g = cfg_tbl_index[NODE_W+:NODE_W];
+  wire [NODE_W-1:0] node_b = cfg_tbl_index[2*NODE_W+:NODE_W];
+  wire [7:0] point = cfg_tbl_index[7:0];
+
+  a_tbl_legal :
+  assert property (@(posedge clk) disable iff (!rst_n) cfg_tbl_req |->
+      (sel_dg && point < AJG_DG_POINTS) || (sel_rg && point < AJG_RG_POINTS) ||
+      (sel_lut && node_r < AJG_LUT_NODES && node_g < AJG_LUT_NODES && node_b < AJG_LUT_NODES))
+  else $error("table access outside the tables");
+  a_no_grant_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !clr_tbl_grant);
+  a_grant_req :
+  assert property (@(posedge clk) disable iff (!rst_n) clr_tbl_grant |-> cfg_tbl_req);
+  // The reset is released on a clock edge, where disable iff sees it high
+  // already, so the sampled reset also guards this check.
+  a_grant_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && cfg_tbl_req && !sel_busy |-> clr_tbl_grant)
+  else $error("table access kept waiting while its RAMs are idle");
+  a_grant_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) clr_tbl_grant |-> !sel_busy);
+
+  // TABLE RAM ENABLES
+  // A write reaches the one RAM of each lane that holds the entry, and a
+  // read the one RAM of lane 0.
+  logic [CURVES-1:0] dg_even_exp;
+  logic [CURVES-1:0] dg_odd_exp;
+  logic [CURVES-1:0] rg_even_exp;
+  logic [CURVES-1:0] rg_odd_exp;
+  logic [LANES*SUBTABLES-1:0] lut_exp;
+
+  always_comb begin
+    dg_even_exp = '0;
+    dg_odd_exp  = '0;
+    rg_even_exp = '0;
+    rg_odd_exp  = '0;
+    lut_exp     = '0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (clr_tbl_grant && (lane == 0 || cfg_tbl_write)) begin
+        if (sel_dg) begin
+          dg_even_exp[lane*COMPS+cfg_tbl_sel-AJG_TBL_DG_R] = !cfg_tbl_index[0];
+          dg_odd_exp[lane*COMPS+cfg_tbl_sel-AJG_TBL_DG_R]  = cfg_tbl_index[0];
+        end
+        if (sel_rg) begin
+          rg_even_exp[lane*COMPS+cfg_tbl_sel-AJG_TBL_RG_R] = !cfg_tbl_index[0];
+          rg_odd_exp[lane*COMPS+cfg_tbl_sel-AJG_TBL_RG_R]  = cfg_tbl_index[0];
+        end
+        if (sel_lut) begin
+          lut_exp[lane*SUBTABLES+{node_r[0], node_g[0], node_b[0]}] = 1'b1;
+        end
+      end
+    end
+  end
+
+  a_tbl_enables :
+  assert property (@(posedge clk) disable iff (!rst_n) {
+      dg_tbl_even, dg_tbl_odd, rg_tbl_even, rg_tbl_odd, lut_tbl
+  } == {
+      dg_even_exp, dg_odd_exp, rg_even_exp, rg_odd_exp, lut_exp
+  })
+  else $error("table access enables the wrong RAMs");
+
+  // READ BACK
+  // Every entry written is kept here, and a read of it must return it in
+  // the next cycle. The tables are not reset, and neither is this copy.
+  logic [AJG_LUT_ENTRY_W-1:0] shadow[int unsigned];
+  logic read_check_q;
+  logic [AJG_LUT_ENTRY_W-1:0] read_expect_q;
+
+  wire [31:0] tbl_key = {cfg_tbl_sel, cfg_tbl_set, sel_lut ? cfg_tbl_index : 15'(point)};
+  wire [AJG_LUT_ENTRY_W-1:0] tbl_entry = sel_dg ? AJG_LUT_ENTRY_W'(cfg_tbl_wdata[AJG_DG_POINT_W-1:0]) :
+      sel_rg ? AJG_LUT_ENTRY_W'(cfg_tbl_wdata[AJG_RG_POINT_W-1:0]) : cfg_tbl_wdata;
+
+  // The simulator takes only blocking writes to an element of an
+  // associative array.
+  always @(posedge clk) begin
+    read_check_q <= 1'b0;
+    if (rst_n && clr_tbl_grant) begin
+      if (cfg_tbl_write) begin
+        shadow[tbl_key] = tbl_entry;
+      end else if (shadow.exists(tbl_key)) begin
+        read_check_q  <= 1'b1;
+        read_expect_q <= shadow[tbl_key];
+      end
+    end
+  end
+
+  a_read_data :
+  assert property (@(posedge clk) disable iff (!rst_n) read_check_q |-> clr_tbl_rdata == read_expect_q)
+  else $error("table read returned %h, last written %h", clr_tbl_rdata, read_expect_q);
+
+endmodule
