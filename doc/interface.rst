@@ -66,7 +66,8 @@ Ports
    * - apb_pready
      - out
      - 1
-     - low in reset, high otherwise (no wait states)
+     - low in reset and while a COLOR_DATA access waits (see `Table
+       port`_), high otherwise
    * - apb_prdata
      - out
      - 32
@@ -74,7 +75,8 @@ Ports
    * - apb_pslverr
      - out
      - 1
-     - high with PREADY for an unmapped address
+     - high with PREADY for an unmapped address or a refused COLOR_DATA
+       access
    * - axi_arvalid, axi_arready
      - out, in
      - 1
@@ -877,7 +879,7 @@ cycle of its access phase (PSEL and PENABLE high), the access is decided in
 the cycles from ``A + 1`` on, one at a time, until it completes:
 
 * If the access is refused by the active copy of that cycle, it completes
-  in that cycle with PSLVERR.
+  in that cycle with PSLVERR (a refused read returns zero).
 * Otherwise, if the table's RAMs are not read for a pixel in that cycle,
   the access takes them: a write writes the entry and completes in that
   cycle, and a read reads it and completes in the next cycle with the
@@ -896,7 +898,9 @@ end it.
 
 The active copy changes in the cycle after the latch ``T``. An access
 decided in ``T`` or earlier is checked against the old copy, and one
-decided in ``T + 1`` or later against the new one. No window pair is read
+decided in ``T + 1`` or later against the new one. While the generator is
+stopped, a COMMIT that completes in ``W`` is active from ``W + 1`` in the
+same way. No window pair is read
 near the latch, because the window lines of a frame start after its
 prefetch line and those of the previous frame leave before its latch line,
 so an access is never kept waiting across the latch. A COMMIT that changes
