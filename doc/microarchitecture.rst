@@ -520,7 +520,8 @@ sets share each RAM, with the set in the top address bit.
 
 A table access from cfg writes the entry into both lanes' RAMs, or reads it
 from lane 0, in a cycle that cfg presents it (``cfg_tbl_req``) and that the
-stage's RAMs are not read for a pixel, and never in reset. clr raises
+stage's RAMs are not read for a pixel, and never in reset or in the first
+cycle after it (cfg presents an access no earlier than the second). clr raises
 ``clr_tbl_grant`` in that cycle and returns read data on ``clr_tbl_rdata``
 in the next, muxed from lane 0's RAM outputs without a register. A pixel
 read of a stage is known a cycle ahead from the valid bit of the stage

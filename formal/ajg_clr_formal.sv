@@ -100,7 +100,8 @@ module ajg_clr_formal (
       a_grant_req : assert (!clr_tbl_grant || cfg_tbl_req);
       a_grant_busy : assert (!clr_tbl_grant || !sel_busy);
       a_grant_idle :
-      assert (!(cfg_tbl_req && (sel_dg || sel_rg || sel_lut) && !sel_busy) || clr_tbl_grant);
+      assert (!(u_clr.clr_live_q && cfg_tbl_req && (sel_dg || sel_rg || sel_lut) && !sel_busy)
+          || clr_tbl_grant);
     end
   end
 

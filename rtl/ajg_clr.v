@@ -112,8 +112,19 @@ module ajg_clr (
   // TABLE ACCESS
   // An access takes its stage's RAMs in any cycle that they are not read for
   // a pixel. The read flags are registers, so the grant is two gates from
-  // the request. No access is taken in reset.
-  wire clr_tbl_req = cfg_tbl_req && rst_n;
+  // the request. No access is taken in reset or in the cycle after it, which
+  // cfg never uses because its requests start a cycle after the APB access.
+  reg clr_live_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clr_live_q <= 1'b0;
+    end else begin
+      clr_live_q <= 1'b1;
+    end
+  end
+
+  wire clr_tbl_req = cfg_tbl_req && clr_live_q;
   wire clr_sel_dg = (cfg_tbl_sel <= AJG_TBL_DG_B);
   wire clr_sel_rg = (cfg_tbl_sel >= AJG_TBL_RG_R) && (cfg_tbl_sel <= AJG_TBL_RG_B);
   wire clr_sel_lut = (cfg_tbl_sel == AJG_TBL_LUT);

@@ -17,6 +17,7 @@ bind ajg_clr ajg_clr_chk u_clr_chk (
     .cvt_pix_empty(cvt_pix_empty),
     .clr_pix_valid(clr_pix_valid),
     .clr_pix_empty(clr_pix_empty),
+    .live         (clr_live_q),
     .dg_read      (clr_dg_read_s1),
     .rg_read      (clr_rg_read_s6),
     .lut_read     (clr_lut_read_s11),

@@ -17,6 +17,7 @@ module ajg_clr_chk (
     cvt_pix_empty,
     clr_pix_valid,
     clr_pix_empty,
+    live,
     dg_read,
     rg_read,
     lut_read,
@@ -52,6 +53,7 @@ module ajg_clr_chk (
   input logic cvt_pix_empty;
   input logic clr_pix_valid;
   input logic clr_pix_empty;
+  input logic live;  // out of reset for a full cycle
   input logic dg_read;
   input logic rg_read;
   input logic lut_read;
@@ -146,11 +148,10 @@ module ajg_clr_chk (
   assert property (@(posedge clk) !rst_n |-> !clr_tbl_grant);
   a_grant_req :
   assert property (@(posedge clk) disable iff (!rst_n) clr_tbl_grant |-> cfg_tbl_req);
-  // The reset is released on a clock edge, where disable iff sees it high
-  // already, so the sampled reset also guards this check.
+  // No access is taken in the first cycle after reset.
   a_grant_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n && cfg_tbl_req && !sel_busy |-> clr_tbl_grant)
+      live && cfg_tbl_req && !sel_busy |-> clr_tbl_grant)
   else $error("table access kept waiting while its RAMs are idle");
   a_grant_busy :
   assert property (@(posedge clk) disable iff (!rst_n) clr_tbl_grant |-> !sel_busy);

@@ -521,7 +521,7 @@ module tb_clr;
   int waited[STAGES];
   int reads_checked[STAGES];
   int writes_in_use = 0;  // to a stage that is off in a set in use
-  int after_reset_accesses = 0;  // granted in the first cycle after a reset
+  int after_reset_accesses = 0;  // presented by the first cycle after a reset, granted after it
   longint release_cycle = -1;
 
   // RESET STATE
@@ -688,8 +688,9 @@ module tb_clr;
   endfunction
 
   // CHECK OF THE TABLE PORT
-  // A grant is owed exactly in a cycle with the request high, out of reset,
-  // that is not a read cycle of the stage of the requested table.
+  // A grant is owed exactly in a cycle with the request high, out of reset
+  // and past the first cycle after it, that is not a read cycle of the stage
+  // of the requested table.
   task automatic check_port(input bit reset_low);
     bit req;
     bit owed;
@@ -697,7 +698,7 @@ module tb_clr;
     string text;
     req   = cfg_tbl_req === 1'b1;
     stage = stage_of(int'(cfg_tbl_sel));
-    owed  = !reset_low && req && !busy[stage][0];
+    owed  = !reset_low && cycle != release_cycle && req && !busy[stage][0];
 
     if (read_due) begin
       read_due = 1'b0;
@@ -720,6 +721,7 @@ module tb_clr;
                        clr_tbl_grant, owed, req);
       if (active) text = {text, $sformatf(", %s presented since cycle %0d", access_name(current), current.start)};
       if (reset_low) text = {text, ", in reset"};
+      else if (cycle == release_cycle) text = {text, ", in the first cycle after reset"};
       else if (busy[stage][0]) text = {text, ", in a read cycle of its stage"};
       if (first_grant_case == "") first_grant_case = text;
       fail(text);
@@ -733,7 +735,7 @@ module tb_clr;
     if (req && !reset_low && clr_tbl_grant === 1'b1) begin
       granted[stage]++;
       if (current.waited) waited[stage]++;
-      if (cycle == release_cycle) after_reset_accesses++;
+      if (current.start <= release_cycle && cycle > release_cycle) after_reset_accesses++;
       if (current.write) begin
         model_write(current.sel, current.set, current.index, current.data);
         if (current.set == set_of(current_ctrl()) && current_ctrl() % COMBINATIONS != 0) writes_in_use++;
@@ -1041,7 +1043,7 @@ module tb_clr;
       if (reads_checked[stage] == 0) fail($sformatf("no read of stage %0d was checked", stage));
     end
     if (writes_in_use == 0) fail("no write went to the set in use");
-    if (after_reset_accesses < 2) fail("an access was not granted in the first cycle after each reset");
+    if (after_reset_accesses < 2) fail("no access presented by the first cycle after each reset was granted");
     if (requests_in_reset == 0) fail("no table request was held through a reset");
     if (segment_edges == 0) fail("no degamma segment start was checked");
     if (node_edges == 0) fail("no 3D LUT input on a node edge was checked");
