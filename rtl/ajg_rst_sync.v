@@ -9,16 +9,21 @@ module ajg_rst_sync (
   input rst_n_in;
   output rst_n_out;
 
-  reg [1:0] sync_q;
+  // Two named flops rather than a vector, so that lint sees the output
+  // flop drive resets only
+  reg sync_first_q;
+  reg sync_out_q;
 
   always @(posedge clk or negedge rst_n_in) begin
     if (!rst_n_in) begin
-      sync_q <= 2'b00;
+      sync_first_q <= 1'b0;
+      sync_out_q   <= 1'b0;
     end else begin
-      sync_q <= {sync_q[0], 1'b1};
+      sync_first_q <= 1'b1;
+      sync_out_q   <= sync_first_q;
     end
   end
 
-  assign rst_n_out = sync_q[1];
+  assign rst_n_out = sync_out_q;
 
 endmodule
