@@ -46,6 +46,11 @@ module ajg_cfg_check (
   localparam [AJG_COORD_W-1:0] MIN_H_ACTIVE = 2;
   localparam [1:0] LOCK_RESERVED = 2'd3;
 
+  // Causes of the reset values, so that a COMMIT held through reset is
+  // rejected as it would be a cycle later
+  localparam [AJG_CHECKS-1:0] RESET_CAUSE = (1 << AJG_CHECK_OUT_W) | (1 << AJG_CHECK_OUT_H)
+      | (1 << AJG_CHECK_LINES) | (1 << AJG_CHECK_TIMING);
+
   input clk;
   input rst_n;
   input cfg_shadow_buf_sel;
@@ -140,7 +145,7 @@ module ajg_cfg_check (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cfg_check_cause_q <= {AJG_CHECKS{1'b0}};
+      cfg_check_cause_q <= RESET_CAUSE;
     end else begin
       cfg_check_cause_q <= cfg_check_cause_d;
     end
