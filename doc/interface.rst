@@ -899,8 +899,8 @@ end it.
 The active copy changes in the cycle after the latch ``T``. An access
 decided in ``T`` or earlier is checked against the old copy, and one
 decided in ``T + 1`` or later against the new one. While the generator is
-stopped, a COMMIT that completes in ``W`` is active from ``W + 1`` in the
-same way. No window pair is read
+stopped, a COMMIT that completes in ``W`` is applied in ``W + 1`` and is
+active from ``W + 2`` in the same way. No window pair is read
 near the latch, because the window lines of a frame start after its
 prefetch line and those of the previous frame leave before its latch line,
 so an access is never kept waiting across the latch. A COMMIT that changes

@@ -1,7 +1,8 @@
 FORMAL_DIR   := $(ROOT)/formal
 FORMAL_BUILD := $(BUILD)/formal
 FORMAL_RUNS  := tbuf:prove tbuf:cover map:ml16 map:ml24 map:ml32 map:ml72 map:ml512 \
-	map:ml2160 tbw:prove tbw:cover tbw:prove_planar tbw:cover_planar axr:prove axr:cover
+	map:ml2160 tbw:prove tbw:cover tbw:prove_planar tbw:cover_planar axr:prove axr:cover \
+	clr:prove clr:cover cfg:prove cfg:cover
 FORMAL_RESULTS := $(foreach run,$(FORMAL_RUNS),$(FORMAL_BUILD)/$(subst :,_,$(run)).result)
 
 .PHONY: formal

@@ -3,6 +3,7 @@ ajg_rst_sync.v
 ajg_fifo_ram.v
 ajg_ram_sp.v
 ajg_ram_2p.v
+ajg_cfg_color.v
 ajg_cfg.v
 ajg_cfg_check.v
 ajg_cfg_status.v

@@ -203,22 +203,6 @@ module ajg_cfg (
   input [AJG_LUT_ENTRY_W-1:0] clr_tbl_rdata;
   output irq;
 
-  // Placeholder until the color registers land
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire cfg_color_unused = clr_tbl_grant ^ (^clr_tbl_rdata);
-  /* verilator lint_on UNUSEDSIGNAL */
-  assign cfg_dg_en = 1'b0;
-  assign cfg_rg_en = 1'b0;
-  assign cfg_lut_en = 1'b0;
-  assign cfg_color_set = 1'b0;
-  assign cfg_tbl_req = 1'b0;
-  assign cfg_tbl_write = 1'b0;
-  assign cfg_tbl_sel = {AJG_TBL_SEL_W{1'b0}};
-  assign cfg_tbl_set = 1'b0;
-  assign cfg_tbl_index = {AJG_TBL_INDEX_W{1'b0}};
-  assign cfg_tbl_wdata = {AJG_LUT_ENTRY_W{1'b0}};
-
-
   // APB ACCESS
   wire [11:0] cfg_addr = {apb_paddr[11:2], 2'b00};
   wire cfg_write = apb_psel && apb_penable && apb_pwrite;
@@ -752,6 +736,47 @@ module ajg_cfg (
       .irq                (irq)
   );
 
+  // COLOR REGISTERS AND TABLE PORT
+  wire [WORD_W-1:0] cfg_color_ctrl_word;
+  wire [WORD_W-1:0] cfg_color_table_word;
+  wire [WORD_W-1:0] cfg_color_index_word;
+  wire [WORD_W-1:0] cfg_color_data_word;
+  wire [WORD_W-1:0] cfg_color_data_b_word;
+  wire cfg_color_wait;
+  wire cfg_color_refused;
+
+  ajg_cfg_color u_color (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .apb_psel             (apb_psel),
+      .apb_penable          (apb_penable),
+      .apb_pwrite           (apb_pwrite),
+      .apb_pwdata           (apb_pwdata),
+      .cfg_addr             (cfg_addr),
+      .cfg_wset             (cfg_wset),
+      .cfg_wkeep            (cfg_wkeep),
+      .cfg_apply            (cfg_apply),
+      .clr_tbl_grant        (clr_tbl_grant),
+      .clr_tbl_rdata        (clr_tbl_rdata),
+      .cfg_dg_en            (cfg_dg_en),
+      .cfg_rg_en            (cfg_rg_en),
+      .cfg_lut_en           (cfg_lut_en),
+      .cfg_color_set        (cfg_color_set),
+      .cfg_tbl_req          (cfg_tbl_req),
+      .cfg_tbl_write        (cfg_tbl_write),
+      .cfg_tbl_sel          (cfg_tbl_sel),
+      .cfg_tbl_set          (cfg_tbl_set),
+      .cfg_tbl_index        (cfg_tbl_index),
+      .cfg_tbl_wdata        (cfg_tbl_wdata),
+      .cfg_color_ctrl_word  (cfg_color_ctrl_word),
+      .cfg_color_table_word (cfg_color_table_word),
+      .cfg_color_index_word (cfg_color_index_word),
+      .cfg_color_data_word  (cfg_color_data_word),
+      .cfg_color_data_b_word(cfg_color_data_b_word),
+      .cfg_color_wait       (cfg_color_wait),
+      .cfg_color_refused    (cfg_color_refused)
+  );
+
   // READ WORDS
   reg [WORD_W-1:0] cfg_ctrl_word;
   reg [WORD_W-1:0] cfg_status_word;
@@ -838,15 +863,21 @@ module ajg_cfg (
       AJG_REG_FILL_COLOR: cfg_read_data[AJG_COLOR_W-1:0] = cfg_shadow_fill_color_q;
       AJG_REG_QOS_LEVEL: cfg_read_data[QOS_LEVEL_W-1:0] = cfg_shadow_qos_level_q;
       AJG_REG_QOS_WM: cfg_read_data[QOS_WM_W-1:0] = cfg_shadow_qos_wm_q;
+      AJG_REG_COLOR_CTRL: cfg_read_data = cfg_color_ctrl_word;
+      AJG_REG_COLOR_TABLE: cfg_read_data = cfg_color_table_word;
+      AJG_REG_COLOR_INDEX: cfg_read_data = cfg_color_index_word;
+      AJG_REG_COLOR_DATA: cfg_read_data = cfg_color_data_word;
+      AJG_REG_COLOR_DATA_B: cfg_read_data = cfg_color_data_b_word;
       default: cfg_mapped = 1'b0;
     endcase
   end
 
   // APB RESPONSE
   // PREADY follows the synchronized reset itself, so that a transfer held in reset completes
-  // in the first cycle after the reset ends. A register would add a cycle.
-  assign apb_pready  = rst_n;
+  // in the first cycle after the reset ends. A register would add a cycle. Only a COLOR_DATA
+  // access waits. PSLVERR is formed without the wait, which keeps the table grant off its path.
+  assign apb_pready  = rst_n && !cfg_color_wait;
   assign apb_prdata  = cfg_read_data;
-  assign apb_pslverr = apb_psel && apb_penable && apb_pready && !cfg_mapped;
+  assign apb_pslverr = apb_psel && apb_penable && rst_n && (!cfg_mapped || cfg_color_refused);
 
 endmodule

@@ -40,5 +40,22 @@ bind ajg_cfg ajg_cfg_chk #(
     .frame_count    (cfg_frame_count),
     .err_clear      (cfg_err_clear),
     .err_valid      (cfg_err_valid),
-    .err_addr       (cfg_err_addr)
+    .err_addr       (cfg_err_addr),
+    .apb_prdata     (apb_prdata),
+    .cfg_dg_en      (cfg_dg_en),
+    .cfg_rg_en      (cfg_rg_en),
+    .cfg_lut_en     (cfg_lut_en),
+    .cfg_color_set  (cfg_color_set),
+    .cfg_tbl_req    (cfg_tbl_req),
+    .cfg_tbl_write  (cfg_tbl_write),
+    .cfg_tbl_sel    (cfg_tbl_sel),
+    .cfg_tbl_set    (cfg_tbl_set),
+    .cfg_tbl_index  (cfg_tbl_index),
+    .cfg_tbl_wdata  (cfg_tbl_wdata),
+    .clr_tbl_grant  (clr_tbl_grant),
+    .clr_tbl_rdata  (clr_tbl_rdata),
+    .color_ctrl     (cfg_color_ctrl_word),
+    .color_table    (cfg_color_table_word),
+    .color_index    (cfg_color_index_word),
+    .color_data_b   (cfg_color_data_b_word)
 );

@@ -40,17 +40,37 @@ module ajg_cfg_chk #(
     input logic [        31:0] frame_count,
     input logic                err_clear,
     input logic                err_valid,
-    input logic [        39:0] err_addr
+    input logic [        39:0] err_addr,
+    input logic [        31:0] apb_prdata,
+    input logic                cfg_dg_en,
+    input logic                cfg_rg_en,
+    input logic                cfg_lut_en,
+    input logic                cfg_color_set,
+    input logic                cfg_tbl_req,
+    input logic                cfg_tbl_write,
+    input logic [         2:0] cfg_tbl_sel,
+    input logic                cfg_tbl_set,
+    input logic [        14:0] cfg_tbl_index,
+    input logic [        38:0] cfg_tbl_wdata,
+    input logic                clr_tbl_grant,
+    input logic [        38:0] clr_tbl_rdata,
+    input logic [        31:0] color_ctrl,
+    input logic [        31:0] color_table,
+    input logic [        31:0] color_index,
+    input logic [        31:0] color_data_b
 );
 
+  `include "ajg_defs.vh"
   `include "ajg_regmap.vh"
 
   logic       access;
   logic       write_int_status;
   logic [6:0] int_clear;
   logic [6:0] int_set;
+  logic       color_access;
 
   assign access = apb_psel && apb_penable && apb_pready;
+  assign color_access = apb_psel && apb_penable && {apb_paddr[11:2], 2'b00} == AJG_REG_COLOR_DATA;
   assign write_int_status = access && apb_pwrite && {apb_paddr[11:2], 2'b00} == AJG_REG_INT_STATUS;
   assign int_clear = write_int_status ? apb_pwdata[6:0] & {7{apb_pstrb[0]}} : '0;
 
@@ -82,6 +102,117 @@ module ajg_cfg_chk #(
     int_set[AJG_INT_IDLE] = !tgen_running && walk_idle && axr_idle && !idle;
   end
 
+
+  // TABLE PORT MODEL
+  // An access waits from its first access cycle A and is decided from A + 1 on. A granted read
+  // completes in the cycle after the grant. An access held through a reset is refused in A + 1.
+  localparam logic [7:0] DG_LAST = AJG_DG_POINTS - 1;
+  localparam logic [7:0] RG_LAST = AJG_RG_POINTS - 1;
+  localparam logic [4:0] NODE_LAST = AJG_LUT_NODES - 1;
+
+  logic [2:0] table_sel;
+  logic table_set;
+  logic table_dg;
+  logic table_rg;
+  logic table_lut;
+  logic [7:0] point;
+  logic [4:0] node_r;
+  logic [4:0] node_g;
+  logic [4:0] node_b;
+  logic index_bad;
+  logic stage_on;
+  logic refused;
+  logic port_wait_q;
+  logic port_read_q;
+  logic out_of_reset_q;
+  logic port_held_q;
+  logic port_first;
+  logic port_decide;
+  logic port_grant;
+  logic [14:0] index_packed;
+  logic [38:0] entry_written;
+  logic [31:0] entry_read;
+
+  assign table_sel = color_table[AJG_COLOR_TABLE_MSB:AJG_COLOR_TABLE_LSB];
+  assign table_set = color_table[AJG_COLOR_TABLE_SET];
+  assign table_dg = table_sel inside {AJG_TBL_DG_R, AJG_TBL_DG_G, AJG_TBL_DG_B};
+  assign table_rg = table_sel inside {AJG_TBL_RG_R, AJG_TBL_RG_G, AJG_TBL_RG_B};
+  assign table_lut = table_sel == AJG_TBL_LUT;
+  assign point = color_index[7:0];
+  assign node_r = color_index[AJG_COLOR_INDEX_R_LSB+:5];
+  assign node_g = color_index[AJG_COLOR_INDEX_G_LSB+:5];
+  assign node_b = color_index[AJG_COLOR_INDEX_B_LSB+:5];
+
+  always_comb begin
+    if (table_lut) index_bad = node_r > NODE_LAST || node_g > NODE_LAST || node_b > NODE_LAST;
+    else if (table_dg) index_bad = point > DG_LAST;
+    else if (table_rg) index_bad = point > RG_LAST;
+    else index_bad = 1'b1;
+  end
+
+  assign stage_on = (table_dg && cfg_dg_en) || (table_rg && cfg_rg_en) || (table_lut && cfg_lut_en);
+  assign refused = index_bad || port_held_q || (table_set == cfg_color_set && stage_on);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      port_wait_q <= 1'b0;
+      port_read_q <= 1'b0;
+      out_of_reset_q <= 1'b0;
+      port_held_q <= 1'b0;
+    end else begin
+      port_wait_q <= color_access && !apb_pready;
+      port_read_q <= port_grant && !cfg_tbl_write;
+      out_of_reset_q <= 1'b1;
+      port_held_q <= port_first && !out_of_reset_q;
+    end
+  end
+
+  assign port_first   = color_access && !port_wait_q;
+  assign port_decide  = color_access && port_wait_q && !port_read_q;
+  assign port_grant   = cfg_tbl_req && clr_tbl_grant;
+  assign index_packed = table_lut ? {node_b, node_g, node_r} : {7'd0, point};
+
+  always_comb begin
+    entry_written = '0;
+    entry_read = '0;
+    if (table_lut) begin
+      entry_written = {
+        color_data_b[12:0],
+        apb_pwdata[AJG_COLOR_DATA_G_LSB+:13],
+        apb_pwdata[AJG_COLOR_DATA_R_LSB+:13]
+      };
+      entry_read[AJG_COLOR_DATA_R_LSB+:13] = clr_tbl_rdata[12:0];
+      entry_read[AJG_COLOR_DATA_G_LSB+:13] = clr_tbl_rdata[25:13];
+    end else if (table_rg) begin
+      entry_written[12:0] = apb_pwdata[12:0];
+      entry_read[12:0] = clr_tbl_rdata[12:0];
+    end else begin
+      entry_written[16:0] = apb_pwdata[16:0];
+      entry_read[16:0] = clr_tbl_rdata[16:0];
+    end
+  end
+
+  function automatic logic [31:0] index_step(input logic [31:0] index, input logic [2:0] sel);
+    logic [31:0] next;
+    logic [ 4:0] r;
+    logic [ 4:0] g;
+    logic [ 4:0] b;
+    next = index;
+    r = index[4:0];
+    g = index[12:8];
+    b = index[20:16];
+    if (sel == AJG_TBL_LUT) begin
+      next[4:0] = r == NODE_LAST ? 5'd0 : r + 5'd1;
+      if (r == NODE_LAST) next[12:8] = g == NODE_LAST ? 5'd0 : g + 5'd1;
+      if (r == NODE_LAST && g == NODE_LAST) next[20:16] = b == NODE_LAST ? 5'd0 : b + 5'd1;
+    end else if (sel inside {AJG_TBL_RG_R, AJG_TBL_RG_G, AJG_TBL_RG_B}) begin
+      next[7:0] = index[7:0] == RG_LAST ? 8'd0 : index[7:0] + 8'd1;
+    end else begin
+      next[7:0] = index[7:0] == DG_LAST ? 8'd0 : index[7:0] + 8'd1;
+    end
+    return next;
+  endfunction
+
   // APB
   // Checked while rst_n is low, so it cannot be disabled by the reset.
   a_pready_in_reset :
@@ -89,7 +220,7 @@ module ajg_cfg_chk #(
 
   // The antecedent skips the edge that releases the reset, where PREADY is still sampled low.
   a_pready_high :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> apb_pready);
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && !color_access |-> apb_pready);
 
   a_pslverr_with_pready :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -101,6 +232,80 @@ module ajg_cfg_chk #(
   // The registered commit checks depend on this spacing.
   a_access_spacing :
   assert property (@(posedge clk) disable iff (!rst_n) access |=> !apb_penable);
+
+  // TABLE PORT
+  a_port_first_waits :
+  assert property (@(posedge clk) disable iff (!rst_n) port_first |-> !apb_pready && !cfg_tbl_req);
+
+  a_port_refused :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      port_decide && refused |-> apb_pready && apb_pslverr && !cfg_tbl_req);
+
+  a_port_presented :
+  assert property (@(posedge clk) disable iff (!rst_n) port_decide && !refused |-> cfg_tbl_req);
+
+  a_port_write_done :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      port_decide && cfg_tbl_req |-> apb_pready == (clr_tbl_grant && cfg_tbl_write) && !apb_pslverr);
+
+  a_port_read_done :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      port_read_q |-> color_access && apb_pready && !apb_pslverr && !cfg_tbl_req);
+
+  a_req_in_decision :
+  assert property (@(posedge clk) disable iff (!rst_n) cfg_tbl_req |-> port_decide);
+
+  a_req_not_refused :
+  assert property (@(posedge clk) disable iff (!rst_n) cfg_tbl_req |-> !refused);
+
+  a_grant_with_req :
+  assert property (@(posedge clk) disable iff (!rst_n) clr_tbl_grant |-> cfg_tbl_req);
+
+  a_req_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cfg_tbl_req && !clr_tbl_grant |=> apb_pslverr || (cfg_tbl_req && $stable(
+      {cfg_tbl_write, cfg_tbl_sel, cfg_tbl_set, cfg_tbl_index, cfg_tbl_wdata}
+  )));
+
+  a_req_fields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cfg_tbl_req |-> cfg_tbl_write == apb_pwrite && cfg_tbl_sel == table_sel
+      && cfg_tbl_set == table_set && cfg_tbl_index == index_packed);
+
+  a_req_wdata :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cfg_tbl_req && cfg_tbl_write |-> cfg_tbl_wdata == entry_written);
+
+  a_read_data :
+  assert property (@(posedge clk) disable iff (!rst_n) port_read_q |-> apb_prdata == entry_read);
+
+  a_read_loads_b :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      port_read_q && table_lut |=> color_data_b == {19'd0, $past(
+      clr_tbl_rdata[38:26]
+  )});
+
+  a_index_steps :
+  assert property (@(posedge clk) disable iff (!rst_n) port_grant |=> color_index == index_step(
+      $past(color_index), $past(table_sel)
+  ));
+
+  a_refused_no_change :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      port_decide && refused |=> $stable(color_index) && $stable(color_data_b));
+
+  // COLOR CONTROL
+  a_color_active_changes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !$stable({cfg_color_set, cfg_lut_en, cfg_rg_en, cfg_dg_en}) |-> $past(
+      pending && (tgen_latch || !tgen_running)
+  ));
+
+  a_color_active_loads :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      apply |=> {cfg_color_set, cfg_lut_en, cfg_rg_en, cfg_dg_en} == $past(
+      {color_ctrl[AJG_COLOR_SET], color_ctrl[AJG_COLOR_LUT_EN:AJG_COLOR_DG_EN]}
+  ));
 
   // COMMIT
   a_commit_exclusive :
@@ -234,5 +439,24 @@ module ajg_cfg_chk #(
 
   c_clear_meets_count :
   cover property (@(posedge clk) disable iff (!rst_n) count_clear && mon_underflow);
+
+  c_port_refused :
+  cover property (@(posedge clk) disable iff (!rst_n) port_decide && refused);
+
+  c_port_held :
+  cover property (@(posedge clk) disable iff (!rst_n) port_decide && port_held_q);
+
+  c_port_waits :
+  cover property (@(posedge clk) disable iff (!rst_n) cfg_tbl_req && !clr_tbl_grant);
+
+  c_port_read :
+  cover property (@(posedge clk) disable iff (!rst_n) port_read_q && table_lut);
+
+  c_lut_carry :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      port_grant && table_lut && node_r == NODE_LAST && node_g == NODE_LAST);
+
+  c_color_set_flip :
+  cover property (@(posedge clk) disable iff (!rst_n) !$stable(cfg_color_set) && $past(tgen_running));
 
 endmodule

@@ -1,0 +1,26 @@
+[tasks]
+prove
+cover
+
+[options]
+prove: mode prove
+cover: mode cover
+cover: depth 12
+timeout 600
+
+[engines]
+prove: abc pdr
+cover: smtbmc bitwuzla
+
+[script]
+read_slang -I . ajg_cfg_color.v ajg_cfg_check.v ajg_cfg_status.v ajg_cfg.v ajg_cfg_formal.sv --top ajg_cfg_formal
+prep -top ajg_cfg_formal
+
+[files]
+../rtl/include/ajg_defs.vh
+../rtl/include/ajg_regmap.vh
+../rtl/ajg_cfg_color.v
+../rtl/ajg_cfg_check.v
+../rtl/ajg_cfg_status.v
+../rtl/ajg_cfg.v
+ajg_cfg_formal.sv
