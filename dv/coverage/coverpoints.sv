@@ -6,6 +6,7 @@ module ajg_top_cover (
     input logic        apb_penable,
     input logic        apb_pwrite,
     input logic        apb_pready,
+    input logic        apb_pslverr,
     input logic [11:0] apb_paddr,
     input logic [31:0] apb_pwdata,
     input logic [ 3:0] apb_pstrb,
@@ -29,6 +30,10 @@ module ajg_top_cover (
     input logic [ 3:0] cfg_qos_level0,
     input logic [ 3:0] cfg_qos_level1,
     input logic [ 3:0] cfg_qos_level2,
+    input logic        cfg_dg_en,
+    input logic        cfg_rg_en,
+    input logic        cfg_lut_en,
+    input logic        cfg_color_set,
     input logic        tgen_running,
     input logic        tgen_latch,
     input logic        tgen_locked,
@@ -57,6 +62,20 @@ module ajg_top_cover (
   assign clean_frame = mon_frame_done && !mon_frame_failed;
   assign in_active_lines = tgen_line >= cfg_v_active_start && tgen_line - cfg_v_active_start < cfg_v_active;
   assign error_beat = axi_rvalid && axi_rready && axi_rresp[1];
+
+  // COLOR TABLE PORT
+  logic [4:0] color_ctrl;  // the active COLOR_CTRL
+  logic       color_data_done;
+  int         color_wait;  // access cycles of the COLOR_DATA transfer so far with PREADY low
+
+  assign color_ctrl = {cfg_color_set, 1'b0, cfg_lut_en, cfg_rg_en, cfg_dg_en};
+  assign color_data_done = apb_psel && apb_penable && apb_pready && {apb_paddr[11:2], 2'b00} == AJG_REG_COLOR_DATA;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) color_wait <= 0;
+    else if (apb_psel && apb_penable && {apb_paddr[11:2], 2'b00} == AJG_REG_COLOR_DATA)
+      color_wait <= apb_pready ? 0 : color_wait + 1;
+  end
 
   // HISTORY
   logic       commit_write_q;
@@ -197,6 +216,71 @@ module ajg_top_cover (
   c_disable_midframe :
   cover property (@(posedge clk) disable iff (!rst_n) enable_q && !cfg_enable && tgen_running && in_active_lines);
 
+  // COLOR STAGES AND SETS
+  c_color_off_set_a :
+  cover property (@(posedge clk) disable iff (!rst_n) clean_frame && color_ctrl == 5'h00);
+
+  c_color_dg_set_a :
+  cover property (@(posedge clk) disable iff (!rst_n) clean_frame && color_ctrl == 5'h01);
+
+  c_color_rg_set_a :
+  cover property (@(posedge clk) disable iff (!rst_n) clean_frame && color_ctrl == 5'h02);
+
+  c_color_dg_rg_set_a :
+  cover property (@(posedge clk) disable iff (!rst_n) clean_frame && color_ctrl == 5'h03);
+
+  c_color_lut_set_a :
+  cover property (@(posedge clk) disable iff (!rst_n) clean_frame && color_ctrl == 5'h04);
+
+  c_color_dg_lut_set_a :
+  cover property (@(posedge clk) disable iff (!rst_n) clean_frame && color_ctrl == 5'h05);
+
+  c_color_rg_lut_set_a :
+  cover property (@(posedge clk) disable iff (!rst_n) clean_frame && color_ctrl == 5'h06);
+
+  c_color_all_set_a :
+  cover property (@(posedge clk) disable iff (!rst_n) clean_frame && color_ctrl == 5'h07);
+
+  c_color_off_set_b :
+  cover property (@(posedge clk) disable iff (!rst_n) clean_frame && color_ctrl == 5'h10);
+
+  c_color_dg_set_b :
+  cover property (@(posedge clk) disable iff (!rst_n) clean_frame && color_ctrl == 5'h11);
+
+  c_color_rg_set_b :
+  cover property (@(posedge clk) disable iff (!rst_n) clean_frame && color_ctrl == 5'h12);
+
+  c_color_dg_rg_set_b :
+  cover property (@(posedge clk) disable iff (!rst_n) clean_frame && color_ctrl == 5'h13);
+
+  c_color_lut_set_b :
+  cover property (@(posedge clk) disable iff (!rst_n) clean_frame && color_ctrl == 5'h14);
+
+  c_color_dg_lut_set_b :
+  cover property (@(posedge clk) disable iff (!rst_n) clean_frame && color_ctrl == 5'h15);
+
+  c_color_rg_lut_set_b :
+  cover property (@(posedge clk) disable iff (!rst_n) clean_frame && color_ctrl == 5'h16);
+
+  c_color_all_set_b :
+  cover property (@(posedge clk) disable iff (!rst_n) clean_frame && color_ctrl == 5'h17);
+
+  // COLOR TABLE PORT
+  c_color_refused_write :
+  cover property (@(posedge clk) disable iff (!rst_n) color_data_done && apb_pwrite && apb_pslverr);
+
+  c_color_refused_read :
+  cover property (@(posedge clk) disable iff (!rst_n) color_data_done && !apb_pwrite && apb_pslverr);
+
+  // A write completes in A + 1 at the earliest and a read in A + 2.
+  c_color_wait_write :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      color_data_done && apb_pwrite && !apb_pslverr && color_wait >= 2);
+
+  c_color_wait_read :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      color_data_done && !apb_pwrite && !apb_pslverr && color_wait >= 3);
+
   // FRAME LOCK
   c_lock_lost :
   cover property (@(posedge clk) disable iff (!rst_n) tgen_lock_lost);
@@ -213,6 +297,7 @@ bind ajg_top ajg_top_cover u_top_cover (
     .apb_penable        (apb_penable),
     .apb_pwrite         (apb_pwrite),
     .apb_pready         (apb_pready),
+    .apb_pslverr        (apb_pslverr),
     .apb_paddr          (apb_paddr),
     .apb_pwdata         (apb_pwdata),
     .apb_pstrb          (apb_pstrb),
@@ -236,6 +321,10 @@ bind ajg_top ajg_top_cover u_top_cover (
     .cfg_qos_level0     (cfg_qos_level0),
     .cfg_qos_level1     (cfg_qos_level1),
     .cfg_qos_level2     (cfg_qos_level2),
+    .cfg_dg_en          (cfg_dg_en),
+    .cfg_rg_en          (cfg_rg_en),
+    .cfg_lut_en         (cfg_lut_en),
+    .cfg_color_set      (cfg_color_set),
     .tgen_running       (tgen_running),
     .tgen_latch         (tgen_latch),
     .tgen_locked        (tgen_locked),

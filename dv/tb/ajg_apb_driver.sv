@@ -16,8 +16,12 @@ module ajg_apb_driver (
 
   localparam int WAIT_LIMIT = 64;
 
+  longint last_access;  // first access cycle of the last transfer
   longint last_done;  // cycle in which the last transfer completed
   logic [31:0] last_rdata;
+  bit last_slverr;
+  logic [11:0] last_addr;
+  bit last_write;
   bit busy;
 
   initial begin
@@ -33,10 +37,11 @@ module ajg_apb_driver (
 
   // Drives setup in the next cycle and access in the one after, then waits
   // for PREADY. Signals change with nonblocking assignments at the edge so
-  // that the DUT samples them one cycle later.
-  task automatic transfer(input bit write, input logic [11:0] addr, input logic [31:0] data,
-                          input logic [3:0] strb, input bit expect_err, input int wait_limit,
-                          output logic [31:0] rdata);
+  // that the DUT samples them one cycle later. access_cycle is the first
+  // cycle of the access phase (A) and done_cycle the one with PREADY high.
+  task automatic access(input bit write, input logic [11:0] addr, input logic [31:0] data, input logic [3:0] strb,
+                        input int wait_limit, output logic [31:0] rdata, output bit slverr,
+                        output longint access_cycle, output longint done_cycle);
     int waited = 0;
 
     while (busy) @(posedge clk);
@@ -51,6 +56,8 @@ module ajg_apb_driver (
     @(posedge clk);
     penable <= 1;
     @(posedge clk);
+    access_cycle = cycle;
+    last_access = cycle;
     while (pready !== 1'b1) begin
       waited++;
       if (waited > wait_limit) begin
@@ -60,14 +67,29 @@ module ajg_apb_driver (
       end
       @(posedge clk);
     end
+    done_cycle = cycle;
     last_done = cycle;
+    last_addr = addr;
+    last_write = write;
     rdata = prdata;
     last_rdata = prdata;
-    if (pready === 1'b1 && pslverr !== expect_err)
-      tb_error($sformatf("APB %s 0x%03h: PSLVERR %b, expected %b", write ? "write" : "read", addr,
-                         pslverr, expect_err));
+    slverr = pready === 1'b1 && pslverr === 1'b1;
+    last_slverr = slverr;
+    if (pready === 1'b1 && pslverr !== 1'b0 && pslverr !== 1'b1)
+      tb_error($sformatf("APB %s 0x%03h: PSLVERR %b", write ? "write" : "read", addr, pslverr));
     penable <= 0;
     busy = 0;
+  endtask
+
+  task automatic transfer(input bit write, input logic [11:0] addr, input logic [31:0] data,
+                          input logic [3:0] strb, input bit expect_err, input int wait_limit,
+                          output logic [31:0] rdata);
+    bit slverr;
+    longint access_cycle, done_cycle;
+    access(write, addr, data, strb, wait_limit, rdata, slverr, access_cycle, done_cycle);
+    if (pready === 1'b1 && slverr !== expect_err)
+      tb_error($sformatf("APB %s 0x%03h: PSLVERR %b, expected %b", write ? "write" : "read", addr, slverr,
+                         expect_err));
   endtask
 
   // PSEL drops at the falling edge after a transfer with no successor. A

@@ -12,6 +12,7 @@ module ajg_out_monitor #(
     input  logic [31:0] pwdata,
     input  logic [3:0]  pstrb,
     input  logic        pready,
+    input  logic        pslverr,
     input  logic        pix_valid,
     input  logic [59:0] pix_data,
     input  logic        pix_line_start,
@@ -32,6 +33,11 @@ module ajg_out_monitor #(
     bit     last;
     bit     must_fill;
   } pair_t;
+
+  typedef struct {
+    longint    de;
+    bit [31:0] color_ctrl;
+  } window_pair_t;
 
   // MIRROR
   regfile_t shadow;
@@ -61,6 +67,19 @@ module ajg_out_monitor #(
   longint line_starts[$];
   int frames_started;
 
+  // TABLE PORT MIRROR
+  bit [31:0] color_table;
+  bit [31:0] color_index;
+  bit [31:0] color_data_b;
+
+  // Window pairs with the COLOR_CTRL they run with, for the table port waits
+  bit record_window = 0;
+  window_pair_t window_pairs[$];
+
+  // Output pixels of one frame, for frame against frame comparisons
+  int capture_index = -1;
+  bit [29:0] captured[$];
+
   // CHECKING
   bit fill_allowed;
   bit verbose = 1;
@@ -79,6 +98,7 @@ module ajg_out_monitor #(
     ajg_model_set(AJG_REG_CTRL, regs[AJG_REG_CTRL/4] & 32'h32);
     for (int offset = AJG_REG_SRC0_BASE_LO; offset <= AJG_REG_QOS_WM; offset += 4)
       ajg_model_set(offset, regs[offset/4]);
+    ajg_model_set(AJG_REG_COLOR_CTRL, regs[AJG_REG_COLOR_CTRL/4]);
     last_apply_cycle = cycle;
   endfunction
 
@@ -105,6 +125,10 @@ module ajg_out_monitor #(
     expected.delete();
     frame_open = 0;
     line_begins = 0;
+    color_table = 0;
+    color_index = 0;
+    color_data_b = 0;
+    window_pairs.delete();
   endfunction
 
   initial begin
@@ -139,6 +163,11 @@ module ajg_out_monitor #(
     frame_end = NEVER;
   endfunction
 
+  function automatic bit in_window(int x, int y);
+    int win_x = active_regs[AJG_REG_WIN_X/4], win_y = active_regs[AJG_REG_WIN_Y/4];
+    return x >= win_x && x < win_x + out_w(active_regs) && y >= win_y && y < win_y + out_h(active_regs);
+  endfunction
+
   // TIMING GENERATOR STEP FOR ONE CYCLE
   function automatic void step_timing(longint c);
     longint num = active_regs[AJG_REG_CADENCE_NUM/4];
@@ -169,6 +198,8 @@ module ajg_out_monitor #(
         pair.last = line == v_start + v_active - 1 && 2 * slot + 2 >= h_start + h_active;
         pair.must_fill = pair.de >= fill_from_de;
         expected.push_back(pair);
+        if (record_window && in_window(pair.x, pair.y))
+          window_pairs.push_back('{pair.de, active_regs[AJG_REG_COLOR_CTRL/4]});
       end
       acc = acc + num - den;
       slot++;
@@ -227,6 +258,32 @@ module ajg_out_monitor #(
     end
   endfunction
 
+  // COLOR TABLE PORT
+  // Follows COLOR_TABLE, COLOR_INDEX and COLOR_DATA_B, and hands every
+  // COLOR_DATA write that completes without PSLVERR to the model.
+  function automatic void observe_table_port(longint c);
+    int offset = {paddr[11:2], 2'b00};
+    bit [31:0] mask = 0;
+    int table_number = color_table[AJG_COLOR_TABLE_MSB:AJG_COLOR_TABLE_LSB];
+    bit set = color_table[AJG_COLOR_TABLE_SET];
+    for (int b = 0; b < 4; b++) if (pstrb[b]) mask[8*b+:8] = 8'hFF;
+
+    case (offset)
+      AJG_REG_COLOR_TABLE: if (pwrite) color_table = ((color_table & ~mask) | (pwdata & mask)) & COLOR_TABLE_MASK;
+      AJG_REG_COLOR_INDEX: if (pwrite) color_index = ((color_index & ~mask) | (pwdata & mask)) & COLOR_INDEX_MASK;
+      AJG_REG_COLOR_DATA_B:
+        if (pwrite) color_data_b = ((color_data_b & ~mask) | (pwdata & mask)) & COLOR_DATA_B_MASK;
+      AJG_REG_COLOR_DATA:
+        if (pslverr === 1'b0 && table_number != TABLE_RESERVED) begin
+          if (pwrite) ajg_model_table_write(table_number, set, int'(color_index), int'(pwdata), int'(color_data_b));
+          else if (table_number == TABLE_LUT)
+            color_data_b = 32'(ajg_model_table_read_b(table_number, set, int'(color_index)));
+          color_index = index_step(table_number, color_index);
+        end
+      default: ;
+    endcase
+  endfunction
+
   // PIXEL CHECK
   // Prints the first few wrong pairs of a frame and counts the rest
   function automatic void pixel_error(string msg);
@@ -280,6 +337,7 @@ module ajg_out_monitor #(
     for (int i = 0; i < 2; i++) begin
       crc_state = ajg_crc_pixel(crc_state, int'(seen[i]));
       want[i] = 30'(ajg_model_pixel(pair.x + i, pair.y));
+      if (current.index == capture_index) captured.push_back(seen[i]);
     end
     is_fill = seen[0] == fill_color && seen[1] == fill_color;
 
@@ -388,6 +446,7 @@ module ajg_out_monitor #(
       end
 
       if (psel && penable && pready === 1'b1 && pwrite) observe_write(c);
+      if (psel && penable && pready === 1'b1) observe_table_port(c);
 
       // pairs
       if (pix_valid === 1'b1) check_pair(c);

@@ -13,6 +13,14 @@ package ajg_tb_pkg;
   import "DPI-C" function int ajg_model_frame_crc();
   import "DPI-C" function int unsigned ajg_crc_pixel(int unsigned state, int pixel);
   import "DPI-C" function int unsigned ajg_element_read(int unsigned plane, int unsigned x, int unsigned y);
+  import "DPI-C" function void ajg_model_table_write(int table_number, int set, int index, int data, int data_b);
+  import "DPI-C" function int ajg_model_table_read(int table_number, int set, int index);
+  import "DPI-C" function int ajg_model_table_read_b(int table_number, int set, int index);
+  import "DPI-C" function void ajg_model_table_identity(int table_number, int set);
+  import "DPI-C" function int ajg_color_degamma(int set, int component, int code);
+  import "DPI-C" function int ajg_color_regamma(int set, int component, int linear);
+  import "DPI-C" function int ajg_color_lut3d(int set, int r, int g, int b);
+  import "DPI-C" function int ajg_color_pixel(int ctrl, int pixel);
 
   localparam int REG_WORDS = 64;
   localparam int D_OUT = 34;  // DE to pix_valid
@@ -27,6 +35,27 @@ package ajg_tb_pkg;
   localparam int FMT_ARGB2101010 = 2;
   localparam int FMT_NV12 = 3;
   localparam int FMT_P010 = 4;
+
+  // COLOR TABLES
+  localparam int TABLE_LUT = 6;
+  localparam int TABLE_RESERVED = 7;
+  localparam int DG_LAST = 112;  // M of a degamma curve
+  localparam int RG_LAST = 208;  // M of a regamma curve
+  localparam int LUT_LAST = 16;  // last node on each axis
+  localparam int LUT_ENTRIES = 17 * 17 * 17;
+  localparam int DG_READ = 13;  // DE to the degamma RAM read of a window pair
+  localparam int RG_READ = 18;
+  localparam int LUT_READ = 23;
+  localparam bit [31:0] COLOR_CTRL_MASK = 32'h17;
+  localparam bit [31:0] COLOR_TABLE_MASK = 32'h107;
+  localparam bit [31:0] COLOR_INDEX_MASK = 32'h1F_1FFF;
+  localparam bit [31:0] COLOR_DATA_B_MASK = 32'h1FFF;
+
+  // Kinds of generated tables
+  localparam int TABLES_IDENTITY = 0;
+  localparam int TABLES_RANDOM = 1;  // every bit of every word random
+  localparam int TABLES_SMOOTH = 2;  // gamma curves and a jittered identity LUT
+  localparam int TABLES_MIXED = 3;  // random or smooth, drawn for each table
 
   localparam int RESP_OKAY = 0;
   localparam int RESP_SLVERR = 2;
@@ -116,6 +145,7 @@ package ajg_tb_pkg;
       AJG_REG_BG_COLOR, AJG_REG_FILL_COLOR: return 32'h3FFF_FFFF;
       AJG_REG_QOS_LEVEL: return 32'h0000_0FFF;
       AJG_REG_QOS_WM: return 32'h0000_FFFF;
+      AJG_REG_COLOR_CTRL: return COLOR_CTRL_MASK;
       default:
         if (offset >= AJG_REG_SRC_X && offset <= AJG_REG_LATCH_LINE) return 32'h0000_1FFF;
         else return 32'h0;
@@ -123,11 +153,13 @@ package ajg_tb_pkg;
   endfunction
 
   function automatic bit is_shadow(int offset);
-    return offset == AJG_REG_CTRL || (offset >= AJG_REG_SRC0_BASE_LO && offset <= AJG_REG_QOS_WM);
+    return offset == AJG_REG_CTRL || (offset >= AJG_REG_SRC0_BASE_LO && offset <= AJG_REG_QOS_WM) ||
+           offset == AJG_REG_COLOR_CTRL;
   endfunction
 
   function automatic bit is_mapped(int offset);
-    return offset <= AJG_REG_FRAME_COUNT || (offset >= AJG_REG_SRC0_BASE_LO && offset <= AJG_REG_QOS_WM);
+    return offset <= AJG_REG_FRAME_COUNT || (offset >= AJG_REG_SRC0_BASE_LO && offset <= AJG_REG_QOS_WM) ||
+           (offset >= AJG_REG_COLOR_CTRL && offset <= AJG_REG_COLOR_DATA_B);
   endfunction
 
   function automatic bit [31:0] field(const ref regfile_t regs, input int offset);
@@ -312,6 +344,92 @@ package ajg_tb_pkg;
       by1 = by0 + 3;
     end
     return bx1 >= x0 && bx0 <= x1 && by1 >= y0 && by0 <= y1;
+  endfunction
+
+  // COLOR TABLE PORT
+  function automatic int table_entries(int table_number);
+    if (table_number < 3) return DG_LAST + 1;
+    if (table_number < 6) return RG_LAST + 1;
+    return LUT_ENTRIES;
+  endfunction
+
+  // COLOR_CTRL bit that enables the stage of a table
+  function automatic int table_stage(int table_number);
+    if (table_number < 3) return AJG_COLOR_DG_EN;
+    if (table_number < 6) return AJG_COLOR_RG_EN;
+    return AJG_COLOR_LUT_EN;
+  endfunction
+
+  // DE to the stage's RAM read of a window pair
+  function automatic int table_read_delay(int table_number);
+    if (table_number < 3) return DG_READ;
+    if (table_number < 6) return RG_READ;
+    return LUT_READ;
+  endfunction
+
+  function automatic bit [31:0] table_data_mask(int table_number);
+    if (table_number < 3) return 32'h1_FFFF;
+    if (table_number < 6) return 32'h1FFF;
+    return 32'h1FFF_1FFF;
+  endfunction
+
+  // COLOR_INDEX of the n-th entry in auto-increment order, R fastest
+  function automatic bit [31:0] table_index(int table_number, int n);
+    if (table_number < TABLE_LUT) return n;
+    return {11'b0, 5'(n / 289), 3'b0, 5'((n / 17) % 17), 3'b0, 5'(n % 17)};
+  endfunction
+
+  function automatic bit index_in_table(int table_number, bit [31:0] index);
+    if (table_number < 3) return index[7:0] <= DG_LAST;
+    if (table_number < 6) return index[7:0] <= RG_LAST;
+    if (table_number == TABLE_LUT) return index[4:0] <= LUT_LAST && index[12:8] <= LUT_LAST && index[20:16] <= LUT_LAST;
+    return 0;
+  endfunction
+
+  function automatic bit [31:0] index_step(int table_number, bit [31:0] index);
+    bit [4:0] r = index[4:0], g = index[12:8], b = index[20:16];
+    if (table_number < TABLE_LUT) begin
+      index[7:0] = index[7:0] == (table_number < 3 ? DG_LAST : RG_LAST) ? 8'd0 : index[7:0] + 8'd1;
+      return index;
+    end
+    if (r < LUT_LAST) r++;
+    else begin
+      r = 0;
+      if (g < LUT_LAST) g++;
+      else begin
+        g = 0;
+        b = b < LUT_LAST ? b + 5'd1 : 5'd0;
+      end
+    end
+    return {11'b0, b, 3'b0, g, 3'b0, r};
+  endfunction
+
+  // A COLOR_DATA access refused by the active COLOR_CTRL `ctrl`
+  function automatic bit table_refused(bit [31:0] ctrl, bit [31:0] table_reg, bit [31:0] index);
+    int table_number = table_reg[AJG_COLOR_TABLE_MSB:AJG_COLOR_TABLE_LSB];
+    if (table_number == TABLE_RESERVED || !index_in_table(table_number, index)) return 1;
+    return table_reg[AJG_COLOR_TABLE_SET] == ctrl[AJG_COLOR_SET] && ctrl[table_stage(table_number)];
+  endfunction
+
+  // Curve point positions and the identity tables
+  function automatic longint point_input(int p);
+    int j;
+    if (p < 32) return p;
+    j = (p >> 4) - 1;
+    return longint'(p - 16 * j) << j;
+  endfunction
+
+  function automatic bit [31:0] identity_entry(int table_number, int n, output bit [31:0] data_b);
+    data_b = 0;
+    if (table_number < 3) return 32'(point_input(n) << 6);
+    if (table_number < 6) return 32'(point_input(n) >> 4);
+    data_b = 256 * (n / 289);
+    return ((256 * ((n / 17) % 17)) << AJG_COLOR_DATA_G_LSB) | (256 * (n % 17));
+  endfunction
+
+  function automatic string color_ctrl_text(bit [31:0] ctrl);
+    return $sformatf("degamma %0d regamma %0d 3D LUT %0d set %s", ctrl[AJG_COLOR_DG_EN], ctrl[AJG_COLOR_RG_EN],
+                     ctrl[AJG_COLOR_LUT_EN], ctrl[AJG_COLOR_SET] ? "B" : "A");
   endfunction
 
   // ERROR TEXT

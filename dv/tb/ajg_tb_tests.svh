@@ -64,6 +64,7 @@ endtask
 task automatic program_regs(input regfile_t regs);
   for (int offset = AJG_REG_SRC0_BASE_LO; offset <= AJG_REG_QOS_WM; offset += 4)
     reg_write(offset, regs[offset/4]);
+  reg_write(AJG_REG_COLOR_CTRL, regs[AJG_REG_COLOR_CTRL/4]);
 endtask
 
 function automatic bit [31:0] ctrl_value(bit enable, bit buf_sel);
@@ -299,8 +300,9 @@ task automatic test_rot_small(int seed, int rot, bit mirror, bit tiled);
   clean_frames(3);
 endtask
 
-// One eye frame: 2160 x 2160 at 90 degrees on 2200 x 2250 at cadence 33/50
-task automatic test_eye(int seed, bit tiled, int src_x);
+// One eye frame: 2160 x 2160 at 90 degrees on 2200 x 2250 at cadence 33/50,
+// optionally through all three color stages on smooth tables in set A
+task automatic test_eye(int seed, bit tiled, int src_x, bit color = 0);
   regfile_t regs;
   frame_report_t report;
   if (MAX_LINE < 2160) begin
@@ -322,6 +324,11 @@ task automatic test_eye(int seed, bit tiled, int src_x);
   fill_image(regs, 0, seed);
   $display("eye: SRC_X %0d, %s, latency %0d to %0d, %0d%% of R cycles stolen", src_x, tiled ? "TILE32" : "LINEAR",
            mem.lat_min, mem.lat_max, mem.steal_pct);
+  if (color) begin
+    load_set(0, TABLES_SMOOTH);
+    regs[AJG_REG_COLOR_CTRL/4] = 32'h7;
+    $display("eye: %s", color_ctrl_text(regs[AJG_REG_COLOR_CTRL/4]));
+  end
   start_block(regs);
   next_frame(report);
   $display("eye result: MIN_SLACK %0d lines, FIRST_SLACK %0d lines, delay %0d to %0d cycles, %0d reads, peak %0d outstanding",
@@ -1179,6 +1186,7 @@ task automatic run_test(string name, int seed);
   case (name)
     "eye_rot90_tile32_argb", "eye_rot90_tile32_argb_x3", "eye_rot90_tile32_argb_x24": test_eye(seed, 1, src_x);
     "eye_rot90_linear_argb": test_eye(seed, 0, src_x);
+    "eye_rot90_tile32_argb_color": test_eye(seed, 1, src_x, 1);
     "rot90_small_linear": test_rot_small(seed, 1, 0, 0);
     "rot90_small_tile32": test_rot_small(seed, 1, 0, 1);
     "rot270_mirror_small_linear": test_rot_small(seed, 3, 1, 0);
@@ -1218,6 +1226,13 @@ task automatic run_test(string name, int seed);
     // a one-column first band with the lead of the programming note
     "eye_rot90_tile32_nv12_x47": test_eye_yuv(seed, 1, FMT_NV12, 47, 22);
     "eye_rot90_tile32_p010_x47": test_eye_yuv(seed, 1, FMT_P010, 47, 22);
+    "color_stages": test_color_stages(seed);
+    "color_identity": test_color_identity(seed);
+    "color_tables": test_color_tables(seed);
+    "color_set_switch": test_color_set_switch(seed);
+    "color_refused": test_color_refused(seed);
+    "color_wait": test_color_wait(seed);
+    "color_reset": test_color_reset(seed);
     default: tb_error($sformatf("no test named %s", name));
   endcase
   wait_cycles(10);

@@ -147,6 +147,7 @@ module tb #(
       .pwdata         (apb_pwdata),
       .pstrb          (apb_pstrb),
       .pready         (apb_pready),
+      .pslverr        (apb_pslverr),
       .pix_valid      (pix_valid),
       .pix_data       (pix_data),
       .pix_line_start (pix_line_start),
@@ -193,6 +194,7 @@ module tb #(
   `include "ajg_tb_tests.svh"
   `include "ajg_tb_tests_pair.svh"
   `include "ajg_tb_tests_yuv.svh"
+  `include "ajg_tb_tests_color.svh"
 
   initial begin
     int seed;

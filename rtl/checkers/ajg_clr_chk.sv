@@ -144,8 +144,14 @@ module ajg_clr_chk (
       (sel_dg && point < AJG_DG_POINTS) || (sel_rg && point < AJG_RG_POINTS) ||
       (sel_lut && node_r < AJG_LUT_NODES && node_g < AJG_LUT_NODES && node_b < AJG_LUT_NODES))
   else $error("table access outside the tables");
+  // A simulation may start with the reset already low and the registers at
+  // random values, so the check starts at the second edge in reset.
+  logic reset_edge_q = 1'b0;
+
+  always_ff @(posedge clk) reset_edge_q <= !rst_n;
+
   a_no_grant_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !clr_tbl_grant);
+  assert property (@(posedge clk) !rst_n && reset_edge_q |-> !clr_tbl_grant);
   a_grant_req :
   assert property (@(posedge clk) disable iff (!rst_n) clr_tbl_grant |-> cfg_tbl_req);
   // No access is taken in the first cycle after reset.
