@@ -29,6 +29,7 @@ package ajg_tb_pkg;
   localparam int STOP_DRAIN = 50;  // frame end to RUNNING low when the generator stops
   localparam int L_DEADLINE = 16;  // DE after the slot cycle, band deadline ahead of the DE
   localparam int OUT_H_LIMIT = 4080;  // largest OUT_H a commit accepts
+  localparam int MIN_H_TOTAL = 128;  // shortest line a commit accepts, in pixels
 
   localparam int FMT_RGB565 = 0;
   localparam int FMT_ARGB8888 = 1;

@@ -508,6 +508,18 @@ task automatic test_commit_checks(int seed);
   reg_write(AJG_REG_CTRL, 32'h2);
   commit_expect(0, "TILE32 base on a 64-byte boundary");
 
+  // the minimum line, 64 cycles, stays longer than L + D
+  for (int h_total = MIN_H_TOTAL - 2; h_total <= MIN_H_TOTAL; h_total += 2) begin
+    bad = good;
+    bad[AJG_REG_H_TOTAL/4] = h_total;
+    bad[AJG_REG_H_ACTIVE_START/4] = 0;
+    bad[AJG_REG_H_ACTIVE/4] = h_total;
+    bad[AJG_REG_WIN_X/4] = 0;
+    bad[AJG_REG_CTRL/4] = 0;
+    program_regs(bad);
+    commit_expect(h_total >= MIN_H_TOTAL, $sformatf("H_TOTAL %0d", h_total));
+  end
+
   // a good commit clears the rejection
   start_block(good, 1 << AJG_INT_LATCHED);
   reg_expect(AJG_REG_STATUS, 32'h01FF_0004, 0, "accepted commit clears REJECT");
