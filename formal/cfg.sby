@@ -13,14 +13,14 @@ prove: abc pdr
 cover: smtbmc bitwuzla
 
 [script]
-read_slang -I . ajg_cfg_color.v ajg_cfg_check.v ajg_cfg_status.v ajg_cfg.v ajg_cfg_formal.sv --top ajg_cfg_formal
+read_slang -I . ajg_cfg_color.v ajg_cfg_check_free.sv ajg_cfg_status.v ajg_cfg.v ajg_cfg_formal.sv --top ajg_cfg_formal
 prep -top ajg_cfg_formal
 
 [files]
 ../rtl/include/ajg_defs.vh
 ../rtl/include/ajg_regmap.vh
 ../rtl/ajg_cfg_color.v
-../rtl/ajg_cfg_check.v
+ajg_cfg_check_free.sv
 ../rtl/ajg_cfg_status.v
 ../rtl/ajg_cfg.v
 ajg_cfg_formal.sv

@@ -1,0 +1,75 @@
+// Commit checks left free for the register block proofs
+module ajg_cfg_check (
+    clk,
+    rst_n,
+    cfg_shadow_buf_sel,
+    cfg_shadow_lock_mode,
+    cfg_shadow_src0_low,
+    cfg_shadow_src1_low,
+    cfg_shadow_plane1_low,
+    cfg_shadow_pitch_low,
+    cfg_shadow_fmt,
+    cfg_shadow_layout,
+    cfg_shadow_transposed,
+    cfg_shadow_src_w,
+    cfg_shadow_src_h,
+    cfg_shadow_win_x,
+    cfg_shadow_win_y,
+    cfg_shadow_h_total,
+    cfg_shadow_h_active_start,
+    cfg_shadow_h_active,
+    cfg_shadow_v_total,
+    cfg_shadow_v_active_start,
+    cfg_shadow_v_active,
+    cfg_shadow_cadence_num,
+    cfg_shadow_cadence_den,
+    cfg_shadow_prefetch_line,
+    cfg_shadow_latch_line,
+    cfg_check_cause
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  // Shared constants, most of them unused here
+  `include "ajg_defs.vh"
+  `include "ajg_regmap.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  parameter MAX_LINE = 2160;
+
+  localparam TILE_ALIGN_W = 12;  // TILE32 bases on 4 KB
+  localparam TILE_PITCH_W = 7;  // TILE32 pitch on 128 bytes
+
+  input clk;
+  input rst_n;
+  input cfg_shadow_buf_sel;
+  input [1:0] cfg_shadow_lock_mode;
+  input [TILE_ALIGN_W-1:0] cfg_shadow_src0_low;
+  input [TILE_ALIGN_W-1:0] cfg_shadow_src1_low;
+  input [TILE_ALIGN_W-1:0] cfg_shadow_plane1_low;
+  input [TILE_PITCH_W-1:0] cfg_shadow_pitch_low;
+  input [2:0] cfg_shadow_fmt;
+  input cfg_shadow_layout;
+  input cfg_shadow_transposed;
+  input [AJG_COORD_W-1:0] cfg_shadow_src_w;
+  input [AJG_COORD_W-1:0] cfg_shadow_src_h;
+  input [AJG_COORD_W-1:0] cfg_shadow_win_x;
+  input [AJG_COORD_W-1:0] cfg_shadow_win_y;
+  input [AJG_COORD_W-1:0] cfg_shadow_h_total;
+  input [AJG_COORD_W-1:0] cfg_shadow_h_active_start;
+  input [AJG_COORD_W-1:0] cfg_shadow_h_active;
+  input [AJG_COORD_W-1:0] cfg_shadow_v_total;
+  input [AJG_COORD_W-1:0] cfg_shadow_v_active_start;
+  input [AJG_COORD_W-1:0] cfg_shadow_v_active;
+  input [AJG_CAD_W-1:0] cfg_shadow_cadence_num;
+  input [AJG_CAD_W-1:0] cfg_shadow_cadence_den;
+  input [AJG_COORD_W-1:0] cfg_shadow_prefetch_line;
+  input [AJG_COORD_W-1:0] cfg_shadow_latch_line;
+  output [AJG_CHECKS-1:0] cfg_check_cause;
+
+  // The verdict of every commit is left to the solver, which covers the
+  // real checks and lets a cover reach an accepted commit in a few cycles.
+  (* anyseq *) reg [AJG_CHECKS-1:0] cfg_check_cause_free;
+
+  assign cfg_check_cause = cfg_check_cause_free;
+
+endmodule
