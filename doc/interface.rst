@@ -418,9 +418,7 @@ check sets its bit of REJECT_CAUSE.
 The minimum H_TOTAL of 128 pixels makes every line at least 64 cycles long,
 longer than the 50 cycles from a slot to its output (``L + D``), so
 LATCH_LINE >= 1 guarantees that the last pixels of a frame have left before
-its successor's settings take effect. The color pipeline raised ``D`` from
-16 to 34 cycles, and the minimum line length still covers it, so the check
-keeps its value.
+its successor's settings take effect.
 
 Frame timing
 ------------

@@ -40,11 +40,18 @@ Sign-off
 Weaknesses found by reasoning
 -----------------------------
 
-* The reader's look-ahead FIFO (32 entries of 224 bits) and its block
-  windows are built of flops, about 11,000 of them, which makes the reader
-  the largest unit (about 44,700 cells at MAX_LINE 2160 in ``make synth``).
-  A 1R1W register file behind a wrapper would hold the FIFO in far less
-  area.
+* The reader's block windows and pair assembler (three 4 x 256-bit arrays)
+  are still flops. They are read by two or three ports at once, which the
+  platform's 1R1W register file cannot serve.
+* The setup margins of ``make synth`` at full size are thin (+18.0 ps with
+  an ideal clock, on a timing generator path), and the worst path moves
+  between units from run to run by up to a few hundred picoseconds. One
+  run on an intermediate version of the register block gave -3.9 ps on a
+  read master to scatter path. The final version passes on both figures.
+* The color unit takes its enables in its first cycle of each stage. The
+  specification does not say in which cycle a stage samples COLOR_CTRL,
+  which cannot be seen, because no window pair is in the pipeline at the
+  latch.
 
 * The ASAP7 fakeram LEF and Liberty files state no polarity for the chip
   and write enables. The RAM wrapper and the simulation model take them as
