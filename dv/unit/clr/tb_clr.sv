@@ -856,11 +856,14 @@ module tb_clr;
           pipe[i].valid = 1'b0;
           dropped++;
         end
+    // A simulator that draws random start values may start with the reset
+    // already low and no falling edge, so the registers are reset only at
+    // the first clock edge and the checks below start at the second.
     pipe.push_back(now);
     if (pipe.size() > LATENCY) check_pair(pipe.pop_front());
-    else if (clr_pix_valid !== 1'b0)
+    else if (cycle > 1 && clr_pix_valid !== 1'b0)
       fail($sformatf("clr_pix_valid %b in the first %0d cycles", clr_pix_valid, LATENCY));
-    if (reset_low && clr_pix_valid !== 1'b0) fail($sformatf("clr_pix_valid %b in reset", clr_pix_valid));
+    if (cycle > 1 && reset_low && clr_pix_valid !== 1'b0) fail($sformatf("clr_pix_valid %b in reset", clr_pix_valid));
 
     // table port
     check_port(reset_low);
