@@ -1020,7 +1020,9 @@ cycle after the internal reset ends, with reset values. A COLOR_DATA
 transfer in progress is refused instead: that cycle counts as its first
 access cycle ``A``, and it completes in ``A + 1`` with PSLVERR and changes
 nothing, because the table, index and data registers it was meant for
-have been reset. The tables keep their contents through a reset. The registers take
+have been reset. The tables keep their contents through a reset, except
+that a reset falling while a COLOR_DATA access is in progress can leave any
+table entry changed, so software reloads the tables after such a reset. The registers take
 their reset values and the generator is stopped until a commit and ENABLE.
 
 Programming notes

@@ -40,6 +40,17 @@ Sign-off
 Weaknesses found by reasoning
 -----------------------------
 
+* A reset that falls within a few tens of picoseconds before a clock edge,
+  while a COLOR_DATA access is granted or waiting, clears the registers
+  that drive the table RAMs' enables, address and data in the middle of
+  the RAMs' setup window, so the RAMs can take a partial or misdirected
+  write. Simulation cannot show it, because its reset has no delay. The
+  interface specification therefore tells software to reload the tables
+  after a reset that met an access. The fix is to clear those registers
+  (the table port's state in ajg_cfg_color and the RAM read flags in
+  ajg_clr) only on a clock edge, from a reset whose assertion is also
+  synchronized, and it is not built yet.
+
 * The reader's block windows and pair assembler (three 4 x 256-bit arrays)
   are still flops. They are read by two or three ports at once, which the
   platform's 1R1W register file cannot serve.
