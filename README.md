@@ -92,7 +92,7 @@ The reference model runs on its own and prints the expected frame CRC:
 | target | requirement | measured | make target |
 |---|---|---|---|
 | underflow, eye frame, ROT 90, ARGB8888, TILE32, latency 200 to 1,500, 60% of R stolen | none | none; minimum slack 9 lines at SRC_X 0, 3 and 24 | `make test TEST=eye_rot90_tile32_argb SEED=3` (and `_x3`, `_x24`) |
-| underflow, same in LINEAR, latency 200 to 700 | none | none; minimum slack 5 lines | `make test TEST=eye_rot90_linear_argb SEED=3` |
+| underflow, same in LINEAR, latency 200 to 700 | none | none; minimum slack 4 lines, first band 5 lines | `make test TEST=eye_rot90_linear_argb SEED=3` |
 | first band slack, prefetch 16 lines ahead, TILE32 | at least 4 lines | 9 lines (10 at SRC_X 24) | `make test TEST=eye_rot90_tile32_argb SEED=3` |
 | underflow, eye frame, NV12 and P010, TILE32, as above | none | none; minimum slack 4 lines, first band 7 lines (2 and 3 lines minimum at SRC_X 47 with the 22-line lead of the programming note) | `make test TEST=eye_rot90_tile32_nv12 SEED=3` (and `_p010`, `_x47`) |
 | underflow, eye frame, NV12 and P010, LINEAR, latency 200 to 700 | none (not a stated target) | band 0 late with a 16-line lead; a band takes about 17 lines, see the known issues | `make test TEST=eye_rot90_linear_nv12 SEED=3` (and `_p010`) |
@@ -112,7 +112,7 @@ The reference model runs on its own and prints the expected frame CRC:
 | clock, full size (MAX_LINE 2160) | 450 MHz at the slow corner | met: worst setup slack +18.0 ps with an ideal clock and +52.8 ps by the synthesizer's layout estimate; 106,299 cells, 93 RAM macros (64 fakeram7_2048x39, 12 fakeram7_128x64, 12 fakeram7_256x32, 5 fakeregfile_32x46); the reader 19,684 cells and 3,313 um2, against 44,693 cells and 6,652 um2 with its flop FIFO; the color unit 21,690 cells | `make synth` |
 | layout at a 512-pixel maximum line | routed, no DRC, no negative slack at WC and BC, equivalent to the RTL | every net routed, no router DRC violation; setup +208.8 ps and hold +19.9 ps at WC, setup +741.0 ps and hold +2.7 ps at BC, every arc timed; each of the eleven units' synthesized netlists proved equal to its RTL (at most 64 s), and the routed netlist to the synthesized one | `make pnr` |
 | gate-level test | every control output known after reset from X, one top-level test passes | all nine control outputs known from the end of reset; rot90_small_linear seed 1 passes on the synthesized MAX_LINE 512 netlist | `make gls` |
-| CI run time on 8 cores | about half an hour | about 38 min in clean clones: 34 min for `.ci/run` up to the proofs, package installs included, while other jobs shared the machine, and 4 min for the mutants | `.ci/run`, `make mutants` |
+| CI run time on 8 cores | about half an hour | 36 min for `.ci/run` in a clean clone, package installs included, of which 21 min for coverage and 4 min for the mutants | `.ci/run` |
 
 ## Known issues
 
