@@ -200,7 +200,7 @@ zero unless given.
      - STATUS
      - RO
      - 0 ACTIVE_BUF, 1 COMMIT_PENDING, 2 COMMIT_REJECTED, 3 IDLE
-       (reset 1), 4 LOCKED, 5 FRAME_FAILED, 6 RUNNING, 24:16
+       (reset 1), 4 LOCKED, 5 FRAME_FAILED, 6 RUNNING, 26:16
        REJECT_CAUSE
    * - 0x014
      - INT_STATUS
@@ -342,17 +342,30 @@ zero unless given.
      - COLOR_DATA_B
      - RW, live
      - 12:0 B of a 3D LUT entry
+   * - 0x0D4
+     - SHIFT
+     - RW, live
+     - 15:0 DX, 31:16 DY, signed source pixels
+   * - 0x0D8
+     - SHIFT_CTRL
+     - RW
+     - 0 SHIFT_EN, 28:16 SHIFT_MAX
+   * - 0x0DC
+     - SHIFT_STATUS
+     - RO
+     - 15:0 DX, 31:16 DY of the last latched shift, signed
 
 Bits not named read as zero and ignore writes.
 
 Shadow and active copies
 ------------------------
 
-Every RW register except CTRL.ENABLE, COMMIT, INT_ENABLE and the color
-table port (COLOR_TABLE, COLOR_INDEX, COLOR_DATA and COLOR_DATA_B) is a
-shadow register. A read returns the shadow value. The block works from an
+Every RW register except CTRL.ENABLE, COMMIT, INT_ENABLE, SHIFT and the
+color table port (COLOR_TABLE, COLOR_INDEX, COLOR_DATA and COLOR_DATA_B) is
+a shadow register. A read returns the shadow value. The block works from an
 active copy, which takes all shadow values at once when a commit is
-applied. Only CTRL.ENABLE, INT_ENABLE and the table port act directly.
+applied. Only CTRL.ENABLE, INT_ENABLE, SHIFT and the table port act
+directly.
 
 A write of 1 to COMMIT bit 0 runs the commit checks on the shadow values as
 they stand in the cycle in which the write completes. Call that cycle ``W``
@@ -414,6 +427,12 @@ check sets its bit of REJECT_CAUSE.
      - LOCK_MODE is not 3
    * - 8
      - OUT_H is at most 4,080
+   * - 9
+     - with SHIFT_EN set: SRC_X >= SHIFT_MAX, SRC_Y >= SHIFT_MAX,
+       SRC_X + SRC_W + SHIFT_MAX <= 8,192 and
+       SRC_Y + SRC_H + SHIFT_MAX <= 8,192
+   * - 10
+     - with SHIFT_EN set: PREFETCH_LINE + 32 <= V_ACTIVE_START + WIN_Y
 
 The minimum H_TOTAL of 128 pixels makes every line at least 64 cycles long,
 longer than the 50 cycles from a slot to its output (``L + D``), so
@@ -554,7 +573,8 @@ columns ``2i, 2i + 1`` and rows ``2j, 2j + 1``.
 
 Every read lies in a 32-byte block that holds an element the frame needs
 (LINEAR) or overlaps a micro-tile that holds one (TILE32). A block can be
-read more than once.
+read more than once. With a shift (see Per-band shift) the elements a band
+needs are those of its shifted crop.
 
 Orientation and window
 ----------------------
@@ -628,6 +648,64 @@ then. A band's data is complete 10 cycles after the R handshake of its last
 beat (11 when that beat is RGB565 or NV12, whose beats take two scatter
 cycles), when neither the R path nor the scatter behind it is backed up, and
 a band that completes in its deadline cycle is on time.
+
+Per-band shift
+--------------
+
+The block can translate the source band by band, which lets a pose engine
+or software apply a late head-pose correction just before each band is
+fetched. With SHIFT_EN set in the active copy, band ``b`` shows its window
+lines as they would be with the crop origin at ``(SRC_X + dx_b,
+SRC_Y + dy_b)``, where ``(dx_b, dy_b)`` is the shift latched for that band.
+Window pixel ``(u, v)`` of band ``b`` therefore shows the source pixel at
+the crop-relative position of the orientation table plus ``(SRC_X + dx_b,
+SRC_Y + dy_b)``. The bands themselves do not move: which window lines form
+band ``b`` is decided by the unshifted crop, exactly as in Bands. For NV12
+and P010 the chroma rule of Conversion is applied to the shifted crop, so
+the nearest chroma elements and the clamp range use ``SRC_X + dx_b`` and
+``SRC_Y + dy_b`` in place of SRC_X and SRC_Y.
+
+SHIFT is live and holds both components, so one write changes both. Each
+band takes it once, at a latch event:
+
+* bands 0 and 1 at the prefetch cycle
+* band ``b >= 2`` at the deadline of band ``b - 1``
+
+Events happen in every frame that the timing generator runs, failed frames
+included, and only for bands that the frame has. An event in cycle ``Q``
+takes SHIFT as it stands in ``Q``: a write that completes in ``Q - 1`` or
+earlier is taken, and a write that completes in ``Q`` or later is left for
+the next event.
+
+The latched value of each component is 0 when SHIFT_EN is clear. With
+SHIFT_EN set it is the SHIFT component, a signed 16-bit value, clamped to
+``-SHIFT_MAX`` to ``+SHIFT_MAX``, and for NV12 and P010 then rounded toward
+zero to an even value, so that luma pairs and chroma siting keep their
+parity. SHIFT_EN, SHIFT_MAX and FMT are those of the active copy in ``Q``.
+SHIFT_STATUS shows the values of the last event from cycle ``Q + 2``. It is
+meant for software's own checks, and nothing else depends on it.
+
+With SHIFT_EN set, no read of band ``b`` is presented on AR before cycle
+``Q + 2`` of its event. With SHIFT_EN clear the fetch does not wait for
+the events, and the block behaves exactly as it does without this
+feature.
+
+The commit checks of bits 9 and 10 apply with SHIFT_EN set. The first keeps
+every shifted crop inside the 13-bit source coordinates. The block has no
+surface size, so software must provide SHIFT_MAX elements of image beyond
+the crop on every side. The second gives bands 0 and 1, which are both
+fetched after the prefetch, enough time before the deadline of band 1.
+
+Programming note. A shifted band is no longer on the source's 16-line grid,
+so it costs more reads. In LINEAR layout a transposed band reads each
+source row as one burst of up to 3 beats, split only where it crosses
+4 KB. In TILE32 a transposed band covers 4 or 5 micro-tiles of a slab, and
+the slab is read in pieces that end at 256-byte boundaries and at tile
+edges, so most shifted bands take two reads a slab, twice the reads of an
+unshifted band. A non-transposed band covers one more slab or row group.
+With a one-column first band at ROT 90 (SRC_X % 16 = 15), band 1's
+deadline is only 17 lines after a 16-line prefetch lead, which is why the
+lead must be 32 lines.
 
 Conversion
 ----------
@@ -944,7 +1022,8 @@ AXI reads
 ---------
 
 Every burst is INCR with 32-byte beats, at most 8 beats, starts on a
-32-byte boundary and never crosses a 4 KB boundary. At most 8 reads are
+32-byte boundary, never crosses a 4 KB boundary and, in TILE32 layout,
+never crosses a tile. Every burst belongs to one band. At most 8 reads are
 outstanding on each ID and 64 in total. The block accepts beats of
 different IDs interleaved in any order, and the beats of one ID in the
 order of its reads, as AXI requires. ``axi_rready`` can be low at any time.

@@ -31,6 +31,8 @@ module ajg_cfg (
     mon_underflow,
     mon_min_slack,
     mon_first_slack,
+    walk_shift_last_dx,
+    walk_shift_last_dy,
     cfg_enable,
     cfg_valid,
     cfg_lock_mode,
@@ -74,6 +76,10 @@ module ajg_cfg (
     cfg_rg_en,
     cfg_lut_en,
     cfg_color_set,
+    cfg_shift_en,
+    cfg_shift_max,
+    cfg_shift_dx,
+    cfg_shift_dy,
     cfg_tbl_req,
     cfg_tbl_write,
     cfg_tbl_sel,
@@ -150,6 +156,11 @@ module ajg_cfg (
   input mon_underflow;
   input [AJG_SLACK_W-1:0] mon_min_slack;
   input [AJG_SLACK_W-1:0] mon_first_slack;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Shift inputs not yet used
+  input [AJG_SHIFT_W-1:0] walk_shift_last_dx;
+  input [AJG_SHIFT_W-1:0] walk_shift_last_dy;
+  /* verilator lint_on UNUSEDSIGNAL */
   output cfg_enable;
   output cfg_valid;
   output [1:0] cfg_lock_mode;
@@ -193,6 +204,10 @@ module ajg_cfg (
   output cfg_rg_en;
   output cfg_lut_en;
   output cfg_color_set;
+  output cfg_shift_en;
+  output [AJG_COORD_W-1:0] cfg_shift_max;
+  output [AJG_SHIFT_W-1:0] cfg_shift_dx;  // live
+  output [AJG_SHIFT_W-1:0] cfg_shift_dy;
   output cfg_tbl_req;
   output cfg_tbl_write;
   output [AJG_TBL_SEL_W-1:0] cfg_tbl_sel;
@@ -879,5 +894,11 @@ module ajg_cfg (
   assign apb_pready  = rst_n && !cfg_color_wait;
   assign apb_prdata  = cfg_read_data;
   assign apb_pslverr = apb_psel && apb_penable && rst_n && (!cfg_mapped || cfg_color_refused);
+
+  // PER-BAND SHIFT
+  assign cfg_shift_en  = 1'b0;
+  assign cfg_shift_max = {AJG_COORD_W{1'b0}};
+  assign cfg_shift_dx  = {AJG_SHIFT_W{1'b0}};
+  assign cfg_shift_dy  = {AJG_SHIFT_W{1'b0}};
 
 endmodule

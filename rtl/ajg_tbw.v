@@ -21,6 +21,8 @@ module ajg_tbw (
     axr_beat_x,
     axr_beat_y,
     axr_beat_group,
+    walk_bank_dx,
+    walk_bank_dy,
     tbw_wr_bank,
     tbw_wr_en,
     tbw_wr_addr,
@@ -76,6 +78,11 @@ module ajg_tbw (
   input [AJG_COORD_W-1:0] axr_beat_x;
   input [AJG_COORD_W-1:0] axr_beat_y;
   input [AJG_GROUP_W-1:0] axr_beat_group;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Shift inputs not yet used
+  input [2*AJG_BANK_SHIFT_W-1:0] walk_bank_dx;  // shift of the band in each bank
+  input [2*AJG_BANK_SHIFT_W-1:0] walk_bank_dy;
+  /* verilator lint_on UNUSEDSIGNAL */
   output tbw_wr_bank;
   output [AJG_SUBBANKS-1:0] tbw_wr_en;
   output [AJG_SUBBANKS*SB_AW-1:0] tbw_wr_addr;

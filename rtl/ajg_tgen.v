@@ -20,6 +20,7 @@ module ajg_tgen (
     cfg_out_w,
     cfg_out_h,
     cfg_band_skip,
+    cfg_band_last,
     frame_lock_in,
     frame_lock_out,
     tgen_running,
@@ -33,6 +34,9 @@ module ajg_tgen (
     tgen_band_due,
     tgen_band_due_band,
     tgen_band_due_line,
+    tgen_shift_latch,
+    tgen_shift_pair,
+    tgen_shift_band,
     tgen_de,
     tgen_de_win,
     tgen_de_line_first,
@@ -64,6 +68,10 @@ module ajg_tgen (
   input [AJG_COORD_W-1:0] cfg_out_w;
   input [AJG_COORD_W-1:0] cfg_out_h;
   input [3:0] cfg_band_skip;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Shift inputs not yet used
+  input [AJG_BAND_W-1:0] cfg_band_last;
+  /* verilator lint_on UNUSEDSIGNAL */
   input frame_lock_in;
   output frame_lock_out;
   output tgen_running;
@@ -77,6 +85,9 @@ module ajg_tgen (
   output tgen_band_due;
   output [AJG_BAND_W-1:0] tgen_band_due_band;
   output [AJG_COORD_W-1:0] tgen_band_due_line;
+  output tgen_shift_latch;  // shift latch event of band tgen_shift_band
+  output tgen_shift_pair;  // the event also latches band 1
+  output [AJG_BAND_W-1:0] tgen_shift_band;
   output tgen_de;
   output tgen_de_win;
   output tgen_de_line_first;
@@ -651,5 +662,10 @@ module ajg_tgen (
   assign tgen_de_frame_last = tgen_de_pipe_q[TGEN_OUT_LSB+TGEN_FRAME_LAST_BIT];
   assign tgen_de_band_first = tgen_de_pipe_q[TGEN_OUT_LSB+TGEN_BAND_FIRST_BIT];
   assign tgen_de_band = tgen_de_band_q;
+
+  // SHIFT LATCH EVENTS
+  assign tgen_shift_latch = 1'b0;
+  assign tgen_shift_pair  = 1'b0;
+  assign tgen_shift_band  = {AJG_BAND_W{1'b0}};
 
 endmodule

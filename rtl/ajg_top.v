@@ -119,6 +119,9 @@ module ajg_top #(
   wire                               tgen_band_due;
   wire [             AJG_BAND_W-1:0] tgen_band_due_band;
   wire [            AJG_COORD_W-1:0] tgen_band_due_line;
+  wire                               tgen_shift_latch;
+  wire                               tgen_shift_pair;
+  wire [             AJG_BAND_W-1:0] tgen_shift_band;
   wire                               tgen_de;
   wire                               tgen_de_win;
   wire                               tgen_de_line_first;
@@ -143,6 +146,10 @@ module ajg_top #(
   wire                               walk_band_bank;
   wire [             AJG_BAND_W-1:0] walk_band_band;
   wire                               walk_idle;
+  wire [            AJG_SHIFT_W-1:0] walk_shift_last_dx;
+  wire [            AJG_SHIFT_W-1:0] walk_shift_last_dy;
+  wire [     2*AJG_BANK_SHIFT_W-1:0] walk_bank_dx;
+  wire [     2*AJG_BANK_SHIFT_W-1:0] walk_bank_dy;
 
   // RETURNED BEATS
   wire                               axr_beat_valid;
@@ -194,6 +201,10 @@ module ajg_top #(
   wire                               cfg_rg_en;
   wire                               cfg_lut_en;
   wire                               cfg_color_set;
+  wire                               cfg_shift_en;
+  wire [            AJG_COORD_W-1:0] cfg_shift_max;
+  wire [            AJG_SHIFT_W-1:0] cfg_shift_dx;
+  wire [            AJG_SHIFT_W-1:0] cfg_shift_dy;
   wire                               cfg_tbl_req;
   wire                               cfg_tbl_write;
   wire [          AJG_TBL_SEL_W-1:0] cfg_tbl_sel;
@@ -264,6 +275,8 @@ module ajg_top #(
       .mon_underflow     (mon_underflow),
       .mon_min_slack     (mon_min_slack),
       .mon_first_slack   (mon_first_slack),
+      .walk_shift_last_dx(walk_shift_last_dx),
+      .walk_shift_last_dy(walk_shift_last_dy),
       .cfg_enable        (cfg_enable),
       .cfg_valid         (cfg_valid),
       .cfg_lock_mode     (cfg_lock_mode),
@@ -307,6 +320,10 @@ module ajg_top #(
       .cfg_rg_en         (cfg_rg_en),
       .cfg_lut_en        (cfg_lut_en),
       .cfg_color_set     (cfg_color_set),
+      .cfg_shift_en      (cfg_shift_en),
+      .cfg_shift_max     (cfg_shift_max),
+      .cfg_shift_dx      (cfg_shift_dx),
+      .cfg_shift_dy      (cfg_shift_dy),
       .cfg_tbl_req       (cfg_tbl_req),
       .cfg_tbl_write     (cfg_tbl_write),
       .cfg_tbl_sel       (cfg_tbl_sel),
@@ -339,6 +356,7 @@ module ajg_top #(
       .cfg_out_w          (cfg_out_w),
       .cfg_out_h          (cfg_out_h),
       .cfg_band_skip      (cfg_band_skip),
+      .cfg_band_last      (cfg_band_last),
       .frame_lock_in      (frame_lock_in),
       .frame_lock_out     (frame_lock_out),
       .tgen_running       (tgen_running),
@@ -352,6 +370,9 @@ module ajg_top #(
       .tgen_band_due      (tgen_band_due),
       .tgen_band_due_band (tgen_band_due_band),
       .tgen_band_due_line (tgen_band_due_line),
+      .tgen_shift_latch   (tgen_shift_latch),
+      .tgen_shift_pair    (tgen_shift_pair),
+      .tgen_shift_band    (tgen_shift_band),
       .tgen_de            (tgen_de),
       .tgen_de_win        (tgen_de_win),
       .tgen_de_line_first (tgen_de_line_first),
@@ -377,8 +398,15 @@ module ajg_top #(
       .cfg_src_w        (cfg_src_w),
       .cfg_src_h        (cfg_src_h),
       .cfg_band_last    (cfg_band_last),
+      .cfg_shift_en     (cfg_shift_en),
+      .cfg_shift_max    (cfg_shift_max),
+      .cfg_shift_dx     (cfg_shift_dx),
+      .cfg_shift_dy     (cfg_shift_dy),
       .tgen_frame_start (tgen_frame_start),
       .tgen_prefetch    (tgen_prefetch),
+      .tgen_shift_latch (tgen_shift_latch),
+      .tgen_shift_pair  (tgen_shift_pair),
+      .tgen_shift_band  (tgen_shift_band),
       .mon_abort        (mon_abort),
       .tbuf_bank_free   (tbuf_bank_free),
       .walk_req_valid   (walk_req_valid),
@@ -395,7 +423,11 @@ module ajg_top #(
       .walk_band_start  (walk_band_start),
       .walk_band_bank   (walk_band_bank),
       .walk_band_band   (walk_band_band),
-      .walk_idle        (walk_idle)
+      .walk_idle        (walk_idle),
+      .walk_shift_last_dx(walk_shift_last_dx),
+      .walk_shift_last_dy(walk_shift_last_dy),
+      .walk_bank_dx     (walk_bank_dx),
+      .walk_bank_dy     (walk_bank_dy)
   );
 
   ajg_axr u_axr (
@@ -472,6 +504,8 @@ module ajg_top #(
       .axr_beat_x    (axr_beat_x),
       .axr_beat_y    (axr_beat_y),
       .axr_beat_group(axr_beat_group),
+      .walk_bank_dx  (walk_bank_dx),
+      .walk_bank_dy  (walk_bank_dy),
       .tbw_wr_bank   (tbw_wr_bank),
       .tbw_wr_en     (tbw_wr_en),
       .tbw_wr_addr   (tbw_wr_addr),

@@ -15,8 +15,15 @@ module ajg_walk (
     cfg_src_w,
     cfg_src_h,
     cfg_band_last,
+    cfg_shift_en,
+    cfg_shift_max,
+    cfg_shift_dx,
+    cfg_shift_dy,
     tgen_frame_start,
     tgen_prefetch,
+    tgen_shift_latch,
+    tgen_shift_pair,
+    tgen_shift_band,
     mon_abort,
     tbuf_bank_free,
     walk_req_valid,
@@ -33,7 +40,11 @@ module ajg_walk (
     walk_band_start,
     walk_band_bank,
     walk_band_band,
-    walk_idle
+    walk_idle,
+    walk_shift_last_dx,
+    walk_shift_last_dy,
+    walk_bank_dx,
+    walk_bank_dy
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -76,8 +87,21 @@ module ajg_walk (
   input [AJG_COORD_W-1:0] cfg_src_w;
   input [AJG_COORD_W-1:0] cfg_src_h;
   input [AJG_BAND_W-1:0] cfg_band_last;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Shift inputs not yet used
+  input cfg_shift_en;
+  input [AJG_COORD_W-1:0] cfg_shift_max;
+  input [AJG_SHIFT_W-1:0] cfg_shift_dx;
+  input [AJG_SHIFT_W-1:0] cfg_shift_dy;
+  /* verilator lint_on UNUSEDSIGNAL */
   input tgen_frame_start;
   input tgen_prefetch;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Shift inputs not yet used
+  input tgen_shift_latch;
+  input tgen_shift_pair;
+  input [AJG_BAND_W-1:0] tgen_shift_band;
+  /* verilator lint_on UNUSEDSIGNAL */
   input mon_abort;
   input [1:0] tbuf_bank_free;
   output walk_req_valid;
@@ -95,6 +119,10 @@ module ajg_walk (
   output walk_band_bank;
   output [AJG_BAND_W-1:0] walk_band_band;
   output walk_idle;
+  output [AJG_SHIFT_W-1:0] walk_shift_last_dx;  // last latched, for SHIFT_STATUS
+  output [AJG_SHIFT_W-1:0] walk_shift_last_dy;
+  output [2*AJG_BANK_SHIFT_W-1:0] walk_bank_dx;  // shift of the band in each bank
+  output [2*AJG_BANK_SHIFT_W-1:0] walk_bank_dy;
 
   // FORMAT AND ORIENTATION
   reg [1:0] walk_bpp_log2;
@@ -470,5 +498,11 @@ module ajg_walk (
   assign walk_band_bank  = walk_band_q[0];
   assign walk_band_band  = walk_band_q;
   assign walk_idle       = walk_state_q == ST_IDLE && !walk_pending_q && !walk_held;
+
+  // PER-BAND SHIFT
+  assign walk_shift_last_dx = {AJG_SHIFT_W{1'b0}};
+  assign walk_shift_last_dy = {AJG_SHIFT_W{1'b0}};
+  assign walk_bank_dx = {(2 * AJG_BANK_SHIFT_W) {1'b0}};
+  assign walk_bank_dy = {(2 * AJG_BANK_SHIFT_W) {1'b0}};
 
 endmodule

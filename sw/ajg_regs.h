@@ -52,7 +52,10 @@
 #define AJG_REG_COLOR_INDEX     0x0C8u
 #define AJG_REG_COLOR_DATA      0x0CCu
 #define AJG_REG_COLOR_DATA_B    0x0D0u
-#define AJG_REG_SPAN            0x0D4u  /* first offset past the map */
+#define AJG_REG_SHIFT           0x0D4u
+#define AJG_REG_SHIFT_CTRL      0x0D8u
+#define AJG_REG_SHIFT_STATUS    0x0DCu
+#define AJG_REG_SPAN            0x0E0u  /* first offset past the map */
 
 /* ID */
 #define AJG_ID_MAGIC_SHIFT   16
@@ -93,7 +96,7 @@ enum ajg_lock_mode {
 #define AJG_STATUS_FRAME_FAILED       0x00000020u
 #define AJG_STATUS_RUNNING            0x00000040u
 #define AJG_STATUS_REJECT_CAUSE_SHIFT 16
-#define AJG_STATUS_REJECT_CAUSE_MASK  0x01FF0000u
+#define AJG_STATUS_REJECT_CAUSE_MASK  0x07FF0000u
 #define AJG_STATUS_RESET              AJG_STATUS_IDLE
 
 /* REJECT_CAUSE bits, one per commit check */
@@ -106,7 +109,9 @@ enum ajg_reject_cause {
     AJG_REJECT_CODES  = 0x20,
     AJG_REJECT_ALIGN  = 0x40,
     AJG_REJECT_LOCK   = 0x80,
-    AJG_REJECT_OUT_H_MAX = 0x100
+    AJG_REJECT_OUT_H_MAX = 0x100,
+    AJG_REJECT_SHIFT_MAX = 0x200,
+    AJG_REJECT_SHIFT_LEAD = 0x400
 };
 #define AJG_MAX_OUT_H 4080u  /* tallest output window */
 
@@ -229,5 +234,19 @@ enum ajg_color_table {
 #define AJG_LUT3D_NODES        17u
 #define AJG_DEGAMMA_POINT_MASK 0x0001FFFFu
 #define AJG_REGAMMA_POINT_MASK 0x00001FFFu
+
+/* SHIFT and SHIFT_STATUS, signed 16-bit source pixels */
+#define AJG_SHIFT_DX_SHIFT 0
+#define AJG_SHIFT_DX_MASK  0x0000FFFFu
+#define AJG_SHIFT_DY_SHIFT 16
+#define AJG_SHIFT_DY_MASK  0xFFFF0000u
+#define AJG_SHIFT_PACK(dx, dy) \
+    ((((unsigned)(dy) & 0xFFFFu) << AJG_SHIFT_DY_SHIFT) | ((unsigned)(dx) & 0xFFFFu))
+
+/* SHIFT_CTRL */
+#define AJG_SHIFT_CTRL_EN        0x00000001u
+#define AJG_SHIFT_CTRL_MAX_SHIFT 16
+#define AJG_SHIFT_CTRL_MAX_MASK  0x1FFF0000u
+#define AJG_SHIFT_LEAD_LINES     32u  /* prefetch lead with SHIFT_EN */
 
 #endif

@@ -25,6 +25,9 @@ localparam AJG_TAG_W     = 6;    // {id, slot}
 localparam AJG_CNT_W     = 13;   // outstanding beats of one bank
 localparam AJG_MAX_OUT_H = 4080; // the last band index fits AJG_BAND_W
 localparam AJG_CHROMA_LINES = 10; // chroma lines of a band in the bank
+localparam AJG_SHIFT_W   = 16;   // SHIFT component, signed source pixels
+localparam AJG_BANK_SHIFT_W = 14; // clamped shift of a band, signed
+localparam AJG_SHIFT_LEAD = 32;  // prefetch lead in lines with SHIFT_EN
 
 // PIPELINE CONSTANTS
 localparam AJG_D          = 34;  // DE to pixel output, every mode

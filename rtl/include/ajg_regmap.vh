@@ -54,6 +54,9 @@ localparam [11:0] AJG_REG_COLOR_TABLE     = 12'h0C4;
 localparam [11:0] AJG_REG_COLOR_INDEX     = 12'h0C8;
 localparam [11:0] AJG_REG_COLOR_DATA      = 12'h0CC;
 localparam [11:0] AJG_REG_COLOR_DATA_B    = 12'h0D0;
+localparam [11:0] AJG_REG_SHIFT           = 12'h0D4;
+localparam [11:0] AJG_REG_SHIFT_CTRL      = 12'h0D8;
+localparam [11:0] AJG_REG_SHIFT_STATUS    = 12'h0DC;
 
 // ID AND VERSION
 localparam [15:0] AJG_ID_MAGIC   = 16'h414A;
@@ -74,7 +77,7 @@ localparam AJG_STATUS_LOCKED         = 4;
 localparam AJG_STATUS_FRAME_FAILED   = 5;
 localparam AJG_STATUS_RUNNING        = 6;
 localparam AJG_STATUS_CAUSE_LSB      = 16;
-localparam AJG_STATUS_CAUSE_MSB      = 24;
+localparam AJG_STATUS_CAUSE_MSB      = 26;
 
 // COMMIT CHECK CAUSES, bit positions within STATUS.REJECT_CAUSE
 localparam AJG_CHECK_OUT_W    = 0;
@@ -86,7 +89,9 @@ localparam AJG_CHECK_CODES    = 5;
 localparam AJG_CHECK_ALIGN    = 6;
 localparam AJG_CHECK_LOCK     = 7;
 localparam AJG_CHECK_OUT_H_MAX = 8;
-localparam AJG_CHECKS         = 9;
+localparam AJG_CHECK_SHIFT_MAX = 9;
+localparam AJG_CHECK_SHIFT_LEAD = 10;
+localparam AJG_CHECKS         = 11;
 
 // INTERRUPT BITS
 localparam AJG_INT_FRAME_END    = 0;
@@ -134,4 +139,11 @@ localparam AJG_COLOR_INDEX_G_LSB = 8;
 localparam AJG_COLOR_INDEX_B_LSB = 16;
 localparam AJG_COLOR_DATA_R_LSB  = 0;
 localparam AJG_COLOR_DATA_G_LSB  = 16;
+
+// SHIFT FIELDS
+localparam AJG_SHIFT_DX_LSB      = 0;
+localparam AJG_SHIFT_DY_LSB      = 16;
+localparam AJG_SHIFT_CTRL_EN     = 0;
+localparam AJG_SHIFT_CTRL_MAX_LSB = 16;
+localparam AJG_SHIFT_CTRL_MAX_MSB = 28;
 /* verilator lint_on UNUSEDPARAM */
