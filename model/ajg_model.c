@@ -1,11 +1,14 @@
 #include <stdlib.h>
+#include <string.h>
 
 #include "ajg_model.h"
 #include "../sw/ajg_regs.h"
 
 #define ADDR_MASK ((1ull << 40) - 1)
+#define BAND_COUNT (AJG_COORD_MASK / 16 + 2)  /* bands of the tallest window, skip included */
 
 static uint32_t regs[AJG_REG_SPAN / 4];
+static uint32_t band_shift[BAND_COUNT];  /* raw SHIFT word taken by each band */
 
 static uint32_t *frame;        /* expected active area, row-major */
 static size_t frame_capacity;
@@ -66,6 +69,10 @@ static uint32_t write_mask(unsigned offset)
         return AJG_QOS_WM_MASK;
     case AJG_REG_COLOR_CTRL:
         return AJG_COLOR_DEGAMMA_EN | AJG_COLOR_REGAMMA_EN | AJG_COLOR_LUT3D_EN | AJG_COLOR_SET_B;
+    case AJG_REG_SHIFT:
+        return AJG_SHIFT_DX_MASK | AJG_SHIFT_DY_MASK;
+    case AJG_REG_SHIFT_CTRL:
+        return AJG_SHIFT_CTRL_EN | AJG_SHIFT_CTRL_MAX_MASK;
     default:
         return 0;
     }
@@ -89,7 +96,7 @@ void ajg_model_reset(void)
 
     for (i = 0; i < AJG_REG_SPAN / 4; i++)
         regs[i] = 0;
-    ajg_model_invalidate();
+    ajg_model_shift_clear();
 }
 
 void ajg_model_set(int offset, int value)
@@ -225,6 +232,83 @@ uint32_t ajg_element_read(unsigned plane, unsigned x, unsigned y)
     return value;
 }
 
+/* PER-BAND SHIFT */
+static int shift_enabled(void)
+{
+    return (ajg_model_reg(AJG_REG_SHIFT_CTRL) & AJG_SHIFT_CTRL_EN) != 0;
+}
+
+static int shift_max(void)
+{
+    return (int)reg_field(AJG_REG_SHIFT_CTRL, AJG_SHIFT_CTRL_MAX_MASK, AJG_SHIFT_CTRL_MAX_SHIFT);
+}
+
+static int latched_component(uint32_t word, unsigned lsb)
+{
+    int value = (int)((word >> lsb) & 0xFFFF);
+    int limit = shift_max();
+
+    if (!shift_enabled())
+        return 0;
+    if (value & 0x8000)
+        value -= 0x10000;
+    if (value > limit)
+        value = limit;
+    if (value < -limit)
+        value = -limit;
+
+    /* C division truncates, so this rounds toward zero */
+    if (two_plane(format()))
+        value -= value % 2;
+    return value;
+}
+
+void ajg_model_shift_clear(void)
+{
+    memset(band_shift, 0, sizeof band_shift);
+    ajg_model_invalidate();
+}
+
+void ajg_model_shift_band(int band, int shift)
+{
+    if (band >= 0 && (unsigned)band < BAND_COUNT)
+        band_shift[band] = (uint32_t)shift;
+    ajg_model_invalidate();
+}
+
+int ajg_model_shift_latched(int shift)
+{
+    uint32_t word = (uint32_t)shift;
+
+    return (int)AJG_SHIFT_PACK(latched_component(word, AJG_SHIFT_DX_SHIFT),
+                               latched_component(word, AJG_SHIFT_DY_SHIFT));
+}
+
+/* Bands stay on the grid of the unshifted crop */
+static unsigned band_of_line(unsigned v)
+{
+    unsigned rot = rotation();
+    int mirror = mirrored();
+    int rising = rot == AJG_ROT_0 || (rot == AJG_ROT_90 && !mirror)
+              || (rot == AJG_ROT_270 && mirror);
+    unsigned x, y, first, skip;
+
+    ajg_map_window(rot, mirror, ajg_model_reg(AJG_REG_SRC_W), ajg_model_reg(AJG_REG_SRC_H),
+                   0, 0, &x, &y);
+    first = transposed() ? ajg_model_reg(AJG_REG_SRC_X) + x : ajg_model_reg(AJG_REG_SRC_Y) + y;
+    skip = rising ? first % 16 : 15 - first % 16;
+    return (v + skip) / 16;
+}
+
+static void line_shift(unsigned v, int *dx, int *dy)
+{
+    unsigned band = band_of_line(v);
+    uint32_t word = band < BAND_COUNT ? band_shift[band] : 0;
+
+    *dx = latched_component(word, AJG_SHIFT_DX_SHIFT);
+    *dy = latched_component(word, AJG_SHIFT_DY_SHIFT);
+}
+
 /* TEST IMAGE */
 static uint32_t element_hash(int seed, unsigned buffer, unsigned plane, int x, int y)
 {
@@ -298,15 +382,20 @@ void ajg_model_fill_image(int seed)
     unsigned src_y = ajg_model_reg(AJG_REG_SRC_Y);
     unsigned src_w = ajg_model_reg(AJG_REG_SRC_W);
     unsigned src_h = ajg_model_reg(AJG_REG_SRC_H);
+    unsigned margin = shift_enabled() ? (unsigned)shift_max() : 0;
+    unsigned x0 = src_x > margin ? src_x - margin : 0;
+    unsigned y0 = src_y > margin ? src_y - margin : 0;
+    unsigned x1 = src_x + src_w - 1 + margin;
+    unsigned y1 = src_y + src_h - 1 + margin;
 
     ajg_model_invalidate();
     if (src_w == 0 || src_h == 0)
         return;
 
-    fill_plane(seed, buffer, 0, src_x, src_x + src_w - 1, src_y, src_y + src_h - 1);
+    /* image for every shifted crop */
+    fill_plane(seed, buffer, 0, x0, x1, y0, y1);
     if (two_plane(format()))
-        fill_plane(seed, buffer, 1, src_x / 2, (src_x + src_w - 1) / 2,
-                   src_y / 2, (src_y + src_h - 1) / 2);
+        fill_plane(seed, buffer, 1, x0 / 2, x1 / 2, y0 / 2, y1 / 2);
 }
 
 /* CONVERSION */
@@ -402,10 +491,8 @@ static void chroma_sample(unsigned fmt, unsigned i, unsigned j, unsigned *cb, un
     }
 }
 
-static uint32_t yuv_pixel(unsigned fmt, unsigned x, unsigned y)
+static uint32_t yuv_pixel(unsigned fmt, unsigned x, unsigned y, unsigned src_x, unsigned src_y)
 {
-    unsigned src_x = ajg_model_reg(AJG_REG_SRC_X);
-    unsigned src_y = ajg_model_reg(AJG_REG_SRC_Y);
     unsigned i_low = src_x / 2;
     unsigned i_high = (src_x + ajg_model_reg(AJG_REG_SRC_W) - 1) / 2;
     unsigned j_low = src_y / 2;
@@ -439,13 +526,19 @@ static uint32_t yuv_pixel(unsigned fmt, unsigned x, unsigned y)
                                        (int)((3 * cr[0] + cr[1] + 3 * cr[2] + cr[3] + 4) >> 3));
 }
 
-uint32_t ajg_source_pixel(unsigned x, unsigned y)
+/* A pixel of the crop that starts at (src_x, src_y), which sets the chroma clamp */
+static uint32_t crop_pixel(unsigned x, unsigned y, unsigned src_x, unsigned src_y)
 {
     unsigned fmt = format();
 
     if (two_plane(fmt))
-        return yuv_pixel(fmt, x, y);
+        return yuv_pixel(fmt, x, y, src_x, src_y);
     return (uint32_t)ajg_model_convert((int)fmt, 0, (int)ajg_element_read(0, x, y), 512, 512);
+}
+
+uint32_t ajg_source_pixel(unsigned x, unsigned y)
+{
+    return crop_pixel(x, y, ajg_model_reg(AJG_REG_SRC_X), ajg_model_reg(AJG_REG_SRC_Y));
 }
 
 /* OUTPUT */
@@ -457,14 +550,18 @@ static uint32_t compute_pixel(unsigned x, unsigned y)
     unsigned out_h = ajg_model_out_h();
     uint32_t color_ctrl = ajg_model_reg(AJG_REG_COLOR_CTRL);
     uint32_t pixel;
-    unsigned sx, sy;
+    unsigned sx, sy, origin_x, origin_y;
+    int dx, dy;
 
     if (x < win_x || x >= win_x + out_w || y < win_y || y >= win_y + out_h)
         return ajg_model_reg(AJG_REG_BG_COLOR);
 
+    line_shift(y - win_y, &dx, &dy);
+    origin_x = ajg_model_reg(AJG_REG_SRC_X) + (unsigned)dx;
+    origin_y = ajg_model_reg(AJG_REG_SRC_Y) + (unsigned)dy;
     ajg_map_window(rotation(), mirrored(), ajg_model_reg(AJG_REG_SRC_W),
                    ajg_model_reg(AJG_REG_SRC_H), x - win_x, y - win_y, &sx, &sy);
-    pixel = ajg_source_pixel(ajg_model_reg(AJG_REG_SRC_X) + sx, ajg_model_reg(AJG_REG_SRC_Y) + sy);
+    pixel = crop_pixel(origin_x + sx, origin_y + sy, origin_x, origin_y);
 
     if (color_ctrl & (AJG_COLOR_DEGAMMA_EN | AJG_COLOR_REGAMMA_EN | AJG_COLOR_LUT3D_EN))
         pixel = (uint32_t)ajg_color_pixel((int)color_ctrl, (int)pixel);
@@ -568,6 +665,12 @@ int ajg_model_reject_cause(int max_line)
     unsigned den = ajg_model_reg(AJG_REG_CADENCE_DEN);
     unsigned latch = ajg_model_reg(AJG_REG_LATCH_LINE);
     unsigned prefetch = ajg_model_reg(AJG_REG_PREFETCH_LINE);
+    unsigned src_x = ajg_model_reg(AJG_REG_SRC_X);
+    unsigned src_y = ajg_model_reg(AJG_REG_SRC_Y);
+    unsigned src_w = ajg_model_reg(AJG_REG_SRC_W);
+    unsigned src_h = ajg_model_reg(AJG_REG_SRC_H);
+    unsigned margin = (unsigned)shift_max();
+    unsigned coord_span = AJG_COORD_MASK + 1;
     unsigned fmt = format();
     int tiled = ajg_model_reg(AJG_REG_LAYOUT) == AJG_LAYOUT_TILE32;
     uint64_t base_align = tiled ? 4096 : 64;
@@ -594,5 +697,12 @@ int ajg_model_reject_cause(int max_line)
     if (reg_field(AJG_REG_CTRL, AJG_CTRL_LOCK_MODE_MASK, AJG_CTRL_LOCK_MODE_SHIFT)
         == AJG_LOCK_MODE_RESERVED)
         cause |= AJG_REJECT_LOCK;
+    if (out_h > AJG_MAX_OUT_H)
+        cause |= AJG_REJECT_OUT_H_MAX;
+    if (shift_enabled() && (src_x < margin || src_y < margin || src_x + src_w + margin > coord_span
+                            || src_y + src_h + margin > coord_span))
+        cause |= AJG_REJECT_SHIFT_MAX;
+    if (shift_enabled() && prefetch + AJG_SHIFT_LEAD_LINES > v_start + win_y)
+        cause |= AJG_REJECT_SHIFT_LEAD;
     return cause;
 }

@@ -18,6 +18,16 @@ int  ajg_model_pixel(int x, int y);
 int  ajg_model_frame_crc(void);
 unsigned int ajg_crc_pixel(unsigned int state, int pixel);
 
+/* Per-band shift. Each band takes a raw SHIFT word (dy in 31:16, dx in 15:0,
+   signed), and the model applies SHIFT_EN, SHIFT_MAX and FMT of its own
+   registers to it. A band never given a word takes zero, as does every band
+   after ajg_model_reset, and the SHIFT register itself has no effect on the
+   frame. ajg_model_shift_latched returns
+   the word that SHIFT_STATUS shows for a raw SHIFT word. */
+void ajg_model_shift_clear(void);
+void ajg_model_shift_band(int band, int shift);
+int  ajg_model_shift_latched(int shift);
+
 /* Commit checks on the model's register values, as STATUS.REJECT_CAUSE */
 int ajg_model_reject_cause(int max_line);
 
@@ -38,7 +48,7 @@ int  ajg_color_regamma(int set, int comp, int lin);
 int  ajg_color_lut3d(int set, int r, int g, int b);
 int  ajg_color_pixel(int ctrl, int pixel);
 
-/* Drops the cached frame after any change to registers, memory or tables */
+/* Drops the cached frame after any change to registers, memory, tables or shifts */
 void ajg_model_invalidate(void);
 
 /* MEMORY */

@@ -1,3 +1,4 @@
+#include <errno.h>
 #include <getopt.h>
 #include <stdio.h>
 #include <stdlib.h>
@@ -14,10 +15,12 @@
 #define V_ACTIVE_START 24
 #define LATCH_LINE     2
 #define PREFETCH_LINE  8
+#define SHIFT_LIMIT    32767
 
 struct settings {
     unsigned fmt, layout, rot, mirror, csc, buffer;
     unsigned src_w, src_h, src_x, src_y;
+    int origin_given;
     unsigned win_x, win_y;
     unsigned active_w, active_h;
     int active_given;
@@ -28,6 +31,12 @@ struct settings {
     int print_crc;
     const char *rotated_file;
     const char *source_file;
+    int shifted;
+    int constant_shift;
+    int shift_max_given;
+    unsigned shift_max;
+    unsigned shift_count;
+    int (*shifts)[2];  /* dx, dy of each band from band 0 */
 };
 
 static const char usage_text[] =
@@ -51,6 +60,10 @@ static const char usage_text[] =
     "  --degamma CURVE      load srgb, gamma24 or identity into set A and enable it\n"
     "  --regamma CURVE      the same for regamma\n"
     "  --lut3d FILE         load a 17-node .cube table into set A and enable it\n"
+    "  --shift DX,DY        set SHIFT_EN and latch this SHIFT in every band\n"
+    "  --shift-list FILE    set SHIFT_EN and latch one \"dx dy\" line of FILE in\n"
+    "                       each band from band 0, and zero in bands past its end\n"
+    "  --shift-max M        SHIFT_MAX (the largest magnitude given, up to 8191)\n"
     "  --crc                print the expected FRAME_CRC as 8 hex digits\n"
     "  --dump-source FILE   write the crop as raw elements in the source format\n"
     "  --dump-rotated FILE  write the turned crop before conversion, OUT_W x OUT_H\n"
@@ -59,7 +72,9 @@ static const char usage_text[] =
     "\n"
     "For NV12 and P010 the dumps hold the luma plane followed by the interleaved\n"
     "chroma plane (ffmpeg's nv12 and p010le), and the crop origin and size must\n"
-    "be even. The surface is exactly as large as the crop and its origin need.\n";
+    "be even. The surface is exactly as large as the crop and its origin need,\n"
+    "plus SHIFT_MAX on every side with a shift. A shift moves the default crop\n"
+    "origin to SHIFT_MAX in both axes and takes no dump.\n";
 
 static void fail(const char *message, const char *value)
 {
@@ -92,6 +107,73 @@ static void parse_pair(const char *text, char separator, unsigned *first, unsign
         fail("bad pair", text);
     *first = (unsigned)a;
     *second = (unsigned)b;
+}
+
+static int parse_signed(const char *text, char **end)
+{
+    long value;
+
+    errno = 0;
+    value = strtol(text, end, 10);
+    if (*end == text || errno || value < -SHIFT_LIMIT - 1 || value > SHIFT_LIMIT)
+        fail("bad shift", text);
+    return (int)value;
+}
+
+static void add_shift(struct settings *s, int dx, int dy)
+{
+    int (*grown)[2] = realloc(s->shifts, (s->shift_count + 1) * sizeof *s->shifts);
+
+    if (!grown)
+        fail("out of memory", NULL);
+    s->shifts = grown;
+    s->shifts[s->shift_count][0] = dx;
+    s->shifts[s->shift_count][1] = dy;
+    s->shift_count++;
+}
+
+static void parse_shift(const char *text, struct settings *s)
+{
+    char *end;
+    int dx = parse_signed(text, &end);
+    int dy;
+
+    if (*end != ',')
+        fail("bad shift", text);
+    dy = parse_signed(end + 1, &end);
+    if (*end != '\0')
+        fail("bad shift", text);
+    add_shift(s, dx, dy);
+}
+
+static void read_shift_list(const char *path, struct settings *s)
+{
+    FILE *file = fopen(path, "r");
+    char line[256];
+
+    if (!file)
+        fail("cannot open", path);
+    while (fgets(line, sizeof line, file)) {
+        char *end;
+        int dx, dy;
+
+        line[strcspn(line, "\r\n")] = '\0';
+        dx = parse_signed(line, &end);
+        dy = parse_signed(end, &end);
+        while (*end == ' ' || *end == '\t')
+            end++;
+        if (*end != '\0')
+            fail("bad shift line", line);
+        add_shift(s, dx, dy);
+    }
+    if (ferror(file) || s->shift_count == 0)
+        fail("no shifts in", path);
+    fclose(file);
+}
+
+static unsigned magnitude(int value)
+{
+    return value < 0 ? (unsigned)-value : (unsigned)value;
 }
 
 static unsigned parse_choice(const char *text, const char *const *names, unsigned count)
@@ -135,12 +217,17 @@ static void parse_options(int argc, char **argv, struct settings *s)
         {"degamma", required_argument, NULL, 'd'},
         {"regamma", required_argument, NULL, 'g'},
         {"lut3d", required_argument, NULL, 'L'},
+        {"shift", required_argument, NULL, 'x'},
+        {"shift-list", required_argument, NULL, 'X'},
+        {"shift-max", required_argument, NULL, 'M'},
         {"crc", no_argument, NULL, 'C'},
         {"dump-source", required_argument, NULL, 'S'},
         {"dump-rotated", required_argument, NULL, 'R'},
         {"help", no_argument, NULL, 'h'},
         {NULL, 0, NULL, 0},
     };
+    const char *shift_file = NULL;
+    unsigned band;
     int option;
 
     memset(s, 0, sizeof *s);
@@ -156,7 +243,10 @@ static void parse_options(int argc, char **argv, struct settings *s)
         case 'r': s->rot = parse_choice(optarg, rotations, 4); break;
         case 'm': s->mirror = 1; break;
         case 's': parse_pair(optarg, 'x', &s->src_w, &s->src_h); break;
-        case 'o': parse_pair(optarg, ',', &s->src_x, &s->src_y); break;
+        case 'o':
+            parse_pair(optarg, ',', &s->src_x, &s->src_y);
+            s->origin_given = 1;
+            break;
         case 'w': parse_pair(optarg, ',', &s->win_x, &s->win_y); break;
         case 'a':
             parse_pair(optarg, 'x', &s->active_w, &s->active_h);
@@ -169,6 +259,23 @@ static void parse_options(int argc, char **argv, struct settings *s)
         case 'd': s->degamma = parse_curve(optarg); break;
         case 'g': s->regamma = parse_curve(optarg); break;
         case 'L': s->cube_file = optarg; break;
+        case 'x':
+            if (s->shifted)
+                fail("give one --shift or --shift-list", NULL);
+            parse_shift(optarg, s);
+            s->shifted = 1;
+            s->constant_shift = 1;
+            break;
+        case 'X':
+            if (s->shifted)
+                fail("give one --shift or --shift-list", NULL);
+            shift_file = optarg;
+            s->shifted = 1;
+            break;
+        case 'M':
+            s->shift_max = parse_number(optarg, AJG_COORD_MASK);
+            s->shift_max_given = 1;
+            break;
         case 'C': s->print_crc = 1; break;
         case 'S': s->source_file = optarg; break;
         case 'R': s->rotated_file = optarg; break;
@@ -186,6 +293,25 @@ static void parse_options(int argc, char **argv, struct settings *s)
         fail("--src WxH is required and nonzero", NULL);
     if (!s->print_crc && !s->rotated_file && !s->source_file)
         fail("nothing to do, give --crc or a dump", NULL);
+    if (s->shift_max_given && !s->shifted)
+        fail("--shift-max needs --shift or --shift-list", NULL);
+    if (!s->shifted)
+        return;
+
+    if (s->rotated_file || s->source_file)
+        fail("a dump takes no shift", NULL);
+    if (shift_file)
+        read_shift_list(shift_file, s);
+    for (band = 0; band < s->shift_count && !s->shift_max_given; band++) {
+        if (magnitude(s->shifts[band][0]) > s->shift_max)
+            s->shift_max = magnitude(s->shifts[band][0]);
+        if (magnitude(s->shifts[band][1]) > s->shift_max)
+            s->shift_max = magnitude(s->shifts[band][1]);
+    }
+    if (s->shift_max > AJG_COORD_MASK)
+        s->shift_max = AJG_COORD_MASK;
+    if (!s->origin_given)
+        s->src_x = s->src_y = s->shift_max;
 }
 
 /* REGISTER SETTINGS */
@@ -216,13 +342,33 @@ static unsigned round_up(unsigned value, unsigned step)
     return (value + step - 1) / step * step;
 }
 
+/* SHIFT_CTRL and the word that each band latches */
+static void program_shift(const struct settings *s, unsigned out_h)
+{
+    unsigned bands = (out_h + 15) / 16 + 1;
+    unsigned band;
+
+    if (!s->shifted)
+        return;
+    ajg_model_set(AJG_REG_SHIFT_CTRL,
+                  (int)(AJG_SHIFT_CTRL_EN | (s->shift_max << AJG_SHIFT_CTRL_MAX_SHIFT)));
+    for (band = 0; band < bands; band++) {
+        unsigned entry = s->constant_shift ? 0 : band;
+
+        if (entry < s->shift_count)
+            ajg_model_shift_band((int)band,
+                                 (int)AJG_SHIFT_PACK(s->shifts[entry][0], s->shifts[entry][1]));
+    }
+}
+
 static void program(const struct settings *s)
 {
     int tiled = s->layout == AJG_LAYOUT_TILE32;
     unsigned luma_bytes = ajg_element_bytes(s->fmt, 0);
     unsigned chroma_bytes = ajg_element_bytes(s->fmt, 1);
-    unsigned width = s->src_x + s->src_w;
-    unsigned height = s->src_y + s->src_h;
+    unsigned margin = s->shifted ? s->shift_max : 0;
+    unsigned width = s->src_x + s->src_w + margin;
+    unsigned height = s->src_y + s->src_h + margin;
     unsigned luma_row = (tiled ? round_up(width, 32) : width) * luma_bytes;
     unsigned chroma_row = (tiled ? round_up((width + 1) / 2, 32) : (width + 1) / 2) * chroma_bytes;
     unsigned pitch = round_up(luma_row > chroma_row ? luma_row : chroma_row, tiled ? 128 : 64);
@@ -234,6 +380,7 @@ static void program(const struct settings *s)
     unsigned active_w = s->active_given ? s->active_w : s->win_x + out_w;
     unsigned active_h = s->active_given ? s->active_h : s->win_y + out_h;
     unsigned h_total = round_up(H_ACTIVE_START + active_w + 32, 2);
+    unsigned v_start = s->shifted ? PREFETCH_LINE + AJG_SHIFT_LEAD_LINES : V_ACTIVE_START;
     int cause;
 
     if (h_total < 128)
@@ -260,8 +407,8 @@ static void program(const struct settings *s)
     ajg_model_set(AJG_REG_H_TOTAL, (int)h_total);
     ajg_model_set(AJG_REG_H_ACTIVE_START, H_ACTIVE_START);
     ajg_model_set(AJG_REG_H_ACTIVE, (int)active_w);
-    ajg_model_set(AJG_REG_V_TOTAL, (int)(V_ACTIVE_START + active_h + 4));
-    ajg_model_set(AJG_REG_V_ACTIVE_START, V_ACTIVE_START);
+    ajg_model_set(AJG_REG_V_TOTAL, (int)(v_start + active_h + 4));
+    ajg_model_set(AJG_REG_V_ACTIVE_START, (int)v_start);
     ajg_model_set(AJG_REG_V_ACTIVE, (int)active_h);
     ajg_model_set(AJG_REG_CADENCE_NUM, 1);
     ajg_model_set(AJG_REG_CADENCE_DEN, 1);
@@ -269,6 +416,7 @@ static void program(const struct settings *s)
     ajg_model_set(AJG_REG_LATCH_LINE, LATCH_LINE);
     ajg_model_set(AJG_REG_BG_COLOR, (int)s->bg);
     program_color(s);
+    program_shift(s, out_h);
 
     /* the frame is still computed, but the block would refuse these settings */
     cause = ajg_model_reject_cause(MAX_LINE);

@@ -4,10 +4,10 @@ MODEL_HEADERS := model/ajg_model.h sw/ajg_regs.h
 # Table loaders for the command line and the checks, kept out of the DPI sources
 MODEL_TABLES  := model/ajg_tables.c model/ajg_tables.h
 MODEL_BIN     := model/ajg_ref
-MODEL_BUILD   := build/model
+MODEL_BUILD   := $(BUILD)/model
 MODEL_CFLAGS  := -O2 -Wall -Wextra
 
-MODEL_CHECKS := $(MODEL_BUILD)/model_check $(MODEL_BUILD)/csc_check
+MODEL_CHECKS := $(MODEL_BUILD)/model_check $(MODEL_BUILD)/csc_check $(MODEL_BUILD)/shift_check
 MODEL_COLOR  := $(MODEL_BUILD)/color_check $(MODEL_BUILD)/lut3d_check
 MODEL_CASES  := dv/tests/cases
 MODEL_CUBES  := $(wildcard $(MODEL_CASES)/lut3d_*.cube)
@@ -30,25 +30,49 @@ model-check: $(MODEL_BIN) $(MODEL_CHECKS) $(MODEL_COLOR)
 	$(MODEL_BUILD)/lut3d_check $(MODEL_CUBES) || status=1; \
 	LUT3D_CHECK=$(abspath $(MODEL_BUILD)/lut3d_check) TMPDIR=$(abspath $(MODEL_BUILD)) \
 	    bash model/tests/lut3d_ffmpeg.sh || status=1; \
-	crc=$$(./$(MODEL_BIN) --fmt argb8888 --layout tile32 --rot 90 --src 64x48 \
+	crc=$$($(MODEL_BIN) --fmt argb8888 --layout tile32 --rot 90 --src 64x48 \
 	    --degamma srgb --regamma gamma24 --lut3d $(MODEL_CASES)/lut3d_grade.cube --crc) || status=1; \
 	if echo "$$crc" | grep -Eqx '[0-9a-f]{8}'; then \
 	    echo "ajg_ref: argb8888 64x48 rot 90 with every color stage, CRC $$crc"; \
 	else \
 	    echo "ajg_ref: FAIL, no CRC from the color command line"; status=1; \
 	fi; \
-	plain=$$(./$(MODEL_BIN) --fmt rgb565 --rot 180 --src 40x30 --crc); \
-	same=$$(./$(MODEL_BIN) --fmt rgb565 --rot 180 --src 40x30 --degamma identity --regamma identity \
+	plain=$$($(MODEL_BIN) --fmt rgb565 --rot 180 --src 40x30 --crc); \
+	same=$$($(MODEL_BIN) --fmt rgb565 --rot 180 --src 40x30 --degamma identity --regamma identity \
 	    --lut3d $(MODEL_CASES)/lut3d_identity.cube --crc); \
 	if [ -n "$$plain" ] && [ "$$plain" = "$$same" ]; then \
 	    echo "ajg_ref: identity tables on every stage keep CRC $$plain"; \
 	else \
 	    echo "ajg_ref: FAIL, identity tables change CRC $$plain to $$same"; status=1; \
 	fi; \
-	crc=$$(./$(MODEL_BIN) --fmt p010 --layout linear --rot 270 --mirror --src 1080x1920 --crc) || status=1; \
+	crc=$$($(MODEL_BIN) --fmt p010 --layout linear --rot 270 --mirror --src 1080x1920 --crc) || status=1; \
 	if echo "$$crc" | grep -Eqx '[0-9a-f]{8}'; then \
 	    echo "ajg_ref: p010 1080x1920 rot 270 mirror, CRC $$crc"; \
 	else \
 	    echo "ajg_ref: FAIL, no CRC from the p010 command line"; status=1; \
+	fi; \
+	crc=$$($(MODEL_BIN) --fmt nv12 --layout tile32 --rot 90 --mirror --src 40x30 --crop-origin 9,8 \
+	    --shift 7,-5 --shift-max 8 --crc); \
+	moved=$$($(MODEL_BIN) --fmt nv12 --layout tile32 --rot 90 --mirror --src 40x30 --crop-origin 15,4 --crc); \
+	if [ -n "$$crc" ] && [ "$$crc" = "$$moved" ]; then \
+	    echo "ajg_ref: nv12 shift (7, -5) latches (6, -4) and moves the crop, CRC $$crc"; \
+	else \
+	    echo "ajg_ref: FAIL, nv12 shift (7, -5) gives CRC $$crc, the moved crop $$moved"; status=1; \
+	fi; \
+	printf '6 -4\n%.0s' 1 2 3 4 5 6 > $(MODEL_BUILD)/shift_constant.txt; \
+	listed=$$($(MODEL_BIN) --fmt nv12 --layout tile32 --rot 90 --mirror --src 40x30 --crop-origin 9,8 \
+	    --shift-list $(MODEL_BUILD)/shift_constant.txt --shift-max 8 --crc); \
+	if [ -n "$$listed" ] && [ "$$listed" = "$$moved" ]; then \
+	    echo "ajg_ref: a shift list of one value equals the constant shift"; \
+	else \
+	    echo "ajg_ref: FAIL, constant shift list gives CRC $$listed, the moved crop $$moved"; status=1; \
+	fi; \
+	printf '%s\n' '-64 64' '63 -63' '0 0' '-1 17' > $(MODEL_BUILD)/shift_bands.txt; \
+	crc=$$($(MODEL_BIN) --fmt argb8888 --layout tile32 --rot 270 --src 56x64 \
+	    --shift-list $(MODEL_BUILD)/shift_bands.txt --crc) || status=1; \
+	if echo "$$crc" | grep -Eqx '[0-9a-f]{8}'; then \
+	    echo "ajg_ref: argb8888 56x64 rot 270 with a shift list, CRC $$crc"; \
+	else \
+	    echo "ajg_ref: FAIL, no CRC from the shift list command line"; status=1; \
 	fi; \
 	exit $$status
