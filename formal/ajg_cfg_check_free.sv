@@ -11,6 +11,8 @@ module ajg_cfg_check (
     cfg_shadow_fmt,
     cfg_shadow_layout,
     cfg_shadow_transposed,
+    cfg_shadow_src_x,
+    cfg_shadow_src_y,
     cfg_shadow_src_w,
     cfg_shadow_src_h,
     cfg_shadow_win_x,
@@ -25,6 +27,8 @@ module ajg_cfg_check (
     cfg_shadow_cadence_den,
     cfg_shadow_prefetch_line,
     cfg_shadow_latch_line,
+    cfg_shadow_shift_en,
+    cfg_shadow_shift_max,
     cfg_check_cause
 );
 
@@ -50,6 +54,8 @@ module ajg_cfg_check (
   input [2:0] cfg_shadow_fmt;
   input cfg_shadow_layout;
   input cfg_shadow_transposed;
+  input [AJG_COORD_W-1:0] cfg_shadow_src_x;
+  input [AJG_COORD_W-1:0] cfg_shadow_src_y;
   input [AJG_COORD_W-1:0] cfg_shadow_src_w;
   input [AJG_COORD_W-1:0] cfg_shadow_src_h;
   input [AJG_COORD_W-1:0] cfg_shadow_win_x;
@@ -64,6 +70,8 @@ module ajg_cfg_check (
   input [AJG_CAD_W-1:0] cfg_shadow_cadence_den;
   input [AJG_COORD_W-1:0] cfg_shadow_prefetch_line;
   input [AJG_COORD_W-1:0] cfg_shadow_latch_line;
+  input cfg_shadow_shift_en;
+  input [AJG_COORD_W-1:0] cfg_shadow_shift_max;
   output [AJG_CHECKS-1:0] cfg_check_cause;
 
   // The verdict of every commit is left to the solver, which covers the

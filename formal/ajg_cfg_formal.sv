@@ -1,4 +1,4 @@
-// Proof harness for the color settings and the table port of ajg_cfg
+// Proof harness for the color and shift settings and the table port of ajg_cfg
 module ajg_cfg_formal (
     input logic clk,
     input logic rst_n,
@@ -16,7 +16,9 @@ module ajg_cfg_formal (
     input logic walk_idle,
     input logic axr_idle,
     input logic clr_tbl_grant,
-    input logic [38:0] clr_tbl_rdata
+    input logic [38:0] clr_tbl_rdata,
+    input logic [15:0] walk_shift_last_dx,
+    input logic [15:0] walk_shift_last_dy
 );
 
   `include "ajg_defs.vh"
@@ -39,6 +41,10 @@ module ajg_cfg_formal (
   logic cfg_tbl_set;
   logic [AJG_TBL_INDEX_W-1:0] cfg_tbl_index;
   logic [AJG_LUT_ENTRY_W-1:0] cfg_tbl_wdata;
+  logic cfg_shift_en;
+  logic [AJG_COORD_W-1:0] cfg_shift_max;
+  logic [AJG_SHIFT_W-1:0] cfg_shift_dx;
+  logic [AJG_SHIFT_W-1:0] cfg_shift_dy;
 
   // UNIT
   // Frame results and AXI errors are held quiet, because nothing proved here depends on them.
@@ -76,6 +82,8 @@ module ajg_cfg_formal (
       .mon_underflow     (1'b0),
       .mon_min_slack     ('0),
       .mon_first_slack   ('0),
+      .walk_shift_last_dx(walk_shift_last_dx),
+      .walk_shift_last_dy(walk_shift_last_dy),
       .cfg_enable        (),
       .cfg_valid         (),
       .cfg_lock_mode     (),
@@ -119,6 +127,10 @@ module ajg_cfg_formal (
       .cfg_rg_en         (cfg_rg_en),
       .cfg_lut_en        (cfg_lut_en),
       .cfg_color_set     (cfg_color_set),
+      .cfg_shift_en      (cfg_shift_en),
+      .cfg_shift_max     (cfg_shift_max),
+      .cfg_shift_dx      (cfg_shift_dx),
+      .cfg_shift_dy      (cfg_shift_dy),
       .cfg_tbl_req       (cfg_tbl_req),
       .cfg_tbl_write     (cfg_tbl_write),
       .cfg_tbl_sel       (cfg_tbl_sel),
@@ -157,12 +169,16 @@ module ajg_cfg_formal (
   logic grant_p;
   logic [AJG_TBL_INDEX_W+AJG_TBL_SEL_W+2:0] fields_p;
   logic [AJG_LUT_ENTRY_W-1:0] wdata_p;
+  logic [13:0] shift_active_p;
+  logic [13:0] shift_shadow_p;
 
   wire [3:0] active = {cfg_color_set, cfg_lut_en, cfg_rg_en, cfg_dg_en};
   wire [AJG_TBL_INDEX_W+AJG_TBL_SEL_W+2:0] fields = {
     cfg_tbl_write, cfg_tbl_sel, cfg_tbl_set, cfg_tbl_index
   };
   logic [3:0] shadow_q;
+  logic [13:0] shift_shadow_q;  // {SHIFT_MAX, SHIFT_EN}
+  wire [13:0] shift_active = {cfg_shift_max, cfg_shift_en};
 
   always_ff @(posedge clk) begin
     past_valid_q <= 1'b1;
@@ -183,6 +199,8 @@ module ajg_cfg_formal (
     grant_p <= clr_tbl_grant;
     fields_p <= fields;
     wdata_p <= cfg_tbl_wdata;
+    shift_active_p <= shift_active;
+    shift_shadow_p <= shift_shadow_q;
   end
 
   // APB MASTER RULES
@@ -217,6 +235,7 @@ module ajg_cfg_formal (
   logic table_set_q;
   logic [31:0] index_q;  // bits 7:0, 12:8 and 20:16
   logic [12:0] data_b_q;
+  logic [31:0] shift_q;
   logic port_wait_q;  // the access phase was already running last cycle
   logic port_read_q;  // a read was granted last cycle
   logic out_of_reset_q;  // low in the first cycle after a reset
@@ -271,12 +290,20 @@ module ajg_cfg_formal (
       table_set_q <= 1'b0;
       index_q <= 32'd0;
       data_b_q <= 13'd0;
+      shift_q <= 32'd0;
+      shift_shadow_q <= 14'd0;
       port_wait_q <= 1'b0;
       port_read_q <= 1'b0;
       out_of_reset_q <= 1'b0;
       port_held_q <= 1'b0;
     end else begin
       if (write_done && word_addr == AJG_REG_COLOR_CTRL && apb_pstrb[0]) shadow_q <= ctrl_bits;
+      if (write_done && word_addr == AJG_REG_SHIFT) shift_q <= (shift_q & ~wmask) | wset;
+      if (write_done && word_addr == AJG_REG_SHIFT_CTRL) begin
+        if (apb_pstrb[0]) shift_shadow_q[0] <= apb_pwdata[AJG_SHIFT_CTRL_EN];
+        if (apb_pstrb[2]) shift_shadow_q[8:1] <= apb_pwdata[23:16];
+        if (apb_pstrb[3]) shift_shadow_q[13:9] <= apb_pwdata[28:24];
+      end
       if (write_done && word_addr == AJG_REG_COLOR_TABLE) begin
         if (apb_pstrb[0]) table_q <= apb_pwdata[2:0];
         if (apb_pstrb[1]) table_set_q <= apb_pwdata[AJG_COLOR_TABLE_SET];
@@ -323,6 +350,9 @@ module ajg_cfg_formal (
       AJG_REG_COLOR_TABLE: register_read = {23'd0, table_set_q, 5'd0, table_q};
       AJG_REG_COLOR_INDEX: register_read = index_q;
       AJG_REG_COLOR_DATA_B: register_read = {19'd0, data_b_q};
+      AJG_REG_SHIFT: register_read = shift_q;
+      AJG_REG_SHIFT_CTRL: register_read = {3'd0, shift_shadow_q[13:1], 15'd0, shift_shadow_q[0]};
+      AJG_REG_SHIFT_STATUS: register_read = {walk_shift_last_dy, walk_shift_last_dx};
       default: register_read = apb_prdata;
     endcase
   end
@@ -343,6 +373,20 @@ module ajg_cfg_formal (
       if (running_p && !(latch_p && pending_p))
         a_active_held_in_frame : assert (active == active_p);
     end
+  end
+
+  // SHIFT REGISTERS
+  // SHIFT acts from the cycle after its write, and SHIFT_CTRL reaches the unit only through an
+  // apply, like the color settings.
+  always_comb begin
+    if (rst_n) a_shift_live : assert ({cfg_shift_dy, cfg_shift_dx} == shift_q);
+    if (check_now) begin
+      if (shift_active != shift_active_p) a_shift_changes_at_apply : assert (apply_p);
+      if (apply_p) a_shift_takes_shadow : assert (shift_active == shift_shadow_p);
+    end
+    if (rst_n && done && word_addr >= AJG_REG_SHIFT && word_addr <= AJG_REG_SHIFT_STATUS)
+      a_shift_mapped : assert (!apb_pslverr);
+    if (rst_n && done && word_addr > AJG_REG_SHIFT_STATUS) a_past_map : assert (apb_pslverr);
   end
 
   // TABLE PORT
@@ -388,6 +432,8 @@ module ajg_cfg_formal (
              node_g == NODE_LAST);
       c_set_flip_at_latch : cover (active[3] != active_p[3] && running_p);
       c_held_refused : cover (port_decide && port_held_q);
+      c_shift_partial : cover (write_done && word_addr == AJG_REG_SHIFT && apb_pstrb == 4'b0110);
+      c_shift_en_in_frame : cover (shift_active[0] && !shift_active_p[0] && running_p);
     end
   end
 

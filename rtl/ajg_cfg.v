@@ -114,6 +114,8 @@ module ajg_cfg (
   localparam TILE_ALIGN_W = 12;
   localparam TILE_PITCH_W = 7;
   localparam BAND_SUM_W = AJG_BAND_W + SKIP_W;
+  localparam SHIFT_DX_MSB = AJG_SHIFT_DX_LSB + AJG_SHIFT_W - 1;
+  localparam SHIFT_DY_MSB = AJG_SHIFT_DY_LSB + AJG_SHIFT_W - 1;
   localparam ACTIVE_W = LOCK_W + 1 + AJG_ADDR_W + AJG_OFFSET_W + AJG_PITCH_W + FMT_W + 1 + ROT_W + 1 + 1
       + CSC_W + 16 * AJG_COORD_W + SKIP_W + 2 * AJG_CAD_W + 2 * AJG_COLOR_W
       + QOS_LEVEL_W + QOS_WM_W;
@@ -156,11 +158,8 @@ module ajg_cfg (
   input mon_underflow;
   input [AJG_SLACK_W-1:0] mon_min_slack;
   input [AJG_SLACK_W-1:0] mon_first_slack;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Shift inputs not yet used
   input [AJG_SHIFT_W-1:0] walk_shift_last_dx;
   input [AJG_SHIFT_W-1:0] walk_shift_last_dy;
-  /* verilator lint_on UNUSEDSIGNAL */
   output cfg_enable;
   output cfg_valid;
   output [1:0] cfg_lock_mode;
@@ -519,6 +518,10 @@ module ajg_cfg (
     end
   end
 
+  // SHIFT SHADOW SETTINGS
+  wire cfg_shadow_shift_en;
+  wire [AJG_COORD_W-1:0] cfg_shadow_shift_max;
+
   // COMMIT CHECKS
   wire [AJG_CHECKS-1:0] cfg_check_cause;
 
@@ -536,6 +539,8 @@ module ajg_cfg (
       .cfg_shadow_fmt           (cfg_shadow_fmt_q),
       .cfg_shadow_layout        (cfg_shadow_layout_q),
       .cfg_shadow_transposed    (cfg_staged_transposed_q),
+      .cfg_shadow_src_x         (cfg_shadow_src_x_q),
+      .cfg_shadow_src_y         (cfg_shadow_src_y_q),
       .cfg_shadow_src_w         (cfg_shadow_src_w_q),
       .cfg_shadow_src_h         (cfg_shadow_src_h_q),
       .cfg_shadow_win_x         (cfg_shadow_win_x_q),
@@ -550,6 +555,8 @@ module ajg_cfg (
       .cfg_shadow_cadence_den   (cfg_shadow_cadence_den_q),
       .cfg_shadow_prefetch_line (cfg_shadow_prefetch_line_q),
       .cfg_shadow_latch_line    (cfg_shadow_latch_line_q),
+      .cfg_shadow_shift_en      (cfg_shadow_shift_en),
+      .cfg_shadow_shift_max     (cfg_shadow_shift_max),
       .cfg_check_cause          (cfg_check_cause)
   );
 
@@ -751,6 +758,28 @@ module ajg_cfg (
       .irq                (irq)
   );
 
+  // SHIFT REGISTERS
+  wire [WORD_W-1:0] cfg_shift_word;
+  wire [WORD_W-1:0] cfg_shift_ctrl_word;
+
+  ajg_cfg_shift u_shift (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .cfg_write           (cfg_write),
+      .cfg_addr            (cfg_addr),
+      .cfg_wset            (cfg_wset),
+      .cfg_wkeep           (cfg_wkeep),
+      .cfg_apply           (cfg_apply),
+      .cfg_shadow_shift_en (cfg_shadow_shift_en),
+      .cfg_shadow_shift_max(cfg_shadow_shift_max),
+      .cfg_shift_en        (cfg_shift_en),
+      .cfg_shift_max       (cfg_shift_max),
+      .cfg_shift_dx        (cfg_shift_dx),
+      .cfg_shift_dy        (cfg_shift_dy),
+      .cfg_shift_word      (cfg_shift_word),
+      .cfg_shift_ctrl_word (cfg_shift_ctrl_word)
+  );
+
   // COLOR REGISTERS AND TABLE PORT
   wire [WORD_W-1:0] cfg_color_ctrl_word;
   wire [WORD_W-1:0] cfg_color_table_word;
@@ -797,6 +826,7 @@ module ajg_cfg (
   reg [WORD_W-1:0] cfg_status_word;
   reg [WORD_W-1:0] cfg_err_info_word;
   reg [WORD_W-1:0] cfg_rot_word;
+  reg [WORD_W-1:0] cfg_shift_status_word;
 
   always @(*) begin
     cfg_ctrl_word = {WORD_W{1'b0}};
@@ -823,6 +853,10 @@ module ajg_cfg (
     cfg_rot_word = {WORD_W{1'b0}};
     cfg_rot_word[AJG_ROT_MSB:AJG_ROT_LSB] = cfg_shadow_rot_q;
     cfg_rot_word[AJG_ROT_MIRROR] = cfg_shadow_mirror_q;
+
+    cfg_shift_status_word = {WORD_W{1'b0}};
+    cfg_shift_status_word[SHIFT_DX_MSB:AJG_SHIFT_DX_LSB] = walk_shift_last_dx;
+    cfg_shift_status_word[SHIFT_DY_MSB:AJG_SHIFT_DY_LSB] = walk_shift_last_dy;
   end
 
   // READ MUX
@@ -883,6 +917,9 @@ module ajg_cfg (
       AJG_REG_COLOR_INDEX: cfg_read_data = cfg_color_index_word;
       AJG_REG_COLOR_DATA: cfg_read_data = cfg_color_data_word;
       AJG_REG_COLOR_DATA_B: cfg_read_data = cfg_color_data_b_word;
+      AJG_REG_SHIFT: cfg_read_data = cfg_shift_word;
+      AJG_REG_SHIFT_CTRL: cfg_read_data = cfg_shift_ctrl_word;
+      AJG_REG_SHIFT_STATUS: cfg_read_data = cfg_shift_status_word;
       default: cfg_mapped = 1'b0;
     endcase
   end
@@ -894,11 +931,5 @@ module ajg_cfg (
   assign apb_pready  = rst_n && !cfg_color_wait;
   assign apb_prdata  = cfg_read_data;
   assign apb_pslverr = apb_psel && apb_penable && rst_n && (!cfg_mapped || cfg_color_refused);
-
-  // PER-BAND SHIFT
-  assign cfg_shift_en  = 1'b0;
-  assign cfg_shift_max = {AJG_COORD_W{1'b0}};
-  assign cfg_shift_dx  = {AJG_SHIFT_W{1'b0}};
-  assign cfg_shift_dy  = {AJG_SHIFT_W{1'b0}};
 
 endmodule

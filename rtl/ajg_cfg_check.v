@@ -11,6 +11,8 @@ module ajg_cfg_check (
     cfg_shadow_fmt,
     cfg_shadow_layout,
     cfg_shadow_transposed,
+    cfg_shadow_src_x,
+    cfg_shadow_src_y,
     cfg_shadow_src_w,
     cfg_shadow_src_h,
     cfg_shadow_win_x,
@@ -25,6 +27,8 @@ module ajg_cfg_check (
     cfg_shadow_cadence_den,
     cfg_shadow_prefetch_line,
     cfg_shadow_latch_line,
+    cfg_shadow_shift_en,
+    cfg_shadow_shift_max,
     cfg_check_cause
 );
 
@@ -40,11 +44,14 @@ module ajg_cfg_check (
   localparam LINEAR_ALIGN_W = 6;  // LINEAR bases and pitch on 64 bytes
   localparam TILE_PITCH_W = 7;  // TILE32 pitch on 128 bytes
   localparam SUM_W = AJG_COORD_W + 1;
+  localparam EDGE_W = AJG_COORD_W + 2;  // origin, size and margin
   localparam [AJG_COORD_W-1:0] MAX_OUT_W = MAX_LINE[AJG_COORD_W-1:0];
   localparam [AJG_COORD_W-1:0] MAX_OUT_H = AJG_MAX_OUT_H[AJG_COORD_W-1:0];
   localparam [AJG_COORD_W-1:0] MIN_H_TOTAL = AJG_MIN_H_TOTAL;
   localparam [AJG_COORD_W-1:0] MIN_H_ACTIVE = 2;
   localparam [1:0] LOCK_RESERVED = 2'd3;
+  localparam [EDGE_W-1:0] COORD_LIMIT = 1 << AJG_COORD_W;
+  localparam [SUM_W-1:0] SHIFT_LEAD = AJG_SHIFT_LEAD;
 
   // Causes of the reset values, so that a COMMIT held through reset is
   // rejected as it would be a cycle later
@@ -62,6 +69,8 @@ module ajg_cfg_check (
   input [2:0] cfg_shadow_fmt;
   input cfg_shadow_layout;
   input cfg_shadow_transposed;
+  input [AJG_COORD_W-1:0] cfg_shadow_src_x;
+  input [AJG_COORD_W-1:0] cfg_shadow_src_y;
   input [AJG_COORD_W-1:0] cfg_shadow_src_w;
   input [AJG_COORD_W-1:0] cfg_shadow_src_h;
   input [AJG_COORD_W-1:0] cfg_shadow_win_x;
@@ -76,6 +85,8 @@ module ajg_cfg_check (
   input [AJG_CAD_W-1:0] cfg_shadow_cadence_den;
   input [AJG_COORD_W-1:0] cfg_shadow_prefetch_line;
   input [AJG_COORD_W-1:0] cfg_shadow_latch_line;
+  input cfg_shadow_shift_en;
+  input [AJG_COORD_W-1:0] cfg_shadow_shift_max;
   output [AJG_CHECKS-1:0] cfg_check_cause;
 
   reg [AJG_CHECKS-1:0] cfg_check_cause_q;
@@ -90,6 +101,13 @@ module ajg_cfg_check (
   // FRAME TIMING
   wire [SUM_W-1:0] cfg_check_h_end = {1'b0, cfg_shadow_h_active_start} + {1'b0, cfg_shadow_h_active};
   wire [SUM_W-1:0] cfg_check_v_end = {1'b0, cfg_shadow_v_active_start} + {1'b0, cfg_shadow_v_active};
+
+  // SHIFT MARGIN AND LEAD
+  wire [EDGE_W-1:0] cfg_check_shift_right = {2'b00, cfg_shadow_src_x} + {2'b00, cfg_shadow_src_w}
+      + {2'b00, cfg_shadow_shift_max};
+  wire [EDGE_W-1:0] cfg_check_shift_bottom = {2'b00, cfg_shadow_src_y} + {2'b00, cfg_shadow_src_h}
+      + {2'b00, cfg_shadow_shift_max};
+  wire [SUM_W-1:0] cfg_check_lead_line = {1'b0, cfg_shadow_prefetch_line} + SHIFT_LEAD;
 
   // SURFACE ALIGNMENT
   wire [TILE_ALIGN_W-1:0] cfg_check_base = cfg_shadow_buf_sel ? cfg_shadow_src1_low : cfg_shadow_src0_low;
@@ -141,6 +159,15 @@ module ajg_cfg_check (
         cfg_check_tile_bad : cfg_check_linear_bad;
 
     cfg_check_cause_d[AJG_CHECK_LOCK] = (cfg_shadow_lock_mode == LOCK_RESERVED);
+
+    cfg_check_cause_d[AJG_CHECK_SHIFT_MAX] = cfg_shadow_shift_en
+        && ((cfg_shadow_src_x < cfg_shadow_shift_max)
+        || (cfg_shadow_src_y < cfg_shadow_shift_max)
+        || (cfg_check_shift_right > COORD_LIMIT)
+        || (cfg_check_shift_bottom > COORD_LIMIT));
+
+    cfg_check_cause_d[AJG_CHECK_SHIFT_LEAD] = cfg_shadow_shift_en
+        && (cfg_check_lead_line > cfg_check_first_line);
   end
 
   always @(posedge clk or negedge rst_n) begin

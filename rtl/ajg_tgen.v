@@ -68,10 +68,7 @@ module ajg_tgen (
   input [AJG_COORD_W-1:0] cfg_out_w;
   input [AJG_COORD_W-1:0] cfg_out_h;
   input [3:0] cfg_band_skip;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Shift inputs not yet used
   input [AJG_BAND_W-1:0] cfg_band_last;
-  /* verilator lint_on UNUSEDSIGNAL */
   input frame_lock_in;
   output frame_lock_out;
   output tgen_running;
@@ -664,8 +661,15 @@ module ajg_tgen (
   assign tgen_de_band = tgen_de_band_q;
 
   // SHIFT LATCH EVENTS
-  assign tgen_shift_latch = 1'b0;
-  assign tgen_shift_pair  = 1'b0;
-  assign tgen_shift_band  = {AJG_BAND_W{1'b0}};
+  // Decoded after the prefetch and deadline registers, which keeps the band compare off the
+  // cadence path. A late prefetch that falls on the deadline of band 1 or later raises only its
+  // own event. It latches both bank parities from the same SHIFT value, which covers that band.
+  wire tgen_due_shift = tgen_band_due_q && (tgen_band_due_band_q != {AJG_BAND_W{1'b0}})
+      && (tgen_band_due_band_q < cfg_band_last);
+
+  assign tgen_shift_latch = tgen_prefetch_q || tgen_due_shift;
+  assign tgen_shift_pair = tgen_prefetch_q;
+  assign tgen_shift_band = tgen_prefetch_q ? {AJG_BAND_W{1'b0}}
+      : tgen_band_due_band_q + {{(AJG_BAND_W - 1) {1'b0}}, 1'b1};
 
 endmodule

@@ -23,13 +23,13 @@ module ajg_cfg_chk #(
     input logic                mon_underflow,
     input logic                irq,
     input logic                cfg_valid,
-    input logic [         8:0] check_cause,
+    input logic [        10:0] check_cause,
     input logic                commit_accept,
     input logic                commit_reject,
     input logic                apply,
     input logic                pending,
     input logic                rejected,
-    input logic [         8:0] reject_cause,
+    input logic [        10:0] reject_cause,
     input logic [ACTIVE_W-1:0] active,
     input logic [ACTIVE_W-1:0] active_next,
     input logic [         6:0] int_status,
@@ -57,7 +57,15 @@ module ajg_cfg_chk #(
     input logic [        31:0] color_ctrl,
     input logic [        31:0] color_table,
     input logic [        31:0] color_index,
-    input logic [        31:0] color_data_b
+    input logic [        31:0] color_data_b,
+    input logic                shadow_shift_en,
+    input logic [        12:0] shadow_shift_max,
+    input logic                cfg_shift_en,
+    input logic [        12:0] cfg_shift_max,
+    input logic [        15:0] cfg_shift_dx,
+    input logic [        15:0] cfg_shift_dy,
+    input logic [        15:0] walk_shift_last_dx,
+    input logic [        15:0] walk_shift_last_dy
 );
 
   `include "ajg_defs.vh"
@@ -356,6 +364,49 @@ module ajg_cfg_chk #(
   a_valid_on_apply :
   assert property (@(posedge clk) disable iff (!rst_n) $rose(cfg_valid) |-> $past(apply));
 
+  // PER-BAND SHIFT
+  logic [11:0] word_addr;
+  logic [31:0] wmask;
+  logic        read_done;
+  logic        write_shift;
+  logic [31:0] shift_merged;
+
+  assign word_addr = {apb_paddr[11:2], 2'b00};
+  assign wmask = {{8{apb_pstrb[3]}}, {8{apb_pstrb[2]}}, {8{apb_pstrb[1]}}, {8{apb_pstrb[0]}}};
+  assign read_done = access && !apb_pwrite;
+  assign write_shift = access && apb_pwrite && word_addr == AJG_REG_SHIFT;
+  assign shift_merged = ({cfg_shift_dy, cfg_shift_dx} & ~wmask) | (apb_pwdata & wmask);
+
+  a_shift_status_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_done && word_addr == AJG_REG_SHIFT_STATUS
+      |-> apb_prdata == {walk_shift_last_dy, walk_shift_last_dx});
+
+  a_shift_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_done && word_addr == AJG_REG_SHIFT |-> apb_prdata == {cfg_shift_dy, cfg_shift_dx});
+
+  a_shift_ctrl_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_done && word_addr == AJG_REG_SHIFT_CTRL
+      |-> apb_prdata == {3'd0, shadow_shift_max, 15'd0, shadow_shift_en});
+
+  a_shift_written :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      write_shift |=> {cfg_shift_dy, cfg_shift_dx} == $past(shift_merged));
+
+  a_shift_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !write_shift |=> $stable({cfg_shift_dy, cfg_shift_dx}));
+
+  a_shift_active_changes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !$stable({cfg_shift_en, cfg_shift_max}) |-> $past(apply));
+
+  a_shift_active_loads :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      apply |=> {cfg_shift_en, cfg_shift_max} == $past({shadow_shift_en, shadow_shift_max}));
+
   // INTERRUPTS
   a_irq_level :
   assert property (@(posedge clk) disable iff (!rst_n) irq == |(int_status & int_enable));
@@ -455,6 +506,13 @@ module ajg_cfg_chk #(
   c_lut_carry :
   cover property (@(posedge clk) disable iff (!rst_n)
       port_grant && table_lut && node_r == NODE_LAST && node_g == NODE_LAST);
+
+  c_shift_en_at_latch :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      apply && tgen_latch && tgen_running && shadow_shift_en && !cfg_shift_en);
+
+  c_shift_write_partial :
+  cover property (@(posedge clk) disable iff (!rst_n) write_shift && apb_pstrb != 4'hf);
 
   c_color_set_flip :
   cover property (@(posedge clk) disable iff (!rst_n) !$stable(cfg_color_set) && $past(tgen_running));

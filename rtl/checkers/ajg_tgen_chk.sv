@@ -16,6 +16,10 @@ module ajg_tgen_chk (
     input logic        tgen_prefetch,
     input logic        tgen_band_due,
     input logic [ 7:0] tgen_band_due_band,
+    input logic [ 7:0] cfg_band_last,
+    input logic        tgen_shift_latch,
+    input logic        tgen_shift_pair,
+    input logic [ 7:0] tgen_shift_band,
     input logic        tgen_de,
     input logic        tgen_de_win,
     input logic        tgen_de_line_first,
@@ -113,6 +117,43 @@ module ajg_tgen_chk (
   a_win_is_active :
   assert property (@(posedge clk) disable iff (!rst_n) tgen_de_win |-> tgen_de);
 
+  // SHIFT LATCH EVENTS
+  // A late prefetch can fall on the deadline of band 1 or later. Its own event is then the only
+  // one raised, and it can sit next to a band event.
+  logic due_shift;
+  assign due_shift = tgen_band_due && tgen_band_due_band != 8'd0
+      && tgen_band_due_band < cfg_band_last;
+
+  a_shift_at_prefetch :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tgen_prefetch |-> tgen_shift_latch && tgen_shift_pair && tgen_shift_band == 8'd0);
+
+  a_shift_pair_only_prefetch :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tgen_shift_pair |-> tgen_shift_latch && tgen_prefetch);
+
+  a_shift_at_deadline :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      due_shift && !tgen_prefetch |-> tgen_shift_latch && !tgen_shift_pair
+      && tgen_shift_band == tgen_band_due_band + 8'd1);
+
+  a_shift_band_follows_due :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tgen_shift_latch && !tgen_shift_pair |-> tgen_band_due
+      && tgen_band_due_band == tgen_shift_band - 8'd1);
+
+  a_shift_band_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tgen_shift_latch && !tgen_shift_pair |-> tgen_shift_band >= 8'd2
+      && tgen_shift_band <= cfg_band_last);
+
+  a_shift_latch_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tgen_shift_latch |=> !tgen_shift_latch || tgen_shift_pair != $past(tgen_shift_pair));
+
+  a_shift_running :
+  assert property (@(posedge clk) disable iff (!rst_n) tgen_shift_latch |-> tgen_running);
+
   // FRAME LOCK
   a_lock_out_start :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -149,6 +190,11 @@ module ajg_tgen_chk (
   cover property (@(posedge clk) disable iff (!rst_n) tgen_state_q == HOLD);
   c_lock_lost :
   cover property (@(posedge clk) disable iff (!rst_n) tgen_lock_lost);
+  c_shift_pair :
+  cover property (@(posedge clk) disable iff (!rst_n) tgen_shift_latch && tgen_shift_pair);
+  c_shift_band_last :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      tgen_shift_latch && !tgen_shift_pair && tgen_shift_band == cfg_band_last);
   c_drain :
   cover property (@(posedge clk) disable iff (!rst_n) tgen_state_q == DRAIN);
 
