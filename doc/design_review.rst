@@ -6,7 +6,8 @@ the requirements and the plan. They worked concrete cases through it and
 reported faults they could show. A second reading of the plan later added
 three cases, and a review of the two-plane buffer plan, the old-frame read
 rule and the output height limit added six more. The color pipeline plan
-was reviewed in the same way before its RTL, and its rows close the table. Every row below held against the plan, and the plan and the
+and the per-band shift plans were reviewed in the same way before their RTL, and
+their rows close the table. Every row below held against the plan, and the plan and the
 specification were changed as shown. The last column names the test or run
 that covers the row. A row whose test is not yet in the regression says so,
 and the gap is listed in the known issues.
@@ -195,3 +196,34 @@ and the gap is listed in the known issues.
      - low
      - a curve read leaves COLOR_DATA_B as it is; a 3D LUT read loads it
      - color_tables
+   * - SHIFT_EN at ROT 90 TILE32 with SRC_X 79 (a one-column band 0) and
+       dx +2 latched at a 16-line prefetch: bands 0 and 1 need about 1,620
+       reads, some 18.4 lines, against band 1's deadline 17 lines after the
+       prefetch, so band 1 underflows
+     - high
+     - with SHIFT_EN the commit check requires the prefetch at least 32
+       lines before the first window line, and the targets include the
+       one-column first band
+     - shift_commit_checks (check 10 at its limit and one past it);
+       eye_rot90_tile32_argb_shift and eye_rot90_linear_argb_shift at
+       SRC_X 64 and 79, first band and minimum slack printed
+   * - SHIFT written 10 lines before the prefetch: the walker computes
+       band 0's first address in the prefetch cycle from the old latched
+       value while the scatter places beats with the new one, so beats land
+       off by the difference and unwritten words show old data
+     - high
+     - with SHIFT_EN the walker starts a band no earlier than the cycle
+       after its latch, and the walker and the scatter use only the copy
+       latched for each bank; with SHIFT_EN clear the walker does not wait
+     - shift_latch_edge (writes completing in Q - 1, Q and Q + 1 of the
+       prefetch and deadline events, every pixel checked); every release
+       1.0 test unchanged with SHIFT_EN clear
+   * - dx +2 on a transposed TILE32 band covers micro-tiles 0 to 4, 320
+       bytes or 10 beats, past the 8-beat limit, and most offsets, not a
+       few, need two reads a slab
+     - medium
+     - a slab is read in pieces that end at 256-byte boundaries and tile
+       edges, so a slab of 5 micro-tiles always takes two reads; 1,080
+       reads a band is the typical shifted band
+     - walker request checker (at most 8 beats, no 4 KB or tile crossing,
+       one band a read) in random_shift_small; eye_rot90_tile32_argb_shift

@@ -672,7 +672,9 @@ band takes it once, at a latch event:
 * band ``b >= 2`` at the deadline of band ``b - 1``
 
 Events happen in every frame that the timing generator runs, failed frames
-included, and only for bands that the frame has. An event in cycle ``Q``
+included, and only for bands that the frame has. A prefetch that comes late
+(see Latch and prefetch) can fall on a band deadline, and then only the
+prefetch event happens in that cycle. An event in cycle ``Q``
 takes SHIFT as it stands in ``Q``: a write that completes in ``Q - 1`` or
 earlier is taken, and a write that completes in ``Q`` or later is left for
 the next event.
@@ -681,7 +683,9 @@ The latched value of each component is 0 when SHIFT_EN is clear. With
 SHIFT_EN set it is the SHIFT component, a signed 16-bit value, clamped to
 ``-SHIFT_MAX`` to ``+SHIFT_MAX``, and for NV12 and P010 then rounded toward
 zero to an even value, so that luma pairs and chroma siting keep their
-parity. SHIFT_EN, SHIFT_MAX and FMT are those of the active copy in ``Q``.
+parity. SHIFT_EN, SHIFT_MAX and FMT are those of the active copy in ``Q``, which
+is the frame's own copy, because every event of a frame falls after its
+latch.
 SHIFT_STATUS shows the values of the last event from cycle ``Q + 2``. It is
 meant for software's own checks, and nothing else depends on it.
 
@@ -692,8 +696,9 @@ feature.
 
 The commit checks of bits 9 and 10 apply with SHIFT_EN set. The first keeps
 every shifted crop inside the 13-bit source coordinates. The block has no
-surface size, so software must provide SHIFT_MAX elements of image beyond
-the crop on every side. The second gives bands 0 and 1, which are both
+surface size, so software must provide SHIFT_MAX source pixels of image
+beyond the crop on every side (SHIFT_MAX / 2 chroma elements for NV12 and
+P010). The second gives bands 0 and 1, which are both
 fetched after the prefetch, enough time before the deadline of band 1.
 
 Programming note. A shifted band is no longer on the source's 16-line grid,
