@@ -9,6 +9,7 @@ ajg_cfg_check.v
 ajg_cfg_status.v
 ajg_cfg_shift.v
 ajg_tgen.v
+ajg_walk_shift.v
 ajg_walk.v
 ajg_walk_plane.v
 ajg_axr.v

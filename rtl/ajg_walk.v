@@ -59,6 +59,8 @@ module ajg_walk (
   localparam GROUP_LOG2 = 4;
   localparam PLANE_LUMA = 1'b0;
   localparam PLANE_CHROMA = 1'b1;
+  localparam BANK_W = AJG_BANK_SHIFT_W;
+  localparam PAGE_ROOM_W = 7;  // beats to the next 4 KB boundary, minus one
 
   // CONTROL STATES
   localparam [2:0] ST_IDLE = 3'd0;
@@ -66,6 +68,7 @@ module ajg_walk (
   localparam [2:0] ST_BAND = 3'd2;  // band geometry settles
   localparam [2:0] ST_WAIT = 3'd3;  // bank of the band not yet free
   localparam [2:0] ST_RUN = 3'd4;
+  localparam [2:0] ST_SHIFT = 3'd5;  // shift of the band not yet latched
 
   // Settle times cover the frame stages here and in ajg_walk_plane, then the
   // band range register and the six band stages of ajg_walk_plane.
@@ -87,19 +90,16 @@ module ajg_walk (
   input [AJG_COORD_W-1:0] cfg_src_w;
   input [AJG_COORD_W-1:0] cfg_src_h;
   input [AJG_BAND_W-1:0] cfg_band_last;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Shift inputs not yet used
   input cfg_shift_en;
   input [AJG_COORD_W-1:0] cfg_shift_max;
-  input [AJG_SHIFT_W-1:0] cfg_shift_dx;
+  input [AJG_SHIFT_W-1:0] cfg_shift_dx;  // live, signed
   input [AJG_SHIFT_W-1:0] cfg_shift_dy;
-  /* verilator lint_on UNUSEDSIGNAL */
   input tgen_frame_start;
   input tgen_prefetch;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Shift inputs not yet used
   input tgen_shift_latch;
   input tgen_shift_pair;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only the band's parity picks a pending copy.
   input [AJG_BAND_W-1:0] tgen_shift_band;
   /* verilator lint_on UNUSEDSIGNAL */
   input mon_abort;
@@ -214,7 +214,12 @@ module ajg_walk (
   end
 
   // PLANES
+  // The band shift reaches the planes in their own elements, modulo 2^13.
+  // Two-plane shifts are even, so the chroma plane takes dx / 2 and dy / 2
+  // exactly.
   reg [2:0] walk_state_q;
+  reg [BANK_W-1:0] walk_band_dx_q;  // shift of the band being planned
+  reg [BANK_W-1:0] walk_band_dy_q;
   wire walk_band_load;
   wire walk_luma_ready;
   wire walk_luma_valid;
@@ -243,6 +248,8 @@ module ajg_walk (
       .walk_plane_right     (walk_right_f1),
       .walk_plane_top       (walk_top_f1),
       .walk_plane_bottom    (walk_bottom_f1),
+      .walk_band_shift_x    (walk_band_dx_q[AJG_COORD_W-1:0]),
+      .walk_band_shift_y    (walk_band_dy_q[AJG_COORD_W-1:0]),
       .walk_band_first      (walk_luma_first_q),
       .walk_band_last       (walk_luma_last_q),
       .walk_band_load       (walk_band_load),
@@ -268,6 +275,8 @@ module ajg_walk (
       .walk_plane_right     ({1'b0, walk_right_f1[AJG_COORD_W-1:1]}),
       .walk_plane_top       ({1'b0, walk_top_f1[AJG_COORD_W-1:1]}),
       .walk_plane_bottom    ({1'b0, walk_bottom_f1[AJG_COORD_W-1:1]}),
+      .walk_band_shift_x    (walk_band_dx_q[BANK_W-1:1]),
+      .walk_band_shift_y    (walk_band_dy_q[BANK_W-1:1]),
       .walk_band_first      (walk_chroma_first_q),
       .walk_band_last       (walk_chroma_last_q),
       .walk_band_load       (walk_band_load && walk_two_plane_f1),
@@ -317,6 +326,7 @@ module ajg_walk (
   reg walk_descend_q;
   reg [AJG_BAND_W-1:0] walk_band_q;
   reg walk_band_start_q;
+  wire [1:0] walk_copy_ready;
 
   wire walk_held = walk_sp_valid_q || walk_out_valid_q;
   wire walk_frame_go = walk_state_q == ST_IDLE && walk_pending_q && !mon_abort &&
@@ -325,6 +335,11 @@ module ajg_walk (
   wire walk_frame_done = walk_band_done && walk_band_q == cfg_band_last;
 
   assign walk_band_load = walk_state_q == ST_WAIT && tbuf_bank_free[walk_band_q[0]] && !mon_abort;
+
+  // With SHIFT_EN a band is planned only once its own latch event has
+  // filled the pending copy of its parity. Without it nothing waits.
+  wire [2:0] walk_plan_state = cfg_shift_en ? ST_SHIFT : ST_BAND;
+  wire walk_shift_take = walk_state_q == ST_SHIFT && walk_copy_ready[walk_band_q[0]] && !mon_abort;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) walk_pending_q <= 1'b0;
@@ -354,7 +369,7 @@ module ajg_walk (
         end
         ST_FRAME: begin
           if (walk_settle_q == 3'd0) begin
-            walk_state_q   <= ST_BAND;
+            walk_state_q   <= walk_plan_state;
             walk_settle_q  <= BAND_SETTLE;
             walk_descend_q <= !walk_ascending;
             walk_band_q    <= {AJG_BAND_W{1'b0}};
@@ -362,6 +377,9 @@ module ajg_walk (
           end else begin
             walk_settle_q <= walk_settle_q - 3'd1;
           end
+        end
+        ST_SHIFT: begin
+          if (walk_shift_take) walk_state_q <= ST_BAND;
         end
         ST_BAND: begin
           if (walk_settle_q == 3'd0) walk_state_q <= ST_WAIT;
@@ -374,7 +392,7 @@ module ajg_walk (
           if (walk_frame_done) begin
             walk_state_q <= ST_IDLE;
           end else if (walk_band_done) begin
-            walk_state_q  <= ST_BAND;
+            walk_state_q  <= walk_plan_state;
             walk_settle_q <= BAND_SETTLE;
             walk_band_q   <= walk_band_q + 1'b1;
             walk_group_q  <= walk_descend_q ? walk_group_q - 1'b1 : walk_group_q + 1'b1;
@@ -382,6 +400,59 @@ module ajg_walk (
         end
         default: walk_state_q <= ST_IDLE;
       endcase
+    end
+  end
+
+  // PER-BAND SHIFT
+  wire [2*BANK_W-1:0] walk_copy_dx;
+  wire [2*BANK_W-1:0] walk_copy_dy;
+  reg  [  BANK_W-1:0] walk_bank_dx_q[0:1];
+  reg  [  BANK_W-1:0] walk_bank_dy_q[0:1];
+
+  ajg_walk_shift u_shift (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .cfg_fmt           (cfg_fmt),
+      .cfg_shift_en      (cfg_shift_en),
+      .cfg_shift_max     (cfg_shift_max),
+      .cfg_shift_dx      (cfg_shift_dx),
+      .cfg_shift_dy      (cfg_shift_dy),
+      .tgen_shift_latch  (tgen_shift_latch),
+      .tgen_shift_pair   (tgen_shift_pair),
+      .walk_event_parity (tgen_shift_band[0]),
+      .walk_shift_take   (walk_shift_take),
+      .walk_take_parity  (walk_band_q[0]),
+      .walk_copy_ready   (walk_copy_ready),
+      .walk_copy_dx      (walk_copy_dx),
+      .walk_copy_dy      (walk_copy_dy),
+      .walk_shift_last_dx(walk_shift_last_dx),
+      .walk_shift_last_dy(walk_shift_last_dy)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_band_dx_q <= {BANK_W{1'b0}};
+      walk_band_dy_q <= {BANK_W{1'b0}};
+    end else if (!cfg_shift_en) begin
+      walk_band_dx_q <= {BANK_W{1'b0}};
+      walk_band_dy_q <= {BANK_W{1'b0}};
+    end else if (walk_shift_take) begin
+      walk_band_dx_q <= walk_band_q[0] ? walk_copy_dx[2*BANK_W-1:BANK_W] : walk_copy_dx[BANK_W-1:0];
+      walk_band_dy_q <= walk_band_q[0] ? walk_copy_dy[2*BANK_W-1:BANK_W] : walk_copy_dy[BANK_W-1:0];
+    end
+  end
+
+  // The bank's copy changes only when its band starts, with the bank free,
+  // so no beat of the bank is outstanding when ajg_tbw sees the new value.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_bank_dx_q[0] <= {BANK_W{1'b0}};
+      walk_bank_dx_q[1] <= {BANK_W{1'b0}};
+      walk_bank_dy_q[0] <= {BANK_W{1'b0}};
+      walk_bank_dy_q[1] <= {BANK_W{1'b0}};
+    end else if (walk_band_load) begin
+      walk_bank_dx_q[walk_band_q[0]] <= walk_band_dx_q;
+      walk_bank_dy_q[walk_band_q[0]] <= walk_band_dy_q;
     end
   end
 
@@ -395,17 +466,23 @@ module ajg_walk (
   reg walk_sp_plane_q;
   reg walk_sp_run_last_q;
 
-  // Pieces end on 256-byte boundaries, so a piece never crosses 4 KB.
-  wire [2:0] walk_sp_room_m1 = ~walk_sp_off_q[7:5];
-  assign walk_sp_final = walk_sp_left_q <= {{(AJG_COORD_W - 3) {1'b0}}, walk_sp_room_m1};
-  wire [AJG_LEN_W-1:0] walk_sp_len = walk_sp_final ? walk_sp_left_q[2:0] : walk_sp_room_m1;
-  wire [3:0] walk_sp_room = {1'b0, walk_sp_room_m1} + 4'd1;
+  // Pieces end on 256-byte boundaries, so a piece never crosses 4 KB. With
+  // SHIFT_EN a transposed LINEAR run, which holds at most 3 beats, is cut
+  // only at 4 KB, because a row moved off the 64-byte grid would often take
+  // two reads.
+  wire walk_sp_whole = cfg_shift_en && cfg_layout == AJG_LAYOUT_LINEAR && cfg_transposed;
+  wire [PAGE_ROOM_W-1:0] walk_sp_room_m1 = walk_sp_whole ? ~walk_sp_off_q[11:5] :
+      {{(PAGE_ROOM_W - 3) {1'b0}}, ~walk_sp_off_q[7:5]};
+  assign walk_sp_final = walk_sp_left_q <= {{(AJG_COORD_W - PAGE_ROOM_W) {1'b0}}, walk_sp_room_m1};
+  wire [AJG_LEN_W-1:0] walk_sp_len = walk_sp_final ? walk_sp_left_q[2:0] : walk_sp_room_m1[2:0];
+  wire [3:0] walk_sp_room = {1'b0, walk_sp_room_m1[2:0]} + 4'd1;
   wire [1:0] walk_sp_bpp_log2 = walk_sp_plane_q ? walk_chroma_bpp_f1 : walk_luma_bpp_f1;
   wire [2:0] walk_sp_x_shift = cfg_layout == AJG_LAYOUT_TILE32 ?
       3'd3 - {1'b0, walk_sp_bpp_log2} : 3'd5 - {1'b0, walk_sp_bpp_log2};
   wire [AJG_COORD_W-1:0] walk_sp_x_step = {{(AJG_COORD_W - 4) {1'b0}}, walk_sp_room} <<
       walk_sp_x_shift;
   wire [OFFSET_W-9:0] walk_sp_block_next = walk_sp_off_q[OFFSET_W-1:8] + 1'b1;
+  wire [OFFSET_W-13:0] walk_sp_page_next = walk_sp_off_q[OFFSET_W-1:12] + 1'b1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -432,9 +509,9 @@ module ajg_walk (
         walk_sp_plane_q    <= walk_pick_chroma;
         walk_sp_run_last_q <= walk_run_last;
       end else begin
-        walk_sp_off_q  <= {walk_sp_block_next, 8'h00};
+        walk_sp_off_q <= walk_sp_whole ? {walk_sp_page_next, 12'h000} : {walk_sp_block_next, 8'h00};
         walk_sp_left_q <= walk_sp_left_q - {{(AJG_COORD_W - 4) {1'b0}}, walk_sp_room};
-        walk_sp_x_q    <= walk_sp_x_q + walk_sp_x_step;
+        walk_sp_x_q <= walk_sp_x_q + walk_sp_x_step;
       end
     end
   end
@@ -498,11 +575,7 @@ module ajg_walk (
   assign walk_band_bank  = walk_band_q[0];
   assign walk_band_band  = walk_band_q;
   assign walk_idle       = walk_state_q == ST_IDLE && !walk_pending_q && !walk_held;
-
-  // PER-BAND SHIFT
-  assign walk_shift_last_dx = {AJG_SHIFT_W{1'b0}};
-  assign walk_shift_last_dy = {AJG_SHIFT_W{1'b0}};
-  assign walk_bank_dx = {(2 * AJG_BANK_SHIFT_W) {1'b0}};
-  assign walk_bank_dy = {(2 * AJG_BANK_SHIFT_W) {1'b0}};
+  assign walk_bank_dx    = {walk_bank_dx_q[1], walk_bank_dx_q[0]};
+  assign walk_bank_dy    = {walk_bank_dy_q[1], walk_bank_dy_q[0]};
 
 endmodule

@@ -11,6 +11,8 @@ module ajg_walk_plane (
     walk_plane_right,
     walk_plane_top,
     walk_plane_bottom,
+    walk_band_shift_x,
+    walk_band_shift_y,
     walk_band_first,
     walk_band_last,
     walk_band_load,
@@ -62,6 +64,8 @@ module ajg_walk_plane (
   input [AJG_COORD_W-1:0] walk_plane_right;
   input [AJG_COORD_W-1:0] walk_plane_top;
   input [AJG_COORD_W-1:0] walk_plane_bottom;
+  input [AJG_COORD_W-1:0] walk_band_shift_x;  // signed, modulo 2^13
+  input [AJG_COORD_W-1:0] walk_band_shift_y;
   input [AJG_COORD_W-1:0] walk_band_first;  // band range before the crop clamp
   input [AJG_COORD_W-1:0] walk_band_last;
   input walk_band_load;
@@ -107,6 +111,10 @@ module ajg_walk_plane (
   end
 
   // BAND EDGES
+  // The band is clamped to the unshifted crop and then moved by the band
+  // shift, so every coordinate from here on is a fetched source position.
+  // The commit checks keep it within 0 to 8191, so the sum needs no carry
+  // out.
   reg [AJG_COORD_W-1:0] walk_xa_s1;
   reg [AJG_COORD_W-1:0] walk_xb_s1;
   reg [AJG_COORD_W-1:0] walk_ya_s1;
@@ -124,10 +132,14 @@ module ajg_walk_plane (
       walk_ya_s1 <= {AJG_COORD_W{1'b0}};
       walk_yb_s1 <= {AJG_COORD_W{1'b0}};
     end else begin
-      walk_xa_s1 <= walk_plane_transposed ? walk_band_start_coord : walk_cross_lo_f1;
-      walk_xb_s1 <= walk_plane_transposed ? walk_band_end_coord : walk_cross_hi_f1;
-      walk_ya_s1 <= walk_plane_transposed ? walk_cross_lo_f1 : walk_band_start_coord;
-      walk_yb_s1 <= walk_plane_transposed ? walk_cross_hi_f1 : walk_band_end_coord;
+      walk_xa_s1 <= (walk_plane_transposed ? walk_band_start_coord : walk_cross_lo_f1) +
+          walk_band_shift_x;
+      walk_xb_s1 <= (walk_plane_transposed ? walk_band_end_coord : walk_cross_hi_f1) +
+          walk_band_shift_x;
+      walk_ya_s1 <= (walk_plane_transposed ? walk_cross_lo_f1 : walk_band_start_coord) +
+          walk_band_shift_y;
+      walk_yb_s1 <= (walk_plane_transposed ? walk_cross_hi_f1 : walk_band_end_coord) +
+          walk_band_shift_y;
     end
   end
 

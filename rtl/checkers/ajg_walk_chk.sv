@@ -15,7 +15,14 @@ module ajg_walk_chk (
     cfg_src_w,
     cfg_src_h,
     cfg_band_last,
+    cfg_shift_en,
+    cfg_shift_max,
+    cfg_shift_dx,
+    cfg_shift_dy,
     tgen_frame_start,
+    tgen_shift_latch,
+    tgen_shift_pair,
+    tgen_shift_band,
     mon_abort,
     tbuf_bank_free,
     walk_req_valid,
@@ -33,6 +40,10 @@ module ajg_walk_chk (
     walk_band_bank,
     walk_band_band,
     walk_idle,
+    walk_shift_last_dx,
+    walk_shift_last_dy,
+    walk_bank_dx,
+    walk_bank_dy,
     walk_state_q,
     walk_settle_q,
     walk_sp_valid_q,
@@ -41,7 +52,11 @@ module ajg_walk_chk (
     walk_out_valid_q,
     walk_band_load,
     walk_luma_valid,
-    walk_chroma_valid
+    walk_chroma_valid,
+    walk_shift_take,
+    walk_band_dx_q,
+    walk_band_dy_q,
+    walk_sp_whole
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -50,10 +65,12 @@ module ajg_walk_chk (
   /* verilator lint_on UNUSEDPARAM */
 
   localparam [2:0] ST_FRAME = 3'd1;
-  localparam [2:0] ST_RUN = 3'd4;
+  localparam [2:0] ST_BAND = 3'd2;
+  localparam [2:0] ST_SHIFT = 3'd5;
   localparam [2:0] FRAME_SETTLE = 3'd3;
   localparam [AJG_COORD_W-1:0] RUN_BEATS_MAX = 13'd1024;  // widest LINEAR row in beats
   localparam int BAND_COUNT_W = AJG_BAND_W + 1;
+  localparam int BANK_W = AJG_BANK_SHIFT_W;
 
   input clk;
   input rst_n;
@@ -70,7 +87,14 @@ module ajg_walk_chk (
   input [AJG_COORD_W-1:0] cfg_src_w;
   input [AJG_COORD_W-1:0] cfg_src_h;
   input [AJG_BAND_W-1:0] cfg_band_last;
+  input cfg_shift_en;
+  input [AJG_COORD_W-1:0] cfg_shift_max;
+  input [AJG_SHIFT_W-1:0] cfg_shift_dx;
+  input [AJG_SHIFT_W-1:0] cfg_shift_dy;
   input tgen_frame_start;
+  input tgen_shift_latch;
+  input tgen_shift_pair;
+  input [AJG_BAND_W-1:0] tgen_shift_band;
   input mon_abort;
   input [1:0] tbuf_bank_free;
   input walk_req_valid;
@@ -88,6 +112,10 @@ module ajg_walk_chk (
   input walk_band_bank;
   input [AJG_BAND_W-1:0] walk_band_band;
   input walk_idle;
+  input [AJG_SHIFT_W-1:0] walk_shift_last_dx;
+  input [AJG_SHIFT_W-1:0] walk_shift_last_dy;
+  input [2*BANK_W-1:0] walk_bank_dx;
+  input [2*BANK_W-1:0] walk_bank_dy;
   input [2:0] walk_state_q;
   input [2:0] walk_settle_q;
   input walk_sp_valid_q;
@@ -97,8 +125,13 @@ module ajg_walk_chk (
   input walk_band_load;
   input walk_luma_valid;
   input walk_chroma_valid;
+  input walk_shift_take;
+  input [BANK_W-1:0] walk_band_dx_q;
+  input [BANK_W-1:0] walk_band_dy_q;
+  input walk_sp_whole;
 
   wire chk_req_fire = walk_req_valid && axr_req_ready;
+
 
   // GEOMETRY OF THE FRAME
   wire chk_two_plane = cfg_fmt == AJG_FMT_NV12 || cfg_fmt == AJG_FMT_P010;
@@ -119,6 +152,68 @@ module ajg_walk_chk (
     else chk_group_first = (chk_ascending ? chk_top : chk_bottom) / 16;
   end
 
+  // LATCHED SHIFT
+  // Clamp and rounding worked in integers
+  function automatic int chk_limit(int value, int max, bit enable, bit even);
+    int limited;
+    limited = value;
+    if (limited > max) limited = max;
+    if (limited < -max) limited = -max;
+    if (even && limited % 2 != 0) limited = limited > 0 ? limited - 1 : limited + 1;
+    return enable ? limited : 0;
+  endfunction
+
+  int chk_expect_dx;  // value an event in this cycle latches
+  int chk_expect_dy;
+
+  always_comb begin
+    chk_expect_dx =
+        chk_limit(int'($signed(cfg_shift_dx)), int'(cfg_shift_max), cfg_shift_en, chk_two_plane);
+    chk_expect_dy =
+        chk_limit(int'($signed(cfg_shift_dy)), int'(cfg_shift_max), cfg_shift_en, chk_two_plane);
+  end
+
+  function automatic int chk_bank_value(logic [2*BANK_W-1:0] pair, logic bank);
+    logic [BANK_W-1:0] value;
+    value = bank ? pair[2*BANK_W-1:BANK_W] : pair[BANK_W-1:0];
+    return int'($signed(value));
+  endfunction
+
+  // Per bank parity: the band and value of the newest event, whether that
+  // band has yet to start, and whether the event is two cycles old.
+  int chk_event_dx_q[2];
+  int chk_event_dy_q[2];
+  reg [AJG_BAND_W-1:0] chk_event_band_q[2];
+  reg chk_event_open_q[2];
+  reg chk_event_old_q[2];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int p = 0; p < 2; p++) begin
+        chk_event_dx_q[p]   <= 0;
+        chk_event_dy_q[p]   <= 0;
+        chk_event_band_q[p] <= '0;
+        chk_event_open_q[p] <= 1'b0;
+        chk_event_old_q[p]  <= 1'b0;
+      end
+    end else begin
+      for (int p = 0; p < 2; p++) begin
+        chk_event_old_q[p] <= 1'b1;
+        if (walk_band_load && walk_band_band[0] == p[0]) chk_event_open_q[p] <= 1'b0;
+        if (tgen_shift_latch && (tgen_shift_pair || tgen_shift_band[0] == p[0])) begin
+          chk_event_dx_q[p]   <= chk_expect_dx;
+          chk_event_dy_q[p]   <= chk_expect_dy;
+          chk_event_band_q[p] <= tgen_shift_pair ? AJG_BAND_W'(p) : tgen_shift_band;
+          chk_event_open_q[p] <= 1'b1;
+          chk_event_old_q[p]  <= 1'b0;
+        end
+      end
+    end
+  end
+
+  wire chk_load_parity = walk_band_band[0];
+  wire chk_req_parity = walk_req_band[0];
+
   // GEOMETRY OF THE REQUEST
   int chk_elem_log2;  // element size of the request's plane
   longint chk_plane_start;
@@ -134,6 +229,8 @@ module ajg_walk_chk (
   int chk_crop_hi;
   int chk_first_beat_hi;  // band coordinate extent of the first and last beat
   int chk_last_beat_lo;
+  longint chk_tile_first;  // TILE32 tile of the first and last byte
+  longint chk_tile_last;
 
   always_comb begin
     int x;
@@ -148,6 +245,9 @@ module ajg_walk_chk (
     int beats;
     int cols;
     int rows;
+    int shift_x;
+    int shift_y;
+    longint tile_bytes_log2;
     x = int'(walk_req_x);
     y = int'(walk_req_y);
     g = int'(walk_req_group);
@@ -157,6 +257,17 @@ module ajg_walk_chk (
     else if (cfg_fmt == AJG_FMT_RGB565 || cfg_fmt == AJG_FMT_P010) chk_elem_log2 = 1;
     else chk_elem_log2 = 2;
     chk_plane_start = longint'(cfg_base) + (walk_req_plane ? longint'(cfg_plane1_offset) : 0);
+    tile_bytes_log2 = 10 + chk_elem_log2;
+    chk_tile_first = (longint'(walk_req_addr) - chk_plane_start) >> tile_bytes_log2;
+    chk_tile_last = (longint'(walk_req_addr) + 32 * beats - 1 - chk_plane_start) >> tile_bytes_log2;
+
+    // shift of the request's bank, in the plane's own elements
+    shift_x = chk_bank_value(walk_bank_dx, walk_req_bank);
+    shift_y = chk_bank_value(walk_bank_dy, walk_req_bank);
+    if (walk_req_plane) begin
+      shift_x = shift_x >>> 1;
+      shift_y = shift_y >>> 1;
+    end
 
     // element address by the memory layout formula
     x_wide = longint'(walk_req_x);
@@ -215,6 +326,12 @@ module ajg_walk_chk (
     if (chk_band_hi > hi) chk_band_hi = hi;
     chk_crop_lo = cross_lo;
     chk_crop_hi = cross_hi;
+
+    // clamped to the unshifted crop, then moved by the band's shift
+    chk_band_lo += cfg_transposed ? shift_x : shift_y;
+    chk_band_hi += cfg_transposed ? shift_x : shift_y;
+    chk_crop_lo += cfg_transposed ? shift_y : shift_x;
+    chk_crop_hi += cfg_transposed ? shift_y : shift_x;
   end
 
   // BAND AND REQUEST ORDER TRACKING
@@ -302,6 +419,10 @@ module ajg_walk_chk (
   a_req_no_4k_cross :
   assert property (@(posedge clk) disable iff (!rst_n)
       walk_req_valid |-> {1'b0, walk_req_addr[11:5]} + {5'd0, walk_req_len} <= 8'd127);
+
+  a_req_no_tile_cross :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      walk_req_valid && cfg_layout == AJG_LAYOUT_TILE32 |-> chk_tile_first == chk_tile_last);
 
   a_req_bank :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -405,7 +526,7 @@ module ajg_walk_chk (
 
   // INTERNAL LIMITS
   a_state_legal :
-  assert property (@(posedge clk) disable iff (!rst_n) walk_state_q <= ST_RUN);
+  assert property (@(posedge clk) disable iff (!rst_n) walk_state_q <= ST_SHIFT);
 
   a_settle_limit :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -418,6 +539,92 @@ module ajg_walk_chk (
   a_idle_empty :
   assert property (@(posedge clk) disable iff (!rst_n)
       walk_idle |-> !walk_sp_valid_q && !walk_out_valid_q);
+
+  // PER-BAND SHIFT
+  a_shift_status :
+  assert property (@(posedge clk) disable iff (!rst_n) tgen_shift_latch |-> ##2 int'($signed(
+      walk_shift_last_dx
+  )) == $past(
+      chk_expect_dx, 2
+  ) && int'($signed(
+      walk_shift_last_dy
+  )) == $past(
+      chk_expect_dy, 2
+  ));
+
+  a_shift_status_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) !$past(
+      tgen_shift_latch, 2
+  ) |-> $stable(
+      walk_shift_last_dx
+  ) && $stable(
+      walk_shift_last_dy
+  ));
+
+  // A band with SHIFT_EN starts no earlier than the cycle after its event.
+  a_shift_band_latched :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      walk_band_load && cfg_shift_en |-> chk_event_open_q[chk_load_parity] &&
+      chk_event_band_q[chk_load_parity] == walk_band_band);
+
+  a_shift_planned_after_take :
+  assert property (@(posedge clk) disable iff (!rst_n) walk_state_q == ST_BAND && $past(
+      walk_state_q
+  ) != ST_BAND && cfg_shift_en |-> $past(
+      walk_shift_take
+  ));
+
+  a_shift_zero_when_off :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !cfg_shift_en |=> walk_band_dx_q == '0 && walk_band_dy_q == '0);
+
+  // The bank copy is the value latched by the band's own event.
+  a_shift_bank_value :
+  assert property (@(posedge clk) disable iff (!rst_n) walk_band_start |-> chk_bank_value(
+      walk_bank_dx, walk_band_bank
+  ) == (cfg_shift_en ? chk_event_dx_q[walk_band_bank] : 0) && chk_bank_value(
+      walk_bank_dy, walk_band_bank
+  ) == (cfg_shift_en ? chk_event_dy_q[walk_band_bank] : 0));
+
+  a_shift_bank_limit :
+  assert property (@(posedge clk) disable iff (!rst_n) walk_band_start |-> chk_bank_value(
+      walk_bank_dx, walk_band_bank
+  ) <= int'(cfg_shift_max) && chk_bank_value(
+      walk_bank_dx, walk_band_bank
+  ) >= -int'(cfg_shift_max) && chk_bank_value(
+      walk_bank_dy, walk_band_bank
+  ) <= int'(cfg_shift_max) && chk_bank_value(
+      walk_bank_dy, walk_band_bank
+  ) >= -int'(cfg_shift_max) && (!chk_two_plane || (walk_bank_dx[walk_band_bank*BANK_W] == 1'b0 &&
+                                                   walk_bank_dy[walk_band_bank*BANK_W] == 1'b0)));
+
+  a_shift_bank_0_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(walk_band_start && walk_band_bank == 1'b0) |->
+      $stable(
+      walk_bank_dx[BANK_W-1:0]
+  ) && $stable(
+      walk_bank_dy[BANK_W-1:0]
+  ));
+
+  a_shift_bank_1_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(walk_band_start && walk_band_bank == 1'b1) |->
+      $stable(
+      walk_bank_dx[2*BANK_W-1:BANK_W]
+  ) && $stable(
+      walk_bank_dy[2*BANK_W-1:BANK_W]
+  ));
+
+  a_shift_req_after_event :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      walk_req_valid && cfg_shift_en |-> chk_event_old_q[chk_req_parity] &&
+      chk_event_band_q[chk_req_parity] == walk_req_band);
+
+  // Cutting only at 4 KB is safe because such a run holds at most 3 beats.
+  a_shift_whole_run_short :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      walk_sp_valid_q && walk_sp_whole |-> walk_sp_left_q <= 13'd2);
 
   // COVERAGE
   c_req_stall :
@@ -435,6 +642,26 @@ module ajg_walk_chk (
   c_chroma_last :
   cover property (@(posedge clk) disable iff (!rst_n)
       chk_req_fire && walk_req_plane && walk_req_last);
+
+  c_shift_wait :
+  cover property (@(posedge clk) disable iff (!rst_n) walk_state_q == ST_SHIFT && !walk_shift_take);
+
+  c_shift_negative :
+  cover property (@(posedge clk) disable iff (!rst_n) walk_band_start && chk_bank_value(
+      walk_bank_dx, walk_band_bank
+  ) < 0 && chk_bank_value(
+      walk_bank_dy, walk_band_bank
+  ) < 0);
+
+  c_shift_clamped :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      tgen_shift_latch && cfg_shift_en && int'($signed(
+      cfg_shift_dx
+  )) > int'(cfg_shift_max));
+
+  c_shift_whole_split :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      walk_sp_valid_q && walk_sp_whole && !walk_sp_final);
 
   c_luma_last_two_plane :
   cover property (@(posedge clk) disable iff (!rst_n)
