@@ -18,6 +18,12 @@ module ajg_tbw_formal (
     input logic [12:0] axr_beat_x,
     input logic [12:0] axr_beat_y,
     input logic [8:0] axr_beat_group,
+    input logic [1:0] band_load,
+    input logic [13:0] load_dx,
+    input logic [13:0] load_dy,
+    input logic [8:0] load_group,
+    input logic watch_pick,
+    input logic [2:0] watch_lane,
     input logic [2:0] lane_pick
 );
 
@@ -29,7 +35,8 @@ module ajg_tbw_formal (
   localparam SB_AW = $clog2(2 * MAX_LINE);
   localparam LANES = AJG_SUBBANKS;
   localparam LATENCY = 4;  // scatter cycle to write port
-  localparam W = 16;  // wide enough for any position, offset or difference
+  localparam W = 18;  // wide enough for any position, shift, offset or difference
+  localparam SHIFT_W = 14;
   localparam PS = ((MAX_LINE / 2 + 1 + 7) / 8) * 8;  // pair stride of the two-plane regions
 
   wire cfg_transposed = cfg_rot[0];
@@ -41,6 +48,8 @@ module ajg_tbw_formal (
   logic [AJG_SUBBANKS*AJG_WORD_W-1:0] tbw_wr_data;
   logic tbw_beat_done;
   logic tbw_beat_bank;
+  logic [1:0][SHIFT_W-1:0] bank_dx_q;
+  logic [1:0][SHIFT_W-1:0] bank_dy_q;
 
   // UNIT
   ajg_tbw #(
@@ -67,6 +76,8 @@ module ajg_tbw_formal (
       .axr_beat_x    (axr_beat_x),
       .axr_beat_y    (axr_beat_y),
       .axr_beat_group(axr_beat_group),
+      .walk_bank_dx  (bank_dx_q),
+      .walk_bank_dy  (bank_dy_q),
       .tbw_wr_bank   (tbw_wr_bank),
       .tbw_wr_en     (tbw_wr_en),
       .tbw_wr_addr   (tbw_wr_addr),
@@ -203,8 +214,20 @@ module ajg_tbw_formal (
   // Each word of the scatter cycle is placed from the byte it starts at and
   // the surface layout, independently of the unit's own arithmetic. A luma
   // word of a two-plane format holds two samples, and its position is that
-  // of the even one.
+  // of the even one. The word then goes where its unshifted position, the
+  // fetched one less the band's shift, would go.
   wire pair = planar && !axr_beat_plane;
+
+  // Chroma moves by half the luma shift, exactly, since two-plane shifts are
+  // even.
+  function automatic logic [W-1:0] shift_of(input logic [SHIFT_W-1:0] value, input logic plane);
+    logic [W-1:0] wide;
+    wide = W'($signed(value));
+    return plane ? {wide[W-1], wide[W-1:1]} : wide;
+  endfunction
+
+  wire [W-1:0] shift_x = shift_of(bank_dx_q[axr_beat_bank], axr_beat_plane);
+  wire [W-1:0] shift_y = shift_of(bank_dy_q[axr_beat_bank], axr_beat_plane);
   logic [LANES-1:0][13:0] x_pos;
   logic [LANES-1:0][13:0] y_pos;
   logic [LANES-1:0][AJG_WORD_W-1:0] word;
@@ -265,45 +288,62 @@ module ajg_tbw_formal (
     logic [SB_AW-1:0] address;
   } place_t;
 
-  function automatic place_t place(input logic [13:0] x_in, input logic [13:0] y_in,
+  // A fetched position is measured from the band's shifted crop origin and
+  // shifted first band coordinate, as the interface specification words the
+  // shift. The differences wrap, so a position before the origin compares
+  // as far beyond the crop.
+  function automatic place_t place(input logic [W-1:0] x, input logic [W-1:0] y,
+                                   input logic [W-1:0] dx, input logic [W-1:0] dy,
                                    input logic [8:0] group, input logic plane);
-    logic [W-1:0] x;
-    logic [W-1:0] y;
-    logic [W-1:0] band_coord;
-    logic [W-1:0] along;
+    logic [W-1:0] first_x;
+    logic [W-1:0] first_y;
+    logic [W-1:0] column;
+    logic [W-1:0] row;
+    logic [W-1:0] pair_column;  // column of the pair's odd sample
+    logic [W-1:0] band_offset;
+    logic [W-1:0] u_first;
+    logic [W-1:0] u_last;
     logic [W-1:0] word_index;
-    logic [W-1:0] band_top;
     logic [2:0] a;
     place_t result;
 
-    x = W'(x_in);
-    y = W'(y_in);
-    band_coord = cfg_transposed ? x : y;
-    band_top = 8 * W'(group);
+    if (planar && plane) begin
+      first_x = chroma_x_lo + dx;
+      first_y = chroma_y_lo + dy;
+      band_offset = (cfg_transposed ? x : y) - (8 * W'(group) + (cfg_transposed ? dx : dy));
+    end else begin
+      first_x = W'(cfg_src_x) + dx;
+      first_y = W'(cfg_src_y) + dy;
+      band_offset = (cfg_transposed ? x : y) - (16 * W'(group) + (cfg_transposed ? dx : dy));
+    end
+    column = x - first_x;
+    row = y - first_y;
+    pair_column = column + 1;
+
     if (!planar) begin
-      along = cfg_transposed ? y - W'(cfg_src_y) : x - W'(cfg_src_x);
-      result.u = u_down ? out_w - 1 - along : along;
-      result.line = W'(band_coord[3:0]);
-      result.group_hit = band_coord[W-1:4] == (W - 4)'(group);
-      result.keep = !plane && x >= W'(cfg_src_x) && x - W'(cfg_src_x) < W'(cfg_src_w) &&
-          y >= W'(cfg_src_y) && y - W'(cfg_src_y) < W'(cfg_src_h) && result.group_hit;
+      u_first = cfg_transposed ? W'(cfg_src_y) : W'(cfg_src_x);
+      u_last  = u_first + out_w - 1;
+      if (u_down) result.u = (u_last + (cfg_transposed ? dy : dx)) - (cfg_transposed ? y : x);
+      else result.u = cfg_transposed ? row : column;
+      result.line = W'(band_offset[3:0]);
+      result.group_hit = band_offset[W-1:4] == 0;
+      result.keep = !plane && column < W'(cfg_src_w) && row < W'(cfg_src_h) && result.group_hit;
       result.line_base = result.line * MAX_LINE;
       a = skew;
     end else if (!plane) begin
-      result.u = cfg_transposed ? y - W'(cfg_src_y) : (x >> 1) - (W'(cfg_src_x) >> 1);
-      result.line = cfg_transposed ? W'(band_coord[3:1]) : W'(band_coord[3:0]);
-      result.group_hit = band_coord[W-1:4] == (W - 4)'(group);
-      result.keep = y >= W'(cfg_src_y) && y - W'(cfg_src_y) < W'(cfg_src_h) &&
-          x + 1 >= W'(cfg_src_x) && x < W'(cfg_src_x) + W'(cfg_src_w) && result.group_hit;
+      if (cfg_transposed) result.u = row;
+      else result.u = (x >> 1) - ((W'(cfg_src_x) >> 1) + {dx[W-1], dx[W-1:1]});
+      result.line = cfg_transposed ? W'(band_offset[3:1]) : W'(band_offset[3:0]);
+      result.group_hit = band_offset[W-1:4] == 0;
+      result.keep = row < W'(cfg_src_h) && pair_column <= W'(cfg_src_w) && result.group_hit;
       result.line_base = result.line * (cfg_transposed ? MAX_LINE : PS);
       a = luma_skew;
     end else begin
-      result.u = cfg_transposed ? y - chroma_y_lo : x - chroma_x_lo;
-      result.line = band_coord + 1 - band_top;
-      result.group_hit = band_coord + 1 >= band_top + W'(cfg_transposed) &&
-          band_coord + 1 <= band_top + 9;
-      result.keep = x >= chroma_x_lo && x <= chroma_x_hi && y >= chroma_y_lo &&
-          y <= chroma_y_hi && result.group_hit;
+      result.u = cfg_transposed ? row : column;
+      result.line = band_offset + 1;
+      result.group_hit = result.line >= W'(cfg_transposed) && result.line <= 9;
+      result.keep = column <= chroma_x_hi - chroma_x_lo && row <= chroma_y_hi - chroma_y_lo &&
+          result.group_hit;
       result.line_base = 16 * PS + result.line * PS;
       a = skew;
     end
@@ -321,9 +361,9 @@ module ajg_tbw_formal (
     for (int i = 0; i < LANES; i++) begin
       for (int j = i + 1; j < LANES; j++) begin
         if (place(
-                x_pos[i], y_pos[i], axr_beat_group, axr_beat_plane
+                W'(x_pos[i]), W'(y_pos[i]), shift_x, shift_y, axr_beat_group, axr_beat_plane
             ).sub_bank == place(
-                x_pos[j], y_pos[j], axr_beat_group, axr_beat_plane
+                W'(x_pos[j]), W'(y_pos[j]), shift_x, shift_y, axr_beat_group, axr_beat_plane
             ).sub_bank)
           mapping_clash = 1'b1;
       end
@@ -338,8 +378,10 @@ module ajg_tbw_formal (
   logic [LATENCY-1:0] bank_d;
   logic [LATENCY-1:0] plane_d;
   logic [LATENCY-1:0][8:0] group_d;
-  logic [LATENCY-1:0][LANES-1:0][13:0] x_d;
+  logic [LATENCY-1:0][LANES-1:0][13:0] x_d;  // fetched positions
   logic [LATENCY-1:0][LANES-1:0][13:0] y_d;
+  logic [LATENCY-1:0][W-1:0] shift_x_d;
+  logic [LATENCY-1:0][W-1:0] shift_y_d;
   logic [LATENCY-1:0][LANES-1:0][AJG_WORD_W-1:0] word_d;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -353,12 +395,49 @@ module ajg_tbw_formal (
   end
 
   always_ff @(posedge clk) begin
-    bank_d  <= {bank_d[LATENCY-2:0], axr_beat_bank};
-    plane_d <= {plane_d[LATENCY-2:0], axr_beat_plane};
-    group_d <= {group_d[LATENCY-2:0], axr_beat_group};
-    x_d     <= {x_d[LATENCY-2:0], x_pos};
-    y_d     <= {y_d[LATENCY-2:0], y_pos};
-    word_d  <= {word_d[LATENCY-2:0], word};
+    bank_d    <= {bank_d[LATENCY-2:0], axr_beat_bank};
+    plane_d   <= {plane_d[LATENCY-2:0], axr_beat_plane};
+    group_d   <= {group_d[LATENCY-2:0], axr_beat_group};
+    x_d       <= {x_d[LATENCY-2:0], x_pos};
+    y_d       <= {y_d[LATENCY-2:0], y_pos};
+    shift_x_d <= {shift_x_d[LATENCY-2:0], shift_x};
+    shift_y_d <= {shift_y_d[LATENCY-2:0], shift_y};
+    word_d    <= {word_d[LATENCY-2:0], word};
+  end
+
+  // BANDS
+  // A band loads its shift and group into a bank while no beat of that bank
+  // is offered or in the unit, as the walker does at band start. Every beat
+  // carries the group of its bank's band.
+  logic [1:0][8:0] bank_group_q;
+  logic [1:0] busy;
+  always_comb begin
+    for (int k = 0; k < 2; k++) begin
+      busy[k] = axr_beat_valid && axr_beat_bank == 1'(k);
+      for (int s = 0; s < LATENCY; s++) busy[k] |= valid_d[s] && bank_d[s] == 1'(k);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bank_dx_q <= '0;
+      bank_dy_q <= '0;
+      bank_group_q <= '0;
+    end else begin
+      for (int k = 0; k < 2; k++) begin
+        if (band_load[k]) begin
+          bank_dx_q[k] <= load_dx;
+          bank_dy_q[k] <= load_dy;
+          bank_group_q[k] <= load_group;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int k = 0; k < 2; k++) if (band_load[k]) assume (!busy[k]);
+    if (planar && band_load != 0) assume (!load_dx[0] && !load_dy[0]);
+    if (axr_beat_valid) assume (axr_beat_group == bank_group_q[axr_beat_bank]);
   end
 
   // Placement of every lane at every stage
@@ -367,7 +446,8 @@ module ajg_tbw_formal (
   always_comb begin
     for (int s = 0; s < LATENCY; s++) begin
       for (int j = 0; j < LANES; j++) begin
-        placed[s][j] = place(x_d[s][j], y_d[s][j], group_d[s], plane_d[s]);
+        placed[s][j] =
+            place(W'(x_d[s][j]), W'(y_d[s][j]), shift_x_d[s], shift_y_d[s], group_d[s], plane_d[s]);
         kept_lane[s][j] = valid_d[s] && placed[s][j].keep;
       end
     end
@@ -426,6 +506,81 @@ module ajg_tbw_formal (
     end
   end
 
+  // ONE ELEMENT A WORD
+  // A kept word of any lane, picked while no word is watched, is followed
+  // until its bank loads the next band. Any later write of that band to the
+  // same sub-bank and address must carry the same source element, which a
+  // block read twice may give.
+  logic watch_q;
+  logic watch_bank_q;
+  logic watch_plane_q;
+  logic [2:0] watch_sub_bank_q;
+  logic [SB_AW-1:0] watch_address_q;
+  logic [13:0] watch_x_q;
+  logic [13:0] watch_y_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) watch_q <= 1'b0;
+    else if (watch_q) watch_q <= !band_load[watch_bank_q];
+    else watch_q <= watch_pick && keep_out[watch_lane];
+  end
+
+  always_ff @(posedge clk) begin
+    if (!watch_q) begin
+      watch_bank_q <= bank_d[LATENCY-1];
+      watch_plane_q <= plane_d[LATENCY-1];
+      watch_sub_bank_q <= placed[LATENCY-1][watch_lane].sub_bank;
+      watch_address_q <= placed[LATENCY-1][watch_lane].address;
+      watch_x_q <= x_d[LATENCY-1][watch_lane];
+      watch_y_q <= y_d[LATENCY-1][watch_lane];
+    end
+  end
+
+  // The watched word placed again with its band's shift and group, for the
+  // induction
+  wire [W-1:0] watch_dx = shift_of(bank_dx_q[watch_bank_q], watch_plane_q);
+  wire [W-1:0] watch_dy = shift_of(bank_dy_q[watch_bank_q], watch_plane_q);
+  place_t watch_place;
+  always_comb begin
+    watch_place = place(W'(watch_x_q), W'(watch_y_q), watch_dx, watch_dy,
+                        bank_group_q[watch_bank_q], watch_plane_q);
+  end
+
+  wire [SB_AW-1:0] lane_address = tbw_wr_addr[lane_sub_bank*SB_AW+:SB_AW];
+  wire watch_hit = watch_q && keep_out[lane] && tbw_wr_bank == watch_bank_q &&
+      lane_sub_bank == watch_sub_bank_q && lane_address == watch_address_q;
+
+  always_comb begin
+    if (rst_n && watch_hit) begin
+      a_word_once :
+      assert (x_d[LATENCY-1][lane] == watch_x_q && y_d[LATENCY-1][lane] == watch_y_q &&
+              plane_d[LATENCY-1] == watch_plane_q);
+    end
+  end
+
+  // SHIFT REACHABILITY
+  logic negative_lane;  // a lane whose unshifted column is negative
+  always_comb begin
+    negative_lane = 1'b0;
+    for (int j = 0; j < LANES; j++) begin
+      logic [W-1:0] column;
+      column = W'(x_d[LATENCY-1][j]) - shift_x_d[LATENCY-1];
+      negative_lane |= column[W-1];
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      c_word_again : cover (watch_hit);
+      c_source_edge : cover (kept != 0 && valid_d[LATENCY-1] && negative_lane);
+      c_shifted_both : cover (kept == 8 && shift_x_d[LATENCY-1] != 0 && shift_y_d[LATENCY-1] != 0);
+      if (PLANAR != 0)
+        c_shifted_chroma :
+        cover (kept != 0 && plane_d[LATENCY-1] && shift_x_d[LATENCY-1] != 0 &&
+               shift_y_d[LATENCY-1] != 0);
+    end
+  end
+
   // INDUCTION HELPERS
   // Each pipeline stage of the unit is tied to the model, so that the proof
   // needs no long unrolling. They are proved like the checks.
@@ -441,6 +596,22 @@ module ajg_tbw_formal (
   endfunction
 
   wire [W-1:0] u_first = cfg_transposed ? W'(cfg_src_y) : W'(cfg_src_x);
+
+  // Shifted bases of the beat in stage 1, from the unit's frame settings,
+  // which h_cfg ties to the model. The shift along the line is halved for
+  // luma pairs, whose positions count pairs.
+  wire [W-1:0] shift_along_d0 = cfg_transposed ? shift_y_d[0] :
+      (planar && !plane_d[0]) ? {shift_x_d[0][W-1], shift_x_d[0][W-1:1]} : shift_x_d[0];
+  wire [W-1:0] band_base_d0 = (plane_d[0] ? W'(8) : W'(16)) * W'(group_d[0]) +
+      (cfg_transposed ? shift_x_d[0] : shift_y_d[0]);
+  wire [W-1:0] origin_x_d0 = W'(u_tbw.tbw_cfg_origin_x_q[plane_d[0]]) + shift_x_d[0];
+  wire [W-1:0] origin_y_d0 = W'(u_tbw.tbw_cfg_origin_y_q[plane_d[0]]) + shift_y_d[0];
+  wire [W-1:0] u_base_d0 = (u_tbw.tbw_cfg_down_q ? W'(u_tbw.tbw_cfg_u_last_q) :
+      W'(u_tbw.tbw_cfg_u_first_q[plane_d[0]])) + shift_along_d0;
+  wire [W-1:0] unit_band_base = W'($signed(u_tbw.tbw_band_base_s1));
+  wire [W-1:0] unit_origin_x = W'($signed(u_tbw.tbw_origin_x_s1));
+  wire [W-1:0] unit_origin_y = W'($signed(u_tbw.tbw_origin_y_s1));
+  wire [W-1:0] unit_u_base = W'($signed(u_tbw.tbw_u_base_s1));
   wire [W-1:0] pairs_x = W'(cfg_src_w) + W'(cfg_src_x[0]);
 
   always_comb begin
@@ -471,6 +642,16 @@ module ajg_tbw_formal (
       h_reset :
       assert (!u_tbw.tbw_run_q && !u_tbw.tbw_half_q && valid_d == 0 && u_tbw.tbw_select_s3[0] == 0);
     end
+    if (rst_n && planar) begin
+      h_even_shift :
+      assert (!bank_dx_q[0][0] && !bank_dy_q[0][0] && !bank_dx_q[1][0] && !bank_dy_q[1][0]);
+    end
+    if (rst_n && watch_q) begin
+      h_watch :
+      assert (watch_place.keep && watch_place.sub_bank == watch_sub_bank_q &&
+              watch_place.address == watch_address_q && watch_x_q < 14'd8448 &&
+              watch_y_q < 14'd8448 && (!planar || watch_plane_q || !watch_x_q[0]));
+    end
     if (rst_n) begin
       h_valid :
       assert (u_tbw.tbw_valid_s1 == valid_d[0] && u_tbw.tbw_valid_s2 == valid_d[1] &&
@@ -484,9 +665,11 @@ module ajg_tbw_formal (
         assert (u_tbw.tbw_write_s1 == written(
             plane_d[0]
         ) && u_tbw.tbw_chroma_s1 == plane_d[0] && u_tbw.tbw_pair_s1 == (planar && !plane_d[0]) &&
-            u_tbw.tbw_group_s1 == group_d[0] &&
-            u_tbw.tbw_group_above_s1 == 11'(group_d[0]) - 11'd1 &&
-            u_tbw.tbw_group_below_s1 == 11'(group_d[0]) + 11'd1 && u_tbw.tbw_bank_s1 == bank_d[0]);
+            u_tbw.tbw_bank_s1 == bank_d[0]);
+      if (valid_d[0])
+        h_s1_bases :
+        assert (unit_band_base == band_base_d0 && unit_origin_x == origin_x_d0 &&
+                unit_origin_y == origin_y_d0 && unit_u_base == u_base_d0);
       if (valid_d[1])
         h_s2_beat :
         assert (u_tbw.tbw_write_s2 == written(
@@ -514,6 +697,12 @@ module ajg_tbw_formal (
       always_comb begin
         if (rst_n && valid_d[s]) begin
           h_range : assert (x_d[s][j] < 14'd8448 && y_d[s][j] < 14'd8448);
+          h_band :
+          assert (shift_x_d[s] == shift_of(
+              bank_dx_q[bank_d[s]], plane_d[s]
+          ) && shift_y_d[s] == shift_of(
+              bank_dy_q[bank_d[s]], plane_d[s]
+          ) && group_d[s] == bank_group_q[bank_d[s]]);
           if (planar && !plane_d[s]) h_pair_even : assert (!x_d[s][j][0]);
         end
       end

@@ -19,7 +19,7 @@ cover_planar: mode cover
 cover_planar: depth 8
 bmc_planar: mode bmc
 bmc_planar: depth 8
-timeout 900
+timeout 1800
 
 [engines]
 smtbmc bitwuzla

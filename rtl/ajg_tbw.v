@@ -41,9 +41,8 @@ module ajg_tbw (
 
   localparam LANES = AJG_SUBBANKS;  // words written per scatter cycle
   localparam PLANES = 2;
-  localparam POS_W = AJG_COORD_W + 1;  // element position, beat origin plus offset
-  localparam REL_W = AJG_COORD_W + 2;  // signed position relative to the crop
-  localparam EIGHTS_W = POS_W - 3;  // chroma band coordinate / 8
+  localparam POS_W = AJG_COORD_W + 1;  // fetched element position, beat origin plus offset
+  localparam REL_W = AJG_COORD_W + 3;  // signed position relative to a shifted base
   localparam U_W = $clog2(MAX_LINE);
   localparam WORD_ADDR_W = $clog2(AJG_BANK_LINES * MAX_LINE);
   localparam HALF_W = 16;  // RGB565 and NV12 chroma element
@@ -51,8 +50,7 @@ module ajg_tbw (
   localparam OFFSET_X_W = 8;
   localparam OFFSET_Y_W = 2;
   localparam PS_LINES = 2 * AJG_BANK_LINES;  // luma and chroma lines on the pair stride
-  localparam [3:0] CHROMA_LINE_TOP = 4'd0;  // chroma row 8g - 1
-  localparam [3:0] CHROMA_LINE_BOTTOM = 4'd9;  // chroma element 8g + 8
+  localparam [REL_W-2:0] CHROMA_LAST = 8;  // chroma element 8g + 8, line 9
 
   input clk;
   input rst_n;
@@ -78,11 +76,8 @@ module ajg_tbw (
   input [AJG_COORD_W-1:0] axr_beat_x;
   input [AJG_COORD_W-1:0] axr_beat_y;
   input [AJG_GROUP_W-1:0] axr_beat_group;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Shift inputs not yet used
   input [2*AJG_BANK_SHIFT_W-1:0] walk_bank_dx;  // shift of the band in each bank
   input [2*AJG_BANK_SHIFT_W-1:0] walk_bank_dy;
-  /* verilator lint_on UNUSEDSIGNAL */
   output tbw_wr_bank;
   output [AJG_SUBBANKS-1:0] tbw_wr_en;
   output [AJG_SUBBANKS*SB_AW-1:0] tbw_wr_addr;
@@ -220,6 +215,35 @@ module ajg_tbw (
     end
   end
 
+  // BAND SHIFT OF THE BEAT'S BANK
+  // Chroma moves by half the luma shift, which is exact because two-plane
+  // shifts are even. Luma pair words take the luma shift.
+  wire [AJG_BANK_SHIFT_W-1:0] tbw_dx_s0 = axr_beat_bank ?
+      walk_bank_dx[AJG_BANK_SHIFT_W+:AJG_BANK_SHIFT_W] : walk_bank_dx[0+:AJG_BANK_SHIFT_W];
+  wire [AJG_BANK_SHIFT_W-1:0] tbw_dy_s0 = axr_beat_bank ?
+      walk_bank_dy[AJG_BANK_SHIFT_W+:AJG_BANK_SHIFT_W] : walk_bank_dy[0+:AJG_BANK_SHIFT_W];
+  wire tbw_dx_sign_s0 = tbw_dx_s0[AJG_BANK_SHIFT_W-1];
+  wire tbw_dy_sign_s0 = tbw_dy_s0[AJG_BANK_SHIFT_W-1];
+  wire [REL_W-1:0] tbw_shift_x_s0 = axr_beat_plane ?
+      {{(REL_W - AJG_BANK_SHIFT_W + 1) {tbw_dx_sign_s0}}, tbw_dx_s0[AJG_BANK_SHIFT_W-1:1]} :
+      {{(REL_W - AJG_BANK_SHIFT_W) {tbw_dx_sign_s0}}, tbw_dx_s0};
+  wire [REL_W-1:0] tbw_shift_y_s0 = axr_beat_plane ?
+      {{(REL_W - AJG_BANK_SHIFT_W + 1) {tbw_dy_sign_s0}}, tbw_dy_s0[AJG_BANK_SHIFT_W-1:1]} :
+      {{(REL_W - AJG_BANK_SHIFT_W) {tbw_dy_sign_s0}}, tbw_dy_s0};
+  wire [REL_W-1:0] tbw_shift_band_s0 = cfg_transposed ? tbw_shift_x_s0 : tbw_shift_y_s0;
+  wire [REL_W-1:0] tbw_shift_along_s0 = cfg_transposed ? tbw_shift_y_s0 :
+      tbw_pair_s0 ? {tbw_shift_x_s0[REL_W-1], tbw_shift_x_s0[REL_W-1:1]} : tbw_shift_x_s0;
+
+  // SHIFTED BASES OF THE BEAT
+  // The lanes keep their fetched positions, and the band's shift goes into
+  // the bases they are measured from. This keeps the shift off the lane
+  // adders, which sit behind the read master's beat queue.
+  wire [POS_W-1:0] tbw_u_zero_s0 = tbw_cfg_down_q ? tbw_cfg_u_last_q :
+      {1'b0, tbw_cfg_u_first_q[axr_beat_plane]};
+  wire [REL_W-1:0] tbw_band_top_s0 = axr_beat_plane ?
+      {{(REL_W - AJG_GROUP_W - 3) {1'b0}}, axr_beat_group, 3'd0} :
+      {{(REL_W - AJG_GROUP_W - 4) {1'b0}}, axr_beat_group, 4'd0};
+
   // STAGE 1: ELEMENT POSITIONS
   reg tbw_valid_s1;
   reg tbw_last_s1;
@@ -227,9 +251,10 @@ module ajg_tbw (
   reg tbw_write_s1;
   reg tbw_chroma_s1;
   reg tbw_pair_s1;
-  reg [AJG_GROUP_W-1:0] tbw_group_s1;
-  reg [EIGHTS_W-1:0] tbw_group_above_s1;  // chroma eights of the row above the band
-  reg [EIGHTS_W-1:0] tbw_group_below_s1;
+  reg [REL_W-1:0] tbw_band_base_s1;  // first band coordinate, 16g or 8g, plus the shift
+  reg [REL_W-1:0] tbw_origin_x_s1;  // crop origin plus the shift
+  reg [REL_W-1:0] tbw_origin_y_s1;
+  reg [REL_W-1:0] tbw_u_base_s1;  // position of u = 0, or of the last u when u falls
   reg [POS_W-1:0] tbw_x_s1[0:LANES-1];
   reg [POS_W-1:0] tbw_y_s1[0:LANES-1];
   reg [AJG_WORD_W-1:0] tbw_data_s1[0:LANES-1];
@@ -251,9 +276,12 @@ module ajg_tbw (
   always @(posedge clk) begin
     tbw_chroma_s1 <= axr_beat_plane;
     tbw_pair_s1 <= tbw_pair_s0;
-    tbw_group_s1 <= axr_beat_group;
-    tbw_group_above_s1 <= {{(EIGHTS_W - AJG_GROUP_W) {1'b0}}, axr_beat_group} - 1'b1;
-    tbw_group_below_s1 <= {{(EIGHTS_W - AJG_GROUP_W) {1'b0}}, axr_beat_group} + 1'b1;
+    tbw_band_base_s1 <= tbw_band_top_s0 + tbw_shift_band_s0;
+    tbw_origin_x_s1 <= {{(REL_W - AJG_COORD_W) {1'b0}}, tbw_cfg_origin_x_q[axr_beat_plane]} +
+        tbw_shift_x_s0;
+    tbw_origin_y_s1 <= {{(REL_W - AJG_COORD_W) {1'b0}}, tbw_cfg_origin_y_q[axr_beat_plane]} +
+        tbw_shift_y_s0;
+    tbw_u_base_s1 <= {{(REL_W - POS_W) {1'b0}}, tbw_u_zero_s0} + tbw_shift_along_s0;
   end
 
   genvar j;
@@ -369,9 +397,6 @@ module ajg_tbw (
   endgenerate
 
   wire tbw_on_pair_stride = tbw_cfg_planar_q && (tbw_chroma_s1 || !cfg_transposed);
-  wire [AJG_COORD_W-1:0] tbw_u_first_s1 = tbw_cfg_u_first_q[tbw_chroma_s1];
-  wire [AJG_COORD_W-1:0] tbw_origin_x_s1 = tbw_cfg_origin_x_q[tbw_chroma_s1];
-  wire [AJG_COORD_W-1:0] tbw_origin_y_s1 = tbw_cfg_origin_y_q[tbw_chroma_s1];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -398,38 +423,33 @@ module ajg_tbw (
       wire [POS_W-1:0] band_coord = cfg_transposed ? tbw_x_s1[j] : tbw_y_s1[j];
       wire [POS_W-1:0] along = cfg_transposed ? tbw_y_s1[j] :
           tbw_pair_s1 ? {1'b0, tbw_x_s1[j][POS_W-1:1]} : tbw_x_s1[j];
-      wire [REL_W-1:0] minuend = tbw_cfg_down_q ? {1'b0, tbw_cfg_u_last_q} : {1'b0, along};
-      wire [REL_W-1:0] subtrahend = tbw_cfg_down_q ? {1'b0, along} : {2'b00, tbw_u_first_s1};
+      wire [REL_W-1:0] along_wide = {{(REL_W - POS_W) {1'b0}}, along};
+      wire [REL_W-1:0] minuend = tbw_cfg_down_q ? tbw_u_base_s1 : along_wide;
+      wire [REL_W-1:0] subtrahend = tbw_cfg_down_q ? along_wide : tbw_u_base_s1;
 
-      // Chroma line k = c - 8g + 1 is kept from 0 to 9 (1 to 9 transposed),
-      // which the three neighbouring eights of the band decide.
-      wire [EIGHTS_W-1:0] eights = band_coord[POS_W-1:3];
-      wire [2:0] eighth = band_coord[2:0];
-      wire chroma_in = (eights == {{(EIGHTS_W - AJG_GROUP_W) {1'b0}}, tbw_group_s1});
-      wire chroma_above = (eights == tbw_group_above_s1) && (eighth == 3'd7) && !cfg_transposed;
-      wire chroma_below = (eights == tbw_group_below_s1) && (eighth == 3'd0);
-      wire group_hit = (band_coord[POS_W-1:4] == {1'b0, tbw_group_s1});
+      // Chroma line k = c - 8g + 1 is kept from 0 to 9 (1 to 9 transposed).
+      wire [REL_W-1:0] band_offset = {{(REL_W - POS_W) {1'b0}}, band_coord} - tbw_band_base_s1;
+      wire group_hit = (band_offset[REL_W-1:4] == {(REL_W - 4) {1'b0}});
+      wire chroma_hit = (!band_offset[REL_W-1] && (band_offset[REL_W-2:0] <= CHROMA_LAST)) ||
+          ((&band_offset) && !cfg_transposed);
 
       reg [3:0] line;
       always @(*) begin
         if (tbw_chroma_s1) begin
-          if (chroma_in) line = {1'b0, eighth} + 1'b1;
-          else if (chroma_above) line = CHROMA_LINE_TOP;
-          else line = CHROMA_LINE_BOTTOM;
+          line = band_offset[3:0] + 1'b1;
         end else if (tbw_pair_s1 && cfg_transposed) begin
-          line = {1'b0, band_coord[3:1]};
+          line = {1'b0, band_offset[3:1]};
         end else begin
-          line = band_coord[3:0];
+          line = band_offset[3:0];
         end
       end
 
       always @(posedge clk) begin
-        tbw_rel_x_s2[j] <= {1'b0, tbw_x_s1[j]} - {2'b00, tbw_origin_x_s1};
-        tbw_rel_y_s2[j] <= {1'b0, tbw_y_s1[j]} - {2'b00, tbw_origin_y_s1};
+        tbw_rel_x_s2[j] <= {{(REL_W - POS_W) {1'b0}}, tbw_x_s1[j]} - tbw_origin_x_s1;
+        tbw_rel_y_s2[j] <= {{(REL_W - POS_W) {1'b0}}, tbw_y_s1[j]} - tbw_origin_y_s1;
         tbw_u_s2[j] <= minuend - subtrahend;
         tbw_line_s2[j] <= line[2:0];
-        tbw_group_hit_s2[j] <= tbw_chroma_s1 ? (chroma_in || chroma_above || chroma_below) :
-            group_hit;
+        tbw_group_hit_s2[j] <= tbw_chroma_s1 ? chroma_hit : group_hit;
         tbw_line_base_s2[j] <= tbw_on_pair_stride ? tbw_pair_base[{tbw_chroma_s1, line}] :
             tbw_line_base[line];
         tbw_data_s2[j] <= tbw_data_s1[j];
@@ -461,8 +481,10 @@ module ajg_tbw (
     for (j = 0; j < LANES; j = j + 1) begin : g_lane_s3
       wire [REL_W-1:0] rel_x = tbw_rel_x_s2[j];
       wire [REL_W-1:0] rel_y = tbw_rel_y_s2[j];
-      wire in_x = !rel_x[REL_W-1] && (rel_x[REL_W-2:0] < tbw_extent_x_s2);
-      wire in_y = !rel_y[REL_W-1] && (rel_y[REL_W-2:0] < tbw_extent_y_s2);
+      wire in_x = !rel_x[REL_W-1] &&
+          (rel_x[REL_W-2:0] < {{(REL_W - 1 - POS_W) {1'b0}}, tbw_extent_x_s2});
+      wire in_y = !rel_y[REL_W-1] &&
+          (rel_y[REL_W-2:0] < {{(REL_W - 1 - POS_W) {1'b0}}, tbw_extent_y_s2});
       wire keep = tbw_valid_s2 && tbw_write_s2 && in_x && in_y && tbw_group_hit_s2[j];
       wire [2:0] line = tbw_line_s2[j];
       wire [2:0] skew = ({3{tbw_skew_s2[0]}} & line[2:0]) |

@@ -13,6 +13,8 @@ bind ajg_tbw ajg_tbw_chk #(
     .axr_beat_x(axr_beat_x),
     .axr_beat_y(axr_beat_y),
     .axr_beat_group(axr_beat_group),
+    .walk_bank_dx(walk_bank_dx),
+    .walk_bank_dy(walk_bank_dy),
     .tbw_wr_en(tbw_wr_en),
     .tbw_wr_addr(tbw_wr_addr),
     .tbw_beat_done(tbw_beat_done),
@@ -20,6 +22,8 @@ bind ajg_tbw ajg_tbw_chk #(
     .run(tbw_run_q),
     .half(tbw_half_q),
     .two_cycle(tbw_cfg_two_cycle_q),
+    .stage_valid({tbw_valid_s3, tbw_valid_s2, tbw_valid_s1}),
+    .stage_bank({tbw_bank_s3, tbw_bank_s2, tbw_bank_s1}),
     .select_valid(tbw_valid_s3),
     .select_flat({
       tbw_select_s3[7],

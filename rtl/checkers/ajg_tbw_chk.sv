@@ -11,6 +11,8 @@ module ajg_tbw_chk (
     axr_beat_x,
     axr_beat_y,
     axr_beat_group,
+    walk_bank_dx,
+    walk_bank_dy,
     tbw_wr_en,
     tbw_wr_addr,
     tbw_beat_done,
@@ -18,6 +20,8 @@ module ajg_tbw_chk (
     run,
     half,
     two_cycle,
+    stage_valid,
+    stage_bank,
     select_valid,
     select_flat
 );
@@ -41,6 +45,8 @@ module ajg_tbw_chk (
   input logic [AJG_COORD_W-1:0] axr_beat_x;
   input logic [AJG_COORD_W-1:0] axr_beat_y;
   input logic [AJG_GROUP_W-1:0] axr_beat_group;
+  input logic [2*AJG_BANK_SHIFT_W-1:0] walk_bank_dx;
+  input logic [2*AJG_BANK_SHIFT_W-1:0] walk_bank_dy;
   input logic [AJG_SUBBANKS-1:0] tbw_wr_en;
   input logic [AJG_SUBBANKS*SB_AW-1:0] tbw_wr_addr;
   input logic tbw_beat_done;
@@ -48,6 +54,8 @@ module ajg_tbw_chk (
   input logic run;
   input logic half;
   input logic two_cycle;
+  input logic [2:0] stage_valid;  // stages 1 to 3
+  input logic [2:0] stage_bank;
   input logic select_valid;
   input logic [LANES*AJG_SUBBANKS-1:0] select_flat;
 
@@ -120,6 +128,23 @@ module ajg_tbw_chk (
 
   a_select_valid :
   assert property (@(posedge clk) disable iff (!rst_n) (|select_flat) |-> select_valid);
+
+  // BAND SHIFT
+  // The walker loads a bank's shift only while the bank is free, so it holds
+  // while any beat of the bank waits at the input or moves through stages 1
+  // to 3.
+  genvar k;
+  for (k = 0; k < 2; k++) begin : g_bank
+    wire beat_in = axr_beat_valid && axr_beat_bank == k;
+    wire staged = |(stage_valid & ((k == 1) ? stage_bank : ~stage_bank));
+
+    a_shift_held :
+    assert property (@(posedge clk) disable iff (!rst_n) beat_in || staged |=> $stable(
+        walk_bank_dx[k*AJG_BANK_SHIFT_W+:AJG_BANK_SHIFT_W]
+    ) && $stable(
+        walk_bank_dy[k*AJG_BANK_SHIFT_W+:AJG_BANK_SHIFT_W]
+    ));
+  end
 
   c_two_cycle_beat :
   cover property (@(posedge clk) disable iff (!rst_n) beat_take && two_cycle);

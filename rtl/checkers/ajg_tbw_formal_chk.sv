@@ -16,15 +16,20 @@ module ajg_tbw_formal_chk #(
     input logic axr_beat_valid,
     input logic [255:0] axr_beat_data,
     input logic [2:0] axr_beat_index,
+    input logic axr_beat_bank,
     input logic axr_beat_plane,
     input logic [12:0] axr_beat_x,
     input logic [12:0] axr_beat_y,
     input logic [8:0] axr_beat_group,
+    input logic [27:0] walk_bank_dx,
+    input logic [27:0] walk_bank_dy,
+    input logic tbw_wr_bank,
     input logic [7:0] tbw_wr_en,
     input logic [8*$clog2(2*MAX_LINE)-1:0] tbw_wr_addr,
     input logic [255:0] tbw_wr_data,
     input logic run,
-    input logic half
+    input logic half,
+    input logic [63:0] select_flat  // one-hot sub-bank of each lane in stage 3
 );
 
   `include "ajg_defs.vh"
@@ -32,7 +37,7 @@ module ajg_tbw_formal_chk #(
   localparam SB_AW = $clog2(2 * MAX_LINE);
   localparam LANES = 8;
   localparam LATENCY = 4;
-  localparam W = 16;
+  localparam W = 18;
   localparam PS = ((MAX_LINE / 2 + 1 + 7) / 8) * 8;
 
   wire scatter = axr_beat_valid && run;
@@ -64,6 +69,24 @@ module ajg_tbw_formal_chk #(
     endcase
   end
 
+  // BAND SHIFT
+  // The band's shift in source elements of the beat's plane, chroma taking
+  // half the luma shift
+  logic [ 13:0] bank_dx;
+  logic [ 13:0] bank_dy;
+  logic [W-1:0] shift_x;
+  logic [W-1:0] shift_y;
+  always_comb begin
+    bank_dx = axr_beat_bank ? walk_bank_dx[27:14] : walk_bank_dx[13:0];
+    bank_dy = axr_beat_bank ? walk_bank_dy[27:14] : walk_bank_dy[13:0];
+    shift_x = W'($signed(bank_dx));
+    shift_y = W'($signed(bank_dy));
+    if (planar && axr_beat_plane) begin
+      shift_x = {shift_x[W-1], shift_x[W-1:1]};
+      shift_y = {shift_y[W-1], shift_y[W-1:1]};
+    end
+  end
+
   // The region, line and position of a word, recovered from its sub-bank and
   // address alone, which shows that no other word shares the location
   function automatic logic decodes(input logic chroma, input logic pair, input logic [2:0] a,
@@ -92,11 +115,14 @@ module ajg_tbw_formal_chk #(
 
   // EXPECTED WORDS
   // A word is placed from the byte it starts at: its element from the
-  // surface layout, its location from the bank mapping or region table.
+  // surface layout, its unshifted position by taking off the band's shift,
+  // and its location from the bank mapping or region table. A negative
+  // position lies outside the crop.
   logic [LANES-1:0] keep;
   logic [LANES-1:0][2:0] sub_bank;
   logic [LANES-1:0][SB_AW-1:0] address;
   logic [LANES-1:0][31:0] word;
+  logic [LANES-1:0][28:0] element;  // plane and fetched position
   logic [LANES-1:0] unique_place;  // the location gives back region, line and position
   logic [LANES-1:0] read_block;  // the words read with it sit on other sub-banks
   logic [LANES-1:0] in_range;
@@ -105,7 +131,9 @@ module ajg_tbw_formal_chk #(
     for (int j = 0; j < LANES; j++) begin
       logic [W-1:0] first_byte;
       logic [W-1:0] offset;
-      logic [W-1:0] element;
+      logic [W-1:0] in_micro;
+      logic [W-1:0] fetched_x;
+      logic [W-1:0] fetched_y;
       logic [W-1:0] x;
       logic [W-1:0] y;
       logic [W-1:0] band_coord;
@@ -116,18 +144,21 @@ module ajg_tbw_formal_chk #(
       logic [  2:0] a;
       logic [ 15:0] bytes;
 
-      element = '0;
+      in_micro = '0;
       along = '0;
       first_byte = two_cycle ? 16 * W'(half) + 2 * W'(j) : 4 * W'(j);
       offset = 32 * W'(axr_beat_index) + first_byte;
       if (cfg_layout == AJG_LAYOUT_LINEAR) begin
-        x = W'(axr_beat_x) + offset / element_bytes;
-        y = W'(axr_beat_y);
+        fetched_x = W'(axr_beat_x) + offset / element_bytes;
+        fetched_y = W'(axr_beat_y);
       end else begin
-        element = (offset % (16 * element_bytes)) / element_bytes;
-        x = W'(axr_beat_x) + 4 * (offset / (16 * element_bytes)) + element % 4;
-        y = W'(axr_beat_y) + element / 4;
+        in_micro  = (offset % (16 * element_bytes)) / element_bytes;
+        fetched_x = W'(axr_beat_x) + 4 * (offset / (16 * element_bytes)) + in_micro % 4;
+        fetched_y = W'(axr_beat_y) + in_micro / 4;
       end
+      element[j] = {axr_beat_plane, fetched_x[13:0], fetched_y[13:0]};
+      x = fetched_x - shift_x;
+      y = fetched_y - shift_y;
 
       band_coord = cfg_transposed ? x : y;
       if (!planar) begin
@@ -156,7 +187,7 @@ module ajg_tbw_formal_chk #(
         word_index = 16 * PS + line * PS + u;
         a = skew;
       end
-      keep[j] = keep[j] && written;
+      keep[j] = keep[j] && written && !x[W-1] && !y[W-1];
       sub_bank[j] = 3'(u + W'(a) * line);
       address[j] = SB_AW'(word_index / 8);
       in_range[j] = word_index < W'(16 * MAX_LINE);
@@ -192,12 +223,50 @@ module ajg_tbw_formal_chk #(
     end
   end
 
+  // BANDS
+  // A bank's band is known by the frame settings, its group and its shift,
+  // which change only while the bank has no beat outstanding. Words of
+  // different bands of a bank are numbered apart.
+  localparam KEY_W = 7 + 4 * 13 + 9 + 2 * 14;
+  logic [KEY_W-1:0] band_key;
+  logic [1:0][KEY_W-1:0] band_key_q;
+  int band_number_q[2];
+  int band_number;
+
+  assign band_key = {
+    cfg_fmt,
+    cfg_layout,
+    cfg_rot,
+    cfg_mirror,
+    cfg_src_x,
+    cfg_src_y,
+    cfg_src_w,
+    cfg_src_h,
+    axr_beat_group,
+    bank_dx,
+    bank_dy
+  };
+  assign band_number = band_number_q[axr_beat_bank] +
+      ((band_key != band_key_q[axr_beat_bank]) ? 1 : 0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      band_key_q <= '0;
+      band_number_q <= '{default: 0};
+    end else if (scatter) begin
+      band_key_q[axr_beat_bank] <= band_key;
+      band_number_q[axr_beat_bank] <= band_number;
+    end
+  end
+
   // DELAY TO THE WRITE PORT
   logic [LATENCY-1:0][LANES-1:0] keep_d;
   logic [LATENCY-1:0][LANES-1:0][2:0] sub_bank_d;
   logic [LATENCY-1:0][LANES-1:0][SB_AW-1:0] address_d;
   logic [LATENCY-1:0][LANES-1:0][31:0] word_d;
+  logic [LATENCY-1:0][LANES-1:0][28:0] element_d;
   logic [LATENCY-1:0][3:0] kept_d;
+  int band_number_d[LATENCY];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -213,6 +282,41 @@ module ajg_tbw_formal_chk #(
     sub_bank_d <= {sub_bank_d[LATENCY-2:0], sub_bank};
     address_d <= {address_d[LATENCY-2:0], address};
     word_d <= {word_d[LATENCY-2:0], word};
+    element_d <= {element_d[LATENCY-2:0], element};
+    band_number_d[0] <= band_number;
+    for (int s = 1; s < LATENCY; s++) band_number_d[s] <= band_number_d[s-1];
+  end
+
+  // ONE ELEMENT A WORD
+  // Every location written since reset keeps the band number and source
+  // element of its last write. A block read twice writes the same element
+  // again. The table is a dynamic array, so the clash is found in the
+  // clocked block and checked a cycle later.
+  int owner_band[int];
+  logic [28:0] owner_element[int];
+  logic [LANES-1:0] word_clash_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      owner_band.delete();
+      owner_element.delete();
+      word_clash_q <= '0;
+    end else begin
+      for (int j = 0; j < LANES; j++) begin
+        logic [2:0] sb;
+        int key;
+        sb  = sub_bank_d[LATENCY-1][j];
+        key = int'({tbw_wr_bank, sb, tbw_wr_addr[sb*SB_AW+:SB_AW]});
+        word_clash_q[j] <= keep_d[LATENCY-1][j] && owner_band.exists(
+            key
+        ) && owner_band[key] == band_number_d[LATENCY-1] &&
+            owner_element[key] != element_d[LATENCY-1][j];
+        if (keep_d[LATENCY-1][j]) begin
+          owner_band[key] = band_number_d[LATENCY-1];
+          owner_element[key] = element_d[LATENCY-1][j];
+        end
+      end
+    end
   end
 
   // MAPPING
@@ -236,6 +340,14 @@ module ajg_tbw_formal_chk #(
     assert property (@(posedge clk) disable iff (!rst_n) keep_d[LATENCY-1][j] |->
         tbw_wr_en[sb] && tbw_wr_addr[sb*SB_AW+:SB_AW] == address_d[LATENCY-1][j] &&
         tbw_wr_data[sb*32+:32] == word_d[LATENCY-1][j]);
+
+    // A lane the unit keeps lies inside the unshifted crop and the band.
+    a_kept_inside :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        select_flat[j*8+:8] != 0 |-> keep_d[LATENCY-2][j]);
+
+    a_word_once :
+    assert property (@(posedge clk) disable iff (!rst_n) !word_clash_q[j]);
   end
 
 endmodule

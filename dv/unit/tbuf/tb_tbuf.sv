@@ -41,6 +41,8 @@ module tb;
   logic [AJG_COORD_W-1:0] axr_beat_x;
   logic [AJG_COORD_W-1:0] axr_beat_y;
   logic [AJG_GROUP_W-1:0] axr_beat_group;
+  logic [2*AJG_BANK_SHIFT_W-1:0] walk_bank_dx;
+  logic [2*AJG_BANK_SHIFT_W-1:0] walk_bank_dy;
 
   wire tbw_wr_bank;
   wire [AJG_SUBBANKS-1:0] tbw_wr_en;
@@ -97,6 +99,8 @@ module tb;
       .axr_beat_x    (axr_beat_x),
       .axr_beat_y    (axr_beat_y),
       .axr_beat_group(axr_beat_group),
+      .walk_bank_dx  (walk_bank_dx),
+      .walk_bank_dy  (walk_bank_dy),
       .tbw_wr_bank   (tbw_wr_bank),
       .tbw_wr_en     (tbw_wr_en),
       .tbw_wr_addr   (tbw_wr_addr),
@@ -162,6 +166,10 @@ module tb;
   int unsigned shadow[2][int];  // bank contents last read back, by location key
   int band_index[2] = '{-1, -1};  // -1 while the bank holds no band
   int group_of[2];
+  int shift_x[2];  // latched shift of the band in each bank
+  int shift_y[2];
+  int shift_mode;  // 0 none, 1 random, 2 toward the source origin, 3 away from it
+  int shift_limit;  // SHIFT_MAX of the iteration, at most SRC_X and SRC_Y
   int beats_sent[2];
   int beats_done[2];
   int done_seen[2];
@@ -169,6 +177,7 @@ module tb;
   int last_beat_cycle[2];  // cycle in which the bank's latest beat was offered
   int done_delay[5];  // fewest cycles from the offer of a band's last beat to band_done, by FMT
   int words_checked;
+  int edge_beats;  // beats whose first element lies left of or above the unshifted source origin
 
   always @(posedge clk) cycle <= cycle + 1;
 
@@ -359,7 +368,9 @@ module tb;
     expect_word[bank][key] = word;
   endtask
 
-  // Window pixels of the band, placed by the orientation table
+  // Window pixels of the band, placed by the orientation table. A word sits
+  // where its unshifted position goes and holds the element the band's
+  // shift moves there.
   task automatic expect_rgb(bit bank, int g);
     int x;
     int y;
@@ -368,7 +379,10 @@ module tb;
       for (int u = 0; u < out_w(); u++) begin
         source_of(u, v, x, y);
         band_coord = cfg_transposed ? x : y;
-        if (band_coord / 16 == g) expect_at(bank, location(band_coord % 16, u), stored(0, x, y));
+        if (band_coord / 16 == g) begin
+          int unsigned word = stored(0, x + shift_x[bank], y + shift_y[bank]);
+          expect_at(bank, location(band_coord % 16, u), word);
+        end
       end
     end
   endtask
@@ -379,6 +393,8 @@ module tb;
     int i_hi;
     int j_lo;
     int j_hi;
+    int dx = shift_x[bank];
+    int dy = shift_y[bank];
     chroma_range(i_lo, i_hi, j_lo, j_hi);
 
     for (int y = cfg_src_y; y < cfg_src_y + cfg_src_h; y++) begin
@@ -389,7 +405,7 @@ module tb;
         int line;
         int pos;
         if (band_coord / 16 != g) continue;
-        word = (stored(0, x + 1, y) << 16) | stored(0, x, y);
+        word = (stored(0, x + dx + 1, y + dy) << 16) | stored(0, x + dx, y + dy);
         line = cfg_transposed ? (x % 16) / 2 : y % 16;
         pos  = cfg_transposed ? y - cfg_src_y : m - cfg_src_x / 2;
         expect_at(bank, region_location(1'b0, line, pos), word);
@@ -401,7 +417,7 @@ module tb;
         int k = (cfg_transposed ? i : j) - 8 * g + 1;
         int pos = cfg_transposed ? j - j_lo : i - i_lo;
         if (k < (cfg_transposed ? 1 : 0) || k > 9) continue;
-        expect_at(bank, region_location(1'b1, k, pos), stored(1, i, j));
+        expect_at(bank, region_location(1'b1, k, pos), stored(1, i + dx / 2, j + dy / 2));
       end
     end
   endtask
@@ -461,6 +477,8 @@ module tb;
     end
   endfunction
 
+  // The band's ranges are those of the unshifted crop, then moved by the
+  // band's shift (half of it for chroma).
   function automatic void plan_requests(bit bank, int g, ref request_t list[$]);
     request_t luma[$];
     request_t chroma[$];
@@ -468,13 +486,17 @@ module tb;
     int band_hi;
     int lo = cfg_transposed ? cfg_src_x : cfg_src_y;
     int hi = lo + (cfg_transposed ? cfg_src_w : cfg_src_h) - 1;
-    int x_hi = cfg_src_x + cfg_src_w - 1;
-    int y_hi = cfg_src_y + cfg_src_h - 1;
+    int x_lo = cfg_src_x + shift_x[bank];
+    int y_lo = cfg_src_y + shift_y[bank];
+    int x_hi = x_lo + cfg_src_w - 1;
+    int y_hi = y_lo + cfg_src_h - 1;
+    int dx = shift_x[bank];
+    int dy = shift_y[bank];
     band_lo = max2(g * 16, lo);
     band_hi = min2(g * 16 + 15, hi);
     list.delete();
-    if (cfg_transposed) cover_blocks(bank, 1'b0, band_lo, band_hi, cfg_src_y, y_hi, luma);
-    else cover_blocks(bank, 1'b0, cfg_src_x, x_hi, band_lo, band_hi, luma);
+    if (cfg_transposed) cover_blocks(bank, 1'b0, band_lo + dx, band_hi + dx, y_lo, y_hi, luma);
+    else cover_blocks(bank, 1'b0, x_lo, x_hi, band_lo + dy, band_hi + dy, luma);
 
     // chroma columns 8g to 8g + 8, or rows 8g - 1 to 8g + 8, in the crop
     if (planar()) begin
@@ -484,9 +506,13 @@ module tb;
       int j_hi;
       chroma_range(i_lo, i_hi, j_lo, j_hi);
       if (cfg_transposed) begin
-        cover_blocks(bank, 1'b1, max2(8 * g, i_lo), min2(8 * g + 8, i_hi), j_lo, j_hi, chroma);
+        int column_lo = max2(8 * g, i_lo) + dx / 2;
+        int column_hi = min2(8 * g + 8, i_hi) + dx / 2;
+        cover_blocks(bank, 1'b1, column_lo, column_hi, j_lo + dy / 2, j_hi + dy / 2, chroma);
       end else begin
-        cover_blocks(bank, 1'b1, i_lo, i_hi, max2(8 * g - 1, j_lo), min2(8 * g + 8, j_hi), chroma);
+        int row_lo = max2(8 * g - 1, j_lo) + dy / 2;
+        int row_hi = min2(8 * g + 8, j_hi) + dy / 2;
+        cover_blocks(bank, 1'b1, i_lo + dx / 2, i_hi + dx / 2, row_lo, row_hi, chroma);
       end
     end
 
@@ -511,6 +537,8 @@ module tb;
     axr_beat_x = '0;
     axr_beat_y = '0;
     axr_beat_group = '0;
+    walk_bank_dx = '0;
+    walk_bank_dy = '0;
     walk_band_start = 1'b0;
     walk_band_bank = 1'b0;
     walk_band_band = '0;
@@ -529,15 +557,19 @@ module tb;
     trd_bank = 1'b0;
   endtask
 
+  // The walker loads a band's shift into the bank's copy at band start,
+  // while the bank is free.
   task automatic start_band(bit bank, int band);
     @(negedge clk);
-    walk_band_start  = 1'b1;
-    walk_band_bank   = bank;
-    walk_band_band   = band[AJG_BAND_W-1:0];
+    walk_band_start = 1'b1;
+    walk_band_bank = bank;
+    walk_band_band = band[AJG_BAND_W-1:0];
+    walk_bank_dx[bank*AJG_BANK_SHIFT_W+:AJG_BANK_SHIFT_W] = shift_x[bank][AJG_BANK_SHIFT_W-1:0];
+    walk_bank_dy[bank*AJG_BANK_SHIFT_W+:AJG_BANK_SHIFT_W] = shift_y[bank][AJG_BANK_SHIFT_W-1:0];
     band_index[bank] = band;
     beats_sent[bank] = 0;
     beats_done[bank] = 0;
-    done_seen[bank]  = 0;
+    done_seen[bank] = 0;
     last_taken[bank] = 1'b0;
     @(negedge clk);
     walk_band_start = 1'b0;
@@ -593,6 +625,15 @@ module tb;
     axr_beat_y = r.y[AJG_COORD_W-1:0];
     axr_beat_group = group[AJG_GROUP_W-1:0];
     last_beat_cycle[r.bank] = cycle;
+    element_of_byte(r, k, 0, x, y, byte_in);
+    if (r.plane) begin
+      x -= shift_x[r.bank] / 2;
+      y -= shift_y[r.bank] / 2;
+    end else begin
+      x -= shift_x[r.bank];
+      y -= shift_y[r.bank];
+    end
+    if (x < 0 || y < 0) edge_beats++;
     forever begin
       bit took = tbw_beat_ready;
       @(negedge clk);
@@ -831,10 +872,43 @@ module tb;
     check(tbuf_bank_free[bank], "released bank is not FREE");
   endtask
 
+  // BAND SHIFTS
+  // Two-plane shifts are latched even, rounded toward zero.
+  function automatic int latched(int value);
+    if (planar() && value % 2 != 0) return value > 0 ? value - 1 : value + 1;
+    return value;
+  endfunction
+
+  // The edge band of modes 2 and 3 moves by the whole SHIFT_MAX in both
+  // axes, which puts the shifted crop on the source's left or top edge or,
+  // from a small origin, starts its first blocks before the unshifted crop.
+  task automatic pick_shift(bit bank, bit edge_band);
+    int dx = $urandom_range(0, 2 * shift_limit);
+    int dy = $urandom_range(0, 2 * shift_limit);
+    dx -= shift_limit;
+    dy -= shift_limit;
+    if (edge_band && shift_mode == 2) begin
+      dx = -shift_limit;
+      dy = -shift_limit;
+    end else if (edge_band && shift_mode == 3) begin
+      dx = shift_limit;
+      dy = shift_limit;
+    end
+    shift_x[bank] = latched(dx);
+    shift_y[bank] = latched(dy);
+  endtask
+
+  task automatic no_shift();
+    shift_mode = 0;
+    shift_limit = 0;
+    shift_x = '{0, 0};
+    shift_y = '{0, 0};
+  endtask
+
   // SCENARIOS
   // combo bits: 0 layout, 1 transposed, 3:2 format (ARGB, RGB565, NV12,
   // P010); variant bits: 0 odd SRC_X, 1 odd SRC_Y
-  task automatic random_config(int combo, int variant);
+  task automatic random_config(int combo, int variant, int mode);
     cfg_layout = combo[0];
     cfg_transposed = combo[1];
     case (combo[3:2])
@@ -846,8 +920,16 @@ module tb;
     if (cfg_transposed) cfg_rot = $urandom_range(0, 1) ? AJG_ROT_90 : AJG_ROT_270;
     else cfg_rot = $urandom_range(0, 1) ? AJG_ROT_0 : AJG_ROT_180;
     cfg_mirror = $urandom_range(0, 1);
-    cfg_src_x  = 2 * $urandom_range(0, 100) + variant[0];
-    cfg_src_y  = 2 * $urandom_range(0, 100) + variant[1];
+    if (mode >= 2) begin
+      int base = $urandom_range(0, 4);
+      cfg_src_x = 2 * base + variant[0];
+      cfg_src_y = 2 * base + variant[1];
+    end else begin
+      cfg_src_x = 2 * $urandom_range(0, 100) + variant[0];
+      cfg_src_y = 2 * $urandom_range(0, 100) + variant[1];
+    end
+    shift_mode  = mode;
+    shift_limit = (mode == 0) ? 0 : min2(min2(cfg_src_x, cfg_src_y), 64);
     if (cfg_transposed) begin
       cfg_src_h = 2 * $urandom_range(1, MAX_LINE / 2);
       cfg_src_w = $urandom_range(1, 40);
@@ -870,6 +952,8 @@ module tb;
 
     group_of[first_bank]  = g;
     group_of[!first_bank] = g + 1;
+    pick_shift(first_bank, 1'b1);
+    pick_shift(!first_bank, 1'b0);
     plan_expect(first_bank, g);
     plan_requests(first_bank, g, list0);
     if (bands == 2) begin
@@ -909,6 +993,7 @@ module tb;
   // learns what the bank holds.
   task automatic learn_bank(bit bank, int band);
     request_t r;
+    no_shift();
     cfg_fmt = AJG_FMT_ARGB8888;
     cfg_layout = AJG_LAYOUT_LINEAR;
     cfg_rot = AJG_ROT_0;
@@ -945,6 +1030,7 @@ module tb;
   task automatic abort_scenario();
     request_t list[$];
     int guard;
+    no_shift();
 
     cfg_layout = AJG_LAYOUT_LINEAR;
     cfg_transposed = 1'b1;
@@ -1041,7 +1127,8 @@ module tb;
 
   task automatic reset_scenario();
     request_t list[$];
-    random_config(2, 0);
+    random_config(2, 0, 0);
+    no_shift();
     cfg_src_w = 16;
     cfg_src_h = 128;
     cfg_src_x = 32;
@@ -1099,12 +1186,15 @@ module tb;
     learn_bank(0, 250);
     learn_bank(1, 251);
 
+    // Every combination meets every shift mode once in 64 iterations.
     for (int i = 0; i < ITERATIONS; i++) begin
-      random_config(i % 16, (i / 16) % 4);
+      random_config(i % 16, (i / 16) % 4, (i + i / 16) % 4);
       fill_and_check(2 * i);
       $display("iteration %0d: fmt %0d layout %0d rot %0d mirror %0d crop %0d,%0d %0dx%0d done", i,
                cfg_fmt, cfg_layout, cfg_rot, cfg_mirror, cfg_src_x, cfg_src_y, cfg_src_w,
                cfg_src_h);
+      $display("  shifts of banks 0 and 1: %0d,%0d %0d,%0d", shift_x[0], shift_y[0], shift_x[1],
+               shift_y[1]);
     end
 
     abort_scenario();
@@ -1112,14 +1202,15 @@ module tb;
     shadow[0].delete();
     shadow[1].delete();
     reset_scenario();
-    random_config(7, 3);
+    random_config(7, 3, 1);
     fill_and_check(200);
-    random_config(15, 3);
+    random_config(15, 3, 3);
     fill_and_check(202);
     $display("reset under traffic done");
 
     $display("band done after the last beat is offered, cycles by FMT 0 to 4: %0d %0d %0d %0d %0d",
              done_delay[0], done_delay[1], done_delay[2], done_delay[3], done_delay[4]);
+    $display("beats starting before the unshifted source origin: %0d", edge_beats);
     if (errors == 0) $display("PASS tb_tbuf seed %0d", seed);
     else $error("FAIL tb_tbuf seed %0d: %0d errors", seed, errors);
     $finish;
