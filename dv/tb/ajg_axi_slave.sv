@@ -187,8 +187,23 @@ module ajg_axi_slave (
         longint beat_addr = addr + 32 * beat;
         if (!beat_needed(active_regs, beat_addr) && !beat_needed(previous_regs, beat_addr))
           tb_error($sformatf("AXI: read of 0x%010h holds no element the frame needs", beat_addr));
+        else if (shift_enabled(active_regs) && ar_request >= shift_frame_first) shift_beat_check(beat_addr);
       end
   endtask
+
+  // A read of the running frame, first shown on AR in cycle t, must hold
+  // an element of a band whose latch event came in t - 2 or earlier.
+  // Reads shown before the frame's first cycle belong to an older frame.
+  // The search starts from the last band, because the band being fetched
+  // is nearly always the newest one latched.
+  function automatic void shift_beat_check(longint beat_addr);
+    for (int band = band_count(active_regs) - 1; band >= 0; band--)
+      if (band_event.exists(band) && band_event[band] >= shift_frame_first && band_event[band] + 2 <= ar_request &&
+          beat_in_band(active_regs, beat_addr, band, band_shift[band]))
+        return;
+    tb_error($sformatf("AXI: read of 0x%010h shown in cycle %0d holds no element of a band latched by cycle %0d",
+                       beat_addr, ar_request, ar_request - 2));
+  endfunction
 
   task automatic accept_ar();
     burst_t burst;

@@ -39,6 +39,18 @@ module ajg_out_monitor #(
     bit [31:0] color_ctrl;
   } window_pair_t;
 
+  typedef struct {
+    longint    cycle;
+    bit [31:0] value;
+  } shift_write_t;
+
+  typedef struct {
+    longint    cycle;
+    int        band;
+    bit [31:0] raw;
+    bit [31:0] latched;
+  } shift_event_t;
+
   // MIRROR
   regfile_t shadow;
   regfile_t pending_copy;
@@ -66,6 +78,19 @@ module ajg_out_monitor #(
   longint fill_from_de;
   longint line_starts[$];
   int frames_started;
+
+  // PER-BAND SHIFT
+  localparam int SHIFT_LOG_DEPTH = 4096;
+  bit [31:0] shift_live;
+  shift_write_t shift_writes[$];  // every SHIFT write with its completion cycle W
+  shift_event_t shift_events[$];  // every latch event with its cycle Q
+  longint shift_plan[$];  // event cycles of this frame, predicted at its latch
+  bit shift_to_model = 1;
+  bit frame_latched;
+  bit frame_prefetched;
+  longint frame_prefetch_cycle;
+  longint frame_latch_cycle;
+  int frame_latch_line;
 
   // TABLE PORT MIRROR
   bit [31:0] color_table;
@@ -99,6 +124,7 @@ module ajg_out_monitor #(
     for (int offset = AJG_REG_SRC0_BASE_LO; offset <= AJG_REG_QOS_WM; offset += 4)
       ajg_model_set(offset, regs[offset/4]);
     ajg_model_set(AJG_REG_COLOR_CTRL, regs[AJG_REG_COLOR_CTRL/4]);
+    ajg_model_set(AJG_REG_SHIFT_CTRL, regs[AJG_REG_SHIFT_CTRL/4]);
     last_apply_cycle = cycle;
   endfunction
 
@@ -129,6 +155,17 @@ module ajg_out_monitor #(
     color_index = 0;
     color_data_b = 0;
     window_pairs.delete();
+    shift_live = 0;
+    shift_writes.delete();
+    shift_events.delete();
+    shift_plan.delete();
+    band_shift.delete();
+    band_event.delete();
+    shift_frame_first = NEVER;
+    frame_latched = 0;
+    frame_prefetched = 0;
+    frame_latch_cycle = -1;
+    ajg_model_shift_clear();
   endfunction
 
   initial begin
@@ -161,11 +198,69 @@ module ajg_out_monitor #(
     fill_from_de = NEVER;
     line_starts.delete();
     frame_end = NEVER;
+    frame_latched = 0;
+    frame_prefetched = 0;
+    shift_plan.delete();
+    shift_frame_first = first;
   endfunction
 
   function automatic bit in_window(int x, int y);
     int win_x = active_regs[AJG_REG_WIN_X/4], win_y = active_regs[AJG_REG_WIN_Y/4];
     return x >= win_x && x < win_x + out_w(active_regs) && y >= win_y && y < win_y + out_h(active_regs);
+  endfunction
+
+  // PER-BAND SHIFT
+  // SHIFT as it stands in cycle q: the last write that completed in q - 1
+  // or earlier
+  function automatic bit [31:0] shift_value_at(longint q);
+    for (int i = shift_writes.size() - 1; i >= 0; i--)
+      if (shift_writes[i].cycle <= q - 1) return shift_writes[i].value;
+    return 0;
+  endfunction
+
+  // SHIFT_STATUS for a read that completes in cycle r. An event in r - 1
+  // or r may or may not show yet, so its value is returned as `late`.
+  function automatic bit [31:0] shift_status_at(longint r, output bit [31:0] late, output bit has_late);
+    bit [31:0] shown = 0;
+    has_late = 0;
+    late = 0;
+    foreach (shift_events[i]) begin
+      if (shift_events[i].cycle <= r - 2) shown = shift_events[i].latched;
+      else if (shift_events[i].cycle <= r) begin
+        late = shift_events[i].latched;
+        has_late = 1;
+      end
+    end
+    return shown;
+  endfunction
+
+  // One band takes SHIFT in cycle c. The model gets the raw word and must
+  // agree with the testbench on the clamp and rounding.
+  function automatic void latch_shift(int band, longint c);
+    shift_event_t event_record;
+    bit [31:0] raw = shift_value_at(c);
+    bit [31:0] latched = shift_latched(active_regs, raw);
+    bit [31:0] model_latched;
+
+    if (shift_to_model) ajg_model_shift_band(band, int'(raw));
+    model_latched = 32'(ajg_model_shift_latched(int'(raw)));
+    if (model_latched != latched)
+      tb_error($sformatf("band %0d: SHIFT 0x%08h latches as 0x%08h in the model, 0x%08h by the specification", band,
+                         raw, model_latched, latched));
+    if (band >= shift_plan.size() || shift_plan[band] != c)
+      tb_error($sformatf("band %0d: latch event in cycle %0d, predicted %s", band, c,
+                         band < shift_plan.size() ? $sformatf("in cycle %0d", shift_plan[band]) : "none"));
+    band_shift[band] = latched;
+    band_event[band] = c;
+    event_record.cycle = c;
+    event_record.band = band;
+    event_record.raw = raw;
+    event_record.latched = latched;
+    shift_events.push_back(event_record);
+    if (shift_events.size() > SHIFT_LOG_DEPTH) void'(shift_events.pop_front());
+    if (verbose && shift_enabled(active_regs))
+      $display("[%0d] band %0d latches SHIFT 0x%08h as (%0d, %0d)", c, band, raw, shift_dx(latched),
+               shift_dy(latched));
   endfunction
 
   // TIMING GENERATOR STEP FOR ONE CYCLE
@@ -183,6 +278,14 @@ module ajg_out_monitor #(
     if (line_begins) begin
       line_starts.push_back(c);
       latch_now = line == active_regs[AJG_REG_LATCH_LINE/4];
+
+      // prefetch event of bands 0 and 1
+      if (frame_latched && !frame_prefetched && line >= active_regs[AJG_REG_PREFETCH_LINE/4]) begin
+        frame_prefetched = 1;
+        frame_prefetch_cycle = c;
+        latch_shift(0, c);
+        if (band_count(active_regs) > 1) latch_shift(1, c);
+      end
     end
     line_begins = 0;
 
@@ -200,6 +303,16 @@ module ajg_out_monitor #(
         expected.push_back(pair);
         if (record_window && in_window(pair.x, pair.y))
           window_pairs.push_back('{pair.de, active_regs[AJG_REG_COLOR_CTRL/4]});
+
+        // the deadline of band b is the latch event of band b + 1, unless
+        // a late prefetch takes the cycle
+        if (in_window(pair.x, pair.y) && pair.x == active_regs[AJG_REG_WIN_X/4]) begin
+          int v = pair.y - active_regs[AJG_REG_WIN_Y/4];
+          int band = band_of_line(active_regs, v);
+          if (band >= 1 && v == first_line_of_band(active_regs, band) && band + 1 < band_count(active_regs) &&
+              !(frame_prefetched && frame_prefetch_cycle == c))
+            latch_shift(band + 1, c);
+        end
       end
       acc = acc + num - den;
       slot++;
@@ -217,11 +330,15 @@ module ajg_out_monitor #(
     if (latch_now) begin
       latch_count++;
       last_latch_cycle = c;
+      frame_latched = 1;
+      frame_latch_cycle = c;
+      frame_latch_line = active_regs[AJG_REG_LATCH_LINE/4];
       if (pending) begin
         pending = 0;
         apply_copy(shadow);
         if (verbose) $display("[%0d] latch applies commit, BUF_SEL %0d", c, shadow[AJG_REG_CTRL/4][1]);
       end
+      shift_event_cycles(active_regs, frame_first, frame_latch_line, shift_plan);
     end
   endfunction
 
@@ -242,6 +359,13 @@ module ajg_out_monitor #(
           if (!running) apply_at = c + 1;
         end
       end
+      return;
+    end
+
+    if (offset == AJG_REG_SHIFT) begin
+      shift_live = (shift_live & ~mask) | (pwdata & mask);
+      shift_writes.push_back('{c, shift_live});
+      if (shift_writes.size() > SHIFT_LOG_DEPTH) void'(shift_writes.pop_front());
       return;
     end
 

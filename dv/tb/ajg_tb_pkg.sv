@@ -21,6 +21,9 @@ package ajg_tb_pkg;
   import "DPI-C" function int ajg_color_regamma(int set, int component, int linear);
   import "DPI-C" function int ajg_color_lut3d(int set, int r, int g, int b);
   import "DPI-C" function int ajg_color_pixel(int ctrl, int pixel);
+  import "DPI-C" function void ajg_model_shift_clear();
+  import "DPI-C" function void ajg_model_shift_band(int band, int shift);
+  import "DPI-C" function int ajg_model_shift_latched(int shift);
 
   localparam int REG_WORDS = 64;
   localparam int D_OUT = 34;  // DE to pix_valid
@@ -51,6 +54,11 @@ package ajg_tb_pkg;
   localparam bit [31:0] COLOR_TABLE_MASK = 32'h107;
   localparam bit [31:0] COLOR_INDEX_MASK = 32'h1F_1FFF;
   localparam bit [31:0] COLOR_DATA_B_MASK = 32'h1FFF;
+
+  // PER-BAND SHIFT
+  localparam bit [31:0] SHIFT_CTRL_MASK = 32'h1FFF_0001;
+  localparam int SOURCE_LIMIT = 8192;  // one past the largest 13-bit source coordinate
+  localparam int SHIFT_LEAD = 32;  // prefetch lines ahead of the first window line with SHIFT_EN
 
   // Kinds of generated tables
   localparam int TABLES_IDENTITY = 0;
@@ -86,6 +94,12 @@ package ajg_tb_pkg;
   // Active copy as the testbench expects it, and the copy before the last latch
   regfile_t active_regs;
   regfile_t previous_regs;
+
+  // Shift latched by each band of the frame on the output, {dy, dx}, the
+  // cycle of its event, and the first cycle of the frame the generator runs
+  bit [31:0] band_shift[int];
+  longint band_event[int];
+  longint shift_frame_first = 64'h7FFF_FFFF_FFFF_FFFF;
 
   // ERROR LOG
   int error_count;
@@ -147,6 +161,8 @@ package ajg_tb_pkg;
       AJG_REG_QOS_LEVEL: return 32'h0000_0FFF;
       AJG_REG_QOS_WM: return 32'h0000_FFFF;
       AJG_REG_COLOR_CTRL: return COLOR_CTRL_MASK;
+      AJG_REG_SHIFT: return 32'hFFFF_FFFF;
+      AJG_REG_SHIFT_CTRL: return SHIFT_CTRL_MASK;
       default:
         if (offset >= AJG_REG_SRC_X && offset <= AJG_REG_LATCH_LINE) return 32'h0000_1FFF;
         else return 32'h0;
@@ -155,12 +171,12 @@ package ajg_tb_pkg;
 
   function automatic bit is_shadow(int offset);
     return offset == AJG_REG_CTRL || (offset >= AJG_REG_SRC0_BASE_LO && offset <= AJG_REG_QOS_WM) ||
-           offset == AJG_REG_COLOR_CTRL;
+           offset == AJG_REG_COLOR_CTRL || offset == AJG_REG_SHIFT_CTRL;
   endfunction
 
   function automatic bit is_mapped(int offset);
     return offset <= AJG_REG_FRAME_COUNT || (offset >= AJG_REG_SRC0_BASE_LO && offset <= AJG_REG_QOS_WM) ||
-           (offset >= AJG_REG_COLOR_CTRL && offset <= AJG_REG_COLOR_DATA_B);
+           (offset >= AJG_REG_COLOR_CTRL && offset <= AJG_REG_SHIFT_STATUS);
   endfunction
 
   function automatic bit [31:0] field(const ref regfile_t regs, input int offset);
@@ -222,6 +238,49 @@ package ajg_tb_pkg;
     return v < 0 ? 0 : v;
   endfunction
 
+  function automatic int band_count(const ref regfile_t regs);
+    return band_of_line(regs, out_h(regs) - 1) + 1;
+  endfunction
+
+  // PER-BAND SHIFT
+  function automatic bit shift_enabled(const ref regfile_t regs);
+    return regs[AJG_REG_SHIFT_CTRL/4][AJG_SHIFT_CTRL_EN];
+  endfunction
+
+  function automatic int shift_limit(const ref regfile_t regs);
+    return regs[AJG_REG_SHIFT_CTRL/4][AJG_SHIFT_CTRL_MAX_MSB:AJG_SHIFT_CTRL_MAX_LSB];
+  endfunction
+
+  function automatic int shift_dx(bit [31:0] shift);
+    return int'($signed(shift[15:0]));
+  endfunction
+
+  function automatic int shift_dy(bit [31:0] shift);
+    return int'($signed(shift[31:16]));
+  endfunction
+
+  function automatic bit [31:0] shift_word(int dx, int dy);
+    return {16'(dy), 16'(dx)};
+  endfunction
+
+  // The value a band latches from a raw SHIFT word under the active copy,
+  // as SHIFT_STATUS shows it
+  function automatic bit [31:0] shift_latched(const ref regfile_t regs, input bit [31:0] raw);
+    int shift_max = shift_limit(regs);
+    int fmt = regs[AJG_REG_FMT/4];
+    int parts[2];
+    if (!shift_enabled(regs)) return 0;
+    parts[0] = shift_dx(raw);
+    parts[1] = shift_dy(raw);
+    foreach (parts[i]) begin
+      if (parts[i] > shift_max) parts[i] = shift_max;
+      if (parts[i] < -shift_max) parts[i] = -shift_max;
+      // SV's % keeps the sign of the dividend, so this rounds toward zero
+      if (fmt == FMT_NV12 || fmt == FMT_P010) parts[i] -= parts[i] % 2;
+    end
+    return shift_word(parts[0], parts[1]);
+  endfunction
+
   // COMMIT CHECKS
   typedef bit [AJG_CHECKS-1:0] cause_t;
 
@@ -256,6 +315,14 @@ package ajg_tb_pkg;
       cause[AJG_CHECK_ALIGN] = 1;
     if (regs[AJG_REG_CTRL/4][AJG_CTRL_LOCK_MSB:AJG_CTRL_LOCK_LSB] == 2'd3) cause[AJG_CHECK_LOCK] = 1;
     if (oh > OUT_H_LIMIT) cause[AJG_CHECK_OUT_H_MAX] = 1;
+    if (shift_enabled(regs)) begin
+      int shift_max = shift_limit(regs);
+      int src_x = regs[AJG_REG_SRC_X/4], src_y = regs[AJG_REG_SRC_Y/4];
+      if (src_x < shift_max || src_y < shift_max || src_x + regs[AJG_REG_SRC_W/4] + shift_max > SOURCE_LIMIT ||
+          src_y + regs[AJG_REG_SRC_H/4] + shift_max > SOURCE_LIMIT)
+        cause[AJG_CHECK_SHIFT_MAX] = 1;
+      if (prefetch + SHIFT_LEAD > v_start + win_y) cause[AJG_CHECK_SHIFT_LEAD] = 1;
+    end
     return cause;
   endfunction
 
@@ -292,37 +359,47 @@ package ajg_tb_pkg;
     return slot_offset(regs, slots - 1) + 1 + 4;
   endfunction
 
+  // SHIFT latch events of a frame, one cycle per band: bands 0 and 1 at the
+  // prefetch, band b at the deadline of band b - 1. latch_line is the
+  // LATCH_LINE in force at the frame's latch. A commit applied there can
+  // bring a PREFETCH_LINE at or before that line, and prefetch then comes
+  // on the line after the latch. A deadline in the prefetch cycle itself
+  // has no event, and its band gets -1.
+  function automatic void shift_event_cycles(const ref regfile_t regs, input longint first, input int latch_line,
+                                             ref longint events[$]);
+    int prefetch_line = regs[AJG_REG_PREFETCH_LINE/4];
+    longint prefetch, deadline;
+    if (prefetch_line <= latch_line) prefetch_line = latch_line + 1;
+    prefetch = first + line_offset(regs, prefetch_line);
+    events.delete();
+    for (int band = 0; band < band_count(regs); band++) begin
+      deadline = first + window_de_offset(regs, 0, first_line_of_band(regs, band - 1)) - L_DEADLINE;
+      if (band < 2) events.push_back(prefetch);
+      else events.push_back(deadline == prefetch ? -1 : deadline);
+    end
+  endfunction
+
   // SOURCE ADDRESSES
-  // True when the 32-byte beat at addr lies in a block (LINEAR) or micro-tile
-  // (TILE32) that holds an element of the crop.
-  function automatic bit beat_needed(const ref regfile_t regs, input longint addr);
+  // Plane and element rectangle of the block (LINEAR) or micro-tiles
+  // (TILE32) that the 32-byte beat at addr lies in
+  function automatic bit beat_elements(const ref regfile_t regs, input longint addr, output int plane,
+                                       output longint bx0, output longint bx1, output longint by0,
+                                       output longint by1);
     longint base = base_addr(regs);
     int fmt = regs[AJG_REG_FMT/4];
     bit tiled = regs[AJG_REG_LAYOUT/4][0];
     longint pitch = regs[AJG_REG_PITCH/4];
     bit two_plane = fmt == FMT_NV12 || fmt == FMT_P010;
     longint chroma = base + regs[AJG_REG_PLANE1_OFFSET/4];
-    int plane = 0;
+    longint offset = addr - base;
     int bytes;
-    longint offset, x0, x1, y0, y1, bx0, bx1, by0, by1;
-    int sx = regs[AJG_REG_SRC_X/4], sy = regs[AJG_REG_SRC_Y/4];
-    int sw = regs[AJG_REG_SRC_W/4], sh = regs[AJG_REG_SRC_H/4];
 
-    if (pitch == 0 || sw == 0 || sh == 0) return 0;
-    x0 = sx;
-    x1 = sx + sw - 1;
-    y0 = sy;
-    y1 = sy + sh - 1;
-    offset = addr - base;
+    plane = 0;
     if (two_plane && addr >= chroma && chroma >= base) begin
       plane = 1;
       offset = addr - chroma;
-      x0 = x0 / 2;
-      x1 = x1 / 2;
-      y0 = y0 / 2;
-      y1 = y1 / 2;
     end
-    if (offset < 0) return 0;
+    if (pitch == 0 || offset < 0) return 0;
     bytes = element_bytes(fmt, plane);
 
     if (!tiled) begin
@@ -343,6 +420,79 @@ package ajg_tb_pkg;
       // a beat of 1-byte elements spans two micro-tiles side by side
       bx1 = bx0 + (bytes == 1 ? 7 : 3);
       by1 = by0 + 3;
+    end
+    return 1;
+  endfunction
+
+  // True when the beat at addr lies in a block (LINEAR) or micro-tile
+  // (TILE32) that holds an element of the crop, or with SHIFT_EN of the
+  // crop widened by SHIFT_MAX on every side.
+  function automatic bit beat_needed(const ref regfile_t regs, input longint addr);
+    int plane;
+    longint x0, x1, y0, y1, bx0, bx1, by0, by1;
+    int sx = regs[AJG_REG_SRC_X/4], sy = regs[AJG_REG_SRC_Y/4];
+    int sw = regs[AJG_REG_SRC_W/4], sh = regs[AJG_REG_SRC_H/4];
+
+    if (sw == 0 || sh == 0 || !beat_elements(regs, addr, plane, bx0, bx1, by0, by1)) return 0;
+    x0 = sx;
+    x1 = sx + sw - 1;
+    y0 = sy;
+    y1 = sy + sh - 1;
+    if (shift_enabled(regs)) begin
+      x0 -= shift_limit(regs);
+      x1 += shift_limit(regs);
+      y0 -= shift_limit(regs);
+      y1 += shift_limit(regs);
+    end
+    if (plane == 1) begin
+      x0 = x0 / 2;
+      x1 = x1 / 2;
+      y0 = y0 / 2;
+      y1 = y1 / 2;
+    end
+    return bx1 >= x0 && bx0 <= x1 && by1 >= y0 && by0 <= y1;
+  endfunction
+
+  // True when the beat at addr holds an element that one band needs under
+  // its latched shift: the band's part of the crop moved by the shift, and
+  // for a two-plane format every chroma element those pixels filter,
+  // clamped to the shifted crop's chroma range.
+  function automatic bit beat_in_band(const ref regfile_t regs, input longint addr, input int band,
+                                      input bit [31:0] shift);
+    int rot = regs[AJG_REG_ROT/4][1:0];
+    bit mirror = regs[AJG_REG_ROT/4][AJG_ROT_MIRROR];
+    bit along_x = rot % 2 == 1;
+    bit rising = rot == 0 || (rot == 1 && !mirror) || (rot == 3 && mirror);
+    int plane;
+    longint x0, x1, y0, y1, bx0, bx1, by0, by1, low, high, first, grid;
+    longint dx = shift_dx(shift), dy = shift_dy(shift);
+    longint sx = longint'(regs[AJG_REG_SRC_X/4]) + dx, sy = longint'(regs[AJG_REG_SRC_Y/4]) + dy;
+    longint sw = regs[AJG_REG_SRC_W/4], sh = regs[AJG_REG_SRC_H/4];
+
+    if (sw == 0 || sh == 0 || !beat_elements(regs, addr, plane, bx0, bx1, by0, by1)) return 0;
+
+    // the band on the unshifted grid, then moved
+    low = along_x ? sx - dx : sy - dy;
+    high = low + (along_x ? sw : sh) - 1;
+    first = rising ? low : high;
+    grid = first / 16 + (rising ? band : -band);
+    if (grid * 16 > low) low = grid * 16;
+    if (grid * 16 + 15 < high) high = grid * 16 + 15;
+    if (low > high) return 0;
+    x0 = along_x ? low + dx : sx;
+    x1 = along_x ? high + dx : sx + sw - 1;
+    y0 = along_x ? sy : low + dy;
+    y1 = along_x ? sy + sh - 1 : high + dy;
+
+    if (plane == 1) begin
+      y0 = y0 % 2 ? y0 / 2 : y0 / 2 - 1;
+      y1 = (y1 + 1) / 2;
+      x0 = x0 / 2;
+      x1 = (x1 + 1) / 2;
+      if (x0 < sx / 2) x0 = sx / 2;
+      if (x1 > (sx + sw - 1) / 2) x1 = (sx + sw - 1) / 2;
+      if (y0 < sy / 2) y0 = sy / 2;
+      if (y1 > (sy + sh - 1) / 2) y1 = (sy + sh - 1) / 2;
     end
     return bx1 >= x0 && bx0 <= x1 && by1 >= y0 && by0 <= y1;
   endfunction
@@ -447,6 +597,7 @@ package ajg_tb_pkg;
     int i_low = src_x / 2, i_high = (src_x + src_w - 1) / 2;
     int j_low = src_y / 2, j_high = (src_y + src_h - 1) / 2;
     bit [31:0] luma;
+    bit [31:0] shift = 0;
     string text;
 
     if (u < 0 || v < 0 || u >= out_w(regs) || v >= out_h(regs)) return "outside the window";
@@ -456,9 +607,21 @@ package ajg_tb_pkg;
       2: begin sx = mirror ? u : src_w - 1 - u; sy = src_h - 1 - v; end
       default: begin sx = mirror ? v : src_w - 1 - v; sy = u; end
     endcase
+    if (shift_enabled(regs) && band_shift.exists(band_of_line(regs, v))) begin
+      shift = band_shift[band_of_line(regs, v)];
+      src_x += shift_dx(shift);
+      src_y += shift_dy(shift);
+      i_low = src_x / 2;
+      i_high = (src_x + src_w - 1) / 2;
+      j_low = src_y / 2;
+      j_high = (src_y + src_h - 1) / 2;
+    end
     sx += src_x;
     sy += src_y;
     text = $sformatf("window (%0d, %0d) source (%0d, %0d)", u, v, sx, sy);
+    if (shift_enabled(regs))
+      text = $sformatf("%s in band %0d shifted by (%0d, %0d)", text, band_of_line(regs, v), shift_dx(shift),
+                       shift_dy(shift));
     if (fmt != FMT_NV12 && fmt != FMT_P010) return text;
 
     i0 = sx / 2;

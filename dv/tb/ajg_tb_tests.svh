@@ -60,11 +60,15 @@ task automatic reg_expect(int offset, bit [31:0] mask, bit [31:0] want, string w
                        value, want, mask));
 endtask
 
-// Writes every shadow register but CTRL from a register set
+// Writes every shadow register but CTRL from a register set. SHIFT_CTRL
+// is written only when it changes, so settings without a shift keep the
+// access timing they had before the register existed.
 task automatic program_regs(input regfile_t regs);
   for (int offset = AJG_REG_SRC0_BASE_LO; offset <= AJG_REG_QOS_WM; offset += 4)
     reg_write(offset, regs[offset/4]);
   reg_write(AJG_REG_COLOR_CTRL, regs[AJG_REG_COLOR_CTRL/4]);
+  if (regs[AJG_REG_SHIFT_CTRL/4] != mon.shadow[AJG_REG_SHIFT_CTRL/4])
+    reg_write(AJG_REG_SHIFT_CTRL, regs[AJG_REG_SHIFT_CTRL/4]);
 endtask
 
 function automatic bit [31:0] ctrl_value(bit enable, bit buf_sel);
@@ -475,6 +479,14 @@ task automatic test_commit_checks(int seed);
       AJG_CHECK_ALIGN: bad[AJG_REG_PITCH/4] = 32;
       AJG_CHECK_LOCK: bad[AJG_REG_CTRL/4] = 32'h30;
       AJG_CHECK_OUT_H_MAX: bad = tall_config(good, 1, OUT_H_LIMIT + 1);
+      AJG_CHECK_SHIFT_MAX: begin
+        // SRC_X of 0 below a SHIFT_MAX of 1, with the window moved down
+        // far enough for the prefetch lead
+        bad[AJG_REG_SHIFT_CTRL/4] = (1 << AJG_SHIFT_CTRL_MAX_LSB) | (1 << AJG_SHIFT_CTRL_EN);
+        bad[AJG_REG_V_ACTIVE_START/4] = 40;
+        bad[AJG_REG_V_TOTAL/4] = 104;
+      end
+      AJG_CHECK_SHIFT_LEAD: bad[AJG_REG_SHIFT_CTRL/4] = 1 << AJG_SHIFT_CTRL_EN;
       default: ;
     endcase
     program_regs(bad);
@@ -1245,6 +1257,17 @@ task automatic run_test(string name, int seed);
     "color_refused": test_color_refused(seed);
     "color_wait": test_color_wait(seed);
     "color_reset": test_color_reset(seed);
+    "random_shift_small": test_random_shift(seed);
+    "shift_latch_edge": test_shift_latch_edge(seed);
+    "shift_axi_error": test_shift_axi_error(seed);
+    "shift_underflow": test_shift_underflow(seed);
+    "shift_disable": test_shift_disable(seed);
+    "shift_commit_checks": test_shift_commit_checks(seed);
+    "shift_off": test_shift_off(seed);
+    "eye_rot90_tile32_argb_shift": test_eye_shift(seed, 1, 64);
+    "eye_rot90_tile32_argb_shift_x79": test_eye_shift(seed, 1, 79);
+    "eye_rot90_linear_argb_shift": test_eye_shift(seed, 0, 64);
+    "eye_rot90_linear_argb_shift_x79": test_eye_shift(seed, 0, 79);
     default: tb_error($sformatf("no test named %s", name));
   endcase
   wait_cycles(10);

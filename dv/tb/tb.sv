@@ -195,6 +195,8 @@ module tb #(
   `include "ajg_tb_tests_pair.svh"
   `include "ajg_tb_tests_yuv.svh"
   `include "ajg_tb_tests_color.svh"
+  `include "ajg_tb_tests_shift.svh"
+  `include "ajg_tb_tests_shift_eye.svh"
 
   initial begin
     int seed;
