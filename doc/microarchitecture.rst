@@ -316,7 +316,9 @@ for a transposed band, and chroma rows ``8g - 1`` to ``8g + 8`` of every
 crop chroma column otherwise, both clamped to the crop's chroma range, and
 alternates luma and chroma runs (a source row, or the micro-tile row of
 one tile) while both planes have some left.
-``walk_req_last`` marks the band's last request of either plane.
+``walk_req_last`` marks the band's last request of either plane. With a
+shift, ``walk_req_x`` and ``walk_req_y`` are the fetched positions, and
+``walk_req_group`` stays the band's unshifted group.
 
 Beat ``k`` of a request carries the bytes from ``walk_req_addr + 32 * k``.
 axr stores the descriptor with the tag and hands it back with every beat on
@@ -393,6 +395,78 @@ deadline is exactly ``AJG_L`` cycles before the DE of its first window slot.
    * - tgen_band_due, tgen_band_due_band, tgen_band_due_line
      - deadline of a band, its index and the frame line of its first
        window line
+
+Per-band shift
+--------------
+
+The shift touches four units. The reader, the converter, the color stages
+and the output never see it, because a shifted band fills its bank with the
+same words at the same places as an unshifted one.
+
+* tgen decodes the latch events after its prefetch and deadline registers.
+  ``tgen_shift_latch`` is high in the event cycle ``Q``, with
+  ``tgen_shift_pair`` at the prefetch (bands 0 and 1) and
+  ``tgen_shift_band`` naming the band otherwise. A late prefetch that falls
+  on a deadline raises only the prefetch event.
+* cfg holds SHIFT as a live register (``ajg_cfg_shift``), visible to the
+  walker from ``W + 1``, and SHIFT_CTRL as a shadow register with its active
+  copy. SHIFT_STATUS is read straight from the walker's last-event value.
+  Checks 9 and 10 are formed in the registered check stage.
+* ``ajg_walk_shift`` samples SHIFT, SHIFT_EN, SHIFT_MAX and the format on
+  the edge that ends ``Q``. In ``Q + 1`` it clamps and rounds both
+  components and writes them into the pending copy of the band's bank
+  parity, with a ready flag (both parities at the prefetch event).
+* With SHIFT_EN set the walker waits in ``ST_SHIFT`` before each band until
+  the band's copy is ready, takes it and clears the flag, and only then
+  runs the seven-cycle band settle, so a band starts at ``Q + 12`` at the
+  earliest. With SHIFT_EN clear the band shift is zero and nothing waits,
+  so the request stream is that of an unshifted block, cycle for cycle.
+* A pending copy is overwritten only by the event of band ``b + 2``, which
+  comes after band ``b``'s deadline. By then band ``b`` has taken its copy
+  unless the frame has already failed.
+* ``ajg_walk_plane`` adds the shift in its first band stage, right after the
+  clamp to the unshifted crop, to both ends of the band range and of the
+  cross range (``dx / 2`` and ``dy / 2`` on the chroma plane). Beats, tiles,
+  slabs, the slab phase and the first-line product follow from the shifted
+  ranges with no added stage.
+* When a band starts its bank is free, so no beat of the bank is in
+  flight, and the band's shift is copied into ``walk_bank_dx`` and
+  ``walk_bank_dy`` for that bank. ajg_tbw uses only this copy.
+
+Reads are cut as follows. Runs already stop at tile edges (one run per tile
+and slab row) and at the end of a source row.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - pieces end at
+   * - TILE32, any band
+     - 256-byte boundaries
+   * - LINEAR, not transposed
+     - 256-byte boundaries
+   * - LINEAR, transposed, SHIFT_EN clear
+     - 256-byte boundaries
+   * - LINEAR, transposed, SHIFT_EN set (at most 3 beats)
+     - 4 KB boundaries
+
+ajg_tbw places each beat of a shifted band at the words its unshifted
+positions would take. The lanes keep their fetched positions. In stage 1
+each beat also registers its band's first coordinate (``16g``, or ``8g``
+for chroma), the crop origin and the ``u`` origin, each plus the shift of
+the beat's bank, and stage 2 measures every lane from these shifted bases.
+Chroma takes half the shift and luma pair positions half of ``dx``, which
+is exact because two-plane shifts are even. A block fetched before the
+shifted crop gives a negative difference, and the crop test drops it. The
+shift stays off the lane adders behind the read master's beat queue and no
+stage is added, so a band still completes 10 cycles after its last R
+handshake.
+
+A shifted beat still covers consecutive lines and positions (8 lines by 1
+position, 4 by 2, 2 by 4 or 1 by 8 for RGB), only starting elsewhere, so
+the bank mapping of Bank mapping keeps the words of one scatter cycle on
+different sub-banks for every offset. The scatter proofs take each bank's
+shift as a free input.
 
 Reader and pixel path
 ---------------------
