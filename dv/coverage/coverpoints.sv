@@ -44,7 +44,16 @@ module ajg_top_cover (
     input logic        tbuf_band_done,
     input logic [ 7:0] tbuf_band_done_band,
     input logic        mon_frame_done,
-    input logic        mon_frame_failed
+    input logic        mon_frame_failed,
+    input logic        cfg_shift_en,
+    input logic [12:0] cfg_shift_max,
+    input logic [15:0] cfg_shift_dx,
+    input logic [15:0] cfg_shift_dy,
+    input logic        tgen_shift_latch,
+    input logic        walk_slab_run,
+    input logic        walk_slab_head,
+    input logic        walk_slab_tail,
+    input logic        walk_page_split
 );
 
   `include "ajg_defs.vh"
@@ -75,6 +84,32 @@ module ajg_top_cover (
     if (!rst_n) color_wait <= 0;
     else if (apb_psel && apb_penable && {apb_paddr[11:2], 2'b00} == AJG_REG_COLOR_DATA)
       color_wait <= apb_pready ? 0 : color_wait + 1;
+  end
+
+  // PER-BAND SHIFT
+  logic shift_write;
+  logic shift_write_q;
+  logic shift_latch_q;
+  logic shift_over;  // a SHIFT component past SHIFT_MAX
+  logic shift_odd;
+  logic shift_two_plane;
+
+  assign shift_write = apb_write && {apb_paddr[11:2], 2'b00} == AJG_REG_SHIFT;
+  assign shift_over = $signed(cfg_shift_dx) > $signed({3'b000, cfg_shift_max}) ||
+      $signed(cfg_shift_dx) < -$signed({3'b000, cfg_shift_max}) ||
+      $signed(cfg_shift_dy) > $signed({3'b000, cfg_shift_max}) ||
+      $signed(cfg_shift_dy) < -$signed({3'b000, cfg_shift_max});
+  assign shift_odd = cfg_shift_dx[0] || cfg_shift_dy[0];
+  assign shift_two_plane = cfg_fmt == AJG_FMT_NV12 || cfg_fmt == AJG_FMT_P010;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shift_write_q <= 1'b0;
+      shift_latch_q <= 1'b0;
+    end else begin
+      shift_write_q <= shift_write;
+      shift_latch_q <= tgen_shift_latch;
+    end
   end
 
   // HISTORY
@@ -281,6 +316,34 @@ module ajg_top_cover (
   cover property (@(posedge clk) disable iff (!rst_n)
       color_data_done && !apb_pwrite && !apb_pslverr && color_wait >= 3);
 
+  // PER-BAND SHIFT
+  c_shift_frame :
+  cover property (@(posedge clk) disable iff (!rst_n) clean_frame && cfg_shift_en);
+
+  c_shift_clamped :
+  cover property (@(posedge clk) disable iff (!rst_n) tgen_shift_latch && cfg_shift_en && shift_over);
+
+  c_shift_rounded :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      tgen_shift_latch && cfg_shift_en && shift_two_plane && shift_odd && !shift_over);
+
+  c_shift_write_before_latch :
+  cover property (@(posedge clk) disable iff (!rst_n) tgen_shift_latch && cfg_shift_en && shift_write_q);
+
+  c_shift_write_at_latch :
+  cover property (@(posedge clk) disable iff (!rst_n) tgen_shift_latch && cfg_shift_en && shift_write);
+
+  c_shift_write_after_latch :
+  cover property (@(posedge clk) disable iff (!rst_n) shift_latch_q && cfg_shift_en && shift_write);
+
+  // A transposed TILE32 slab run that starts in one tile and goes on in the next
+  c_shift_tile_crossing_slab :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      walk_slab_run && walk_slab_head && !walk_slab_tail && cfg_shift_en && cfg_layout == AJG_LAYOUT_TILE32);
+
+  c_shift_4k_split :
+  cover property (@(posedge clk) disable iff (!rst_n) walk_page_split);
+
   // FRAME LOCK
   c_lock_lost :
   cover property (@(posedge clk) disable iff (!rst_n) tgen_lock_lost);
@@ -335,5 +398,16 @@ bind ajg_top ajg_top_cover u_top_cover (
     .tbuf_band_done     (tbuf_band_done),
     .tbuf_band_done_band(tbuf_band_done_band),
     .mon_frame_done     (mon_frame_done),
-    .mon_frame_failed   (mon_frame_failed)
+    .mon_frame_failed   (mon_frame_failed),
+    .cfg_shift_en       (cfg_shift_en),
+    .cfg_shift_max      (cfg_shift_max),
+    .cfg_shift_dx       (cfg_shift_dx),
+    .cfg_shift_dy       (cfg_shift_dy),
+    .tgen_shift_latch   (tgen_shift_latch),
+    .walk_slab_run      (u_walk.u_luma.walk_it_valid_q && u_walk.u_luma.walk_run_ready &&
+                         u_walk.u_luma.walk_plane_transposed),
+    .walk_slab_head     (u_walk.u_luma.walk_it_head_q),
+    .walk_slab_tail     (u_walk.u_luma.walk_it_tail),
+    .walk_page_split    (u_walk.walk_adv && u_walk.walk_sp_valid_q && u_walk.walk_sp_whole &&
+                         !u_walk.walk_sp_final)
 );

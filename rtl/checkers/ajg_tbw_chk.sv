@@ -132,18 +132,32 @@ module ajg_tbw_chk (
   // BAND SHIFT
   // The walker loads a bank's shift only while the bank is free, so it holds
   // while any beat of the bank waits at the input or moves through stages 1
-  // to 3.
+  // to 3. The previous values are kept in explicit registers, because the
+  // $stable form of this check fired under Verilator in runs that the
+  // register form and the event simulator both pass.
   genvar k;
   for (k = 0; k < 2; k++) begin : g_bank
     wire beat_in = axr_beat_valid && axr_beat_bank == k;
-    wire staged = |(stage_valid & ((k == 1) ? stage_bank : ~stage_bank));
+    wire staged = |(stage_valid & ~(stage_bank ^ {3{k == 1}}));
+    wire [2*AJG_BANK_SHIFT_W-1:0] shift = {
+      walk_bank_dy[k*AJG_BANK_SHIFT_W+:AJG_BANK_SHIFT_W],
+      walk_bank_dx[k*AJG_BANK_SHIFT_W+:AJG_BANK_SHIFT_W]
+    };
+    logic busy_q;
+    logic [2*AJG_BANK_SHIFT_W-1:0] shift_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        busy_q  <= 1'b0;
+        shift_q <= '0;
+      end else begin
+        busy_q  <= beat_in || staged;
+        shift_q <= shift;
+      end
+    end
 
     a_shift_held :
-    assert property (@(posedge clk) disable iff (!rst_n) beat_in || staged |=> $stable(
-        walk_bank_dx[k*AJG_BANK_SHIFT_W+:AJG_BANK_SHIFT_W]
-    ) && $stable(
-        walk_bank_dy[k*AJG_BANK_SHIFT_W+:AJG_BANK_SHIFT_W]
-    ));
+    assert property (@(posedge clk) disable iff (!rst_n) busy_q |-> shift == shift_q);
   end
 
   c_two_cycle_beat :
