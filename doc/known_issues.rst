@@ -23,6 +23,13 @@ Limits of the fetch
   cleanly with fill as specified.
 * Two-plane TILE32 at ROT 90 with a one-column first band needs a prefetch
   lead of 22 lines (the programming note), where ARGB8888 needs 16.
+* The shifted LINEAR eye frame with a one-column first band
+  (``eye_rot90_linear_argb_shift_x79``, seed 3) keeps only 1 line of slack
+  at its worst band, and the shifted TILE32 frame at SRC_X 64 keeps 3. Both
+  meet the targets (no underflow, first band at least 4 lines), but a
+  shifted band reads about twice the blocks of an unshifted one (TILE32)
+  or up to 3 beats a row (LINEAR), so other seeds or a longer latency may
+  underflow. Only seed 3 is run at full size.
 
 Sign-off
 --------
@@ -51,14 +58,29 @@ Weaknesses found by reasoning
   ajg_clr) only on a clock edge, from a reset whose assertion is also
   synchronized, and it is not built yet.
 
+* A band's pending shift copy is overwritten by the event of band
+  ``b + 2``. That event comes after band ``b``'s deadline, so it can only
+  meet a copy not yet taken in a frame that has already failed, and the
+  next frame's prefetch event rewrites both copies.
+* No directed test places a late prefetch on a band deadline, where only
+  the prefetch event happens. Such a frame fails by underflow in any case.
+* The testbench checks that no read of a band reaches AR before its event
+  by address, so an early read of blocks that another latched band also
+  needs would not be seen.
+* The scatter proofs over every bank shift run for 8 to 14 minutes each
+  alone (``make formal``), and their time-out is 30 minutes.
+
 * The reader's block windows and pair assembler (three 4 x 256-bit arrays)
   are still flops. They are read by two or three ports at once, which the
   platform's 1R1W register file cannot serve.
-* The setup margins of ``make synth`` at full size are thin (+18.0 ps with
-  an ideal clock, on a timing generator path), and the worst path moves
-  between units from run to run by up to a few hundred picoseconds. One
-  run on an intermediate version of the register block gave -3.9 ps on a
-  read master to scatter path. The final version passes on both figures.
+* The setup margins are thin: ``make synth`` at full size gives +110.3 ps
+  with an ideal clock and +107.6 ps by the layout estimate, and ``make
+  pnr`` +27.7 ps at WC on an APB input path into the register block. The
+  worst path moves between units with small changes of the RTL, by up to
+  a few hundred picoseconds. A first version of the shifted scatter, with
+  the shift added in each lane, gave -81 ps and was replaced. The first
+  layout of this version missed BC hold by 3.6 ps on a RAM write-data pin
+  with a 10 ps repair margin, and passes with 20 ps.
 * The color unit takes its enables in its first cycle of each stage. The
   specification does not say in which cycle a stage samples COLOR_CTRL,
   which cannot be seen, because no window pair is in the pipeline at the

@@ -5,7 +5,8 @@ reads a linear or tiled frame buffer over AXI4, turns it by 0, 90, 180 or
 270 degrees with an optional mirror through a double-banked transpose
 buffer, converts it to 30-bit RGB and streams two pixels per clock at
 450 MHz with a fixed pipeline delay, through an optional color pipeline
-(degamma, regamma and a 3D LUT).
+(degamma, regamma and a 3D LUT). A shift latched for each band of 16
+output lines moves the source for late head-pose correction.
 
 ```
  APB4 ──► ajg_cfg ◄──────── status, CRC, errors ──────────────┐
@@ -27,7 +28,8 @@ The register header for software is `sw/ajg_regs.h`.
 
 ## Features
 
-Release 1.0 and the color pipeline. Working and tested at the top level:
+Release 1.0, the color pipeline and the per-band shift. Working and tested
+at the top level:
 
 - ROT 0, 90, 180 and 270 with and without mirror, LINEAR and TILE32
   layouts, RGB565, ARGB8888, ARGB2101010, NV12 and P010, any crop origin,
@@ -51,6 +53,11 @@ Release 1.0 and the color pipeline. Working and tested at the top level:
   each stage enabled on its own, two table sets switched atomically at the
   latch line, and an indirect table port with readback; the pipeline
   delay is the same with any stage on or off
+- per-band shift for reprojection: a live SHIFT register latched once for
+  each band at the prefetch and band deadline events, clamped to
+  SHIFT_MAX and kept even for two-plane formats, with the fetch moved to
+  the shifted crop and every pixel placed where its unshifted position
+  goes; with SHIFT_EN clear the block behaves exactly as without it
 - the reader's look-ahead FIFO and every table in RAM macros (1RW RAMs
   for the transpose buffer and the color tables, a 1R1W register file for
   the FIFO)
@@ -73,9 +80,9 @@ outside CI. The tools and which one runs each step are listed in
 | `make test TEST=rot90_small_linear SEED=1` | one test of `dv/tests/regress.list` |
 | `make regress` | every test of the list, in parallel |
 | `make model` | builds `model/ajg_ref` |
-| `make model-check` | the model's own checks (color matrix against double precision, ffmpeg rotation, CRC, the color stages against double precision and ffmpeg's lut3d) |
+| `make model-check` | the model's own checks (color matrix against double precision, ffmpeg rotation, CRC, the color stages against double precision and ffmpeg's lut3d, the per-band shift against moved crops) |
 | `make coverage` | line and branch coverage of the RTL over the small tests, and the test plan's cover points |
-| `make formal` | proofs of bank ownership, beat balance, the bank mapping, the tag rings, the color table port and the color set in use |
+| `make formal` | proofs of bank ownership, beat balance, the bank mapping, the scatter under every bank shift, the tag rings, the color table port and the color set in use |
 | `make mutants` | the table of deliberate test bugs in `dv/mutants/mutants.tsv`, each applied to a copy of the RTL and run against its test |
 | `make synth` | full-size synthesis (MAX_LINE 2160) and timing at the slow corner |
 | `make pnr` | layout at a 512-pixel maximum line through OpenROAD-flow-scripts, then equivalence of the routed netlist and of every unit |
@@ -85,6 +92,7 @@ The reference model runs on its own and prints the expected frame CRC:
 
 ```
 ./model/ajg_ref --fmt p010 --layout linear --rot 270 --mirror --src 1080x1920 --crc
+./model/ajg_ref --fmt argb8888 --layout tile32 --rot 90 --src 64x48 --shift 5,-3 --crc
 ```
 
 ## Measured results
@@ -99,6 +107,8 @@ The reference model runs on its own and prints the expected frame CRC:
 | cast output, 1,920 x 1,080 NV12 at ROT 0, 1080p60 timing | no underflow, every pixel and the CRC | none; minimum slack 16 lines, every pixel and the CRC match the model | `make test TEST=cast_nv12_rot0 SEED=11` |
 | frame lock of two instances | lock within two frames, then first active pixels on the same cycle | locked from the slave's second frame in every case, at most 53,746 cycles (1.9 frames of 28,164) after the first pulse, then 0 cycles between the first active pairs of every locked frame; the same after a lost lock and after a reset of the master | `make test TEST=lock_pair SEED=13` (and 14, `lock_drop_recapture` 15 and 16, `lock_partner_reset` 17 and 18) |
 | underflow, eye frame as above with degamma, regamma and the 3D LUT all on | none | none; minimum slack 9 lines, first band 9 lines, every pixel and the CRC match the model | `make test TEST=eye_rot90_tile32_argb_color SEED=3` |
+| underflow, eye frame, ROT 90, ARGB8888, SHIFT_EN with a new random shift within +-64 on both axes every band, prefetch 32 lines ahead, TILE32 as above | none, first band at least 4 lines | none; minimum slack 3 lines and first band 20 lines at SRC_X 64, 4 and 26 lines at SRC_X 79 (a one-column first band); 142,227 reads against 72,900 unshifted (`eye_rot90_tile32_argb`) | `make test TEST=eye_rot90_tile32_argb_shift SEED=3` (and `_x79`) |
+| same in LINEAR, latency 200 to 700 | none, first band at least 4 lines | none; minimum slack 4 lines and first band 20 lines at SRC_X 64, 1 and 21 lines at SRC_X 79 | `make test TEST=eye_rot90_linear_argb_shift SEED=3` (and `_x79`) |
 | DE to pixel output | equal in every mode, at most 40 cycles | 34 cycles on every line of every test, with the color stages on or off (50 from the slot's cadence cycle) | `make regress` |
 | color matrix of the model | within 1 LSB at 10 bits of double precision | within 1 LSB | `make model-check` |
 | 3D LUT of the model, four .cube tables | within 1 LSB at 10 bits of double-precision tetrahedral interpolation and of ffmpeg's lut3d (tetrahedral) | at most 0.63 LSB from double precision and 0.65 LSB from ffmpeg, compared at the same grid positions | `make model-check` |
@@ -106,11 +116,11 @@ The reference model runs on its own and prints the expected frame CRC:
 | degamma then regamma | every 10-bit code within 1 LSB for sRGB, from code 13 up for gamma 2.4 | sRGB 0 LSB on every code, gamma 2.4 at most 1 LSB from code 13 up | `make model-check` |
 | identity tables | output equal to the stages off | equal for every stage combination, in the model (every code) and at the top level (every pixel and the CRC) | `make model-check`, `make test TEST=color_identity SEED=611` |
 | color table access during the window | waits only for cycles in which the table's RAMs are read for a pixel | every access completed in the cycle the rule gives; longest wait 4 cycles at cadence 33/50 and 66 at one pair every cycle | `make test TEST=color_wait SEED=651` |
-| line and branch coverage | 90% | 99.5% of lines, 99.5% of branches; 49 of 49 cover points hit (every color stage combination with each set, refused accesses and table waits among them), none waived | `make coverage` |
-| formal proofs | bank ownership, nothing lost or duplicated, mapping, tags; a table write never meets a pixel read of the same RAM, and the set in use cannot change inside a frame | all proved in full (no bounded proof), the mapping for every row of the RGB and two-plane tables | `make formal` |
+| line and branch coverage | 90% | 99.6% of lines, 99.5% of branches; 57 of 57 cover points hit (every color stage combination with each set, refused accesses, table waits, clamped and rounded shifts, SHIFT writes in the cycle before, in and after a latch event, tile-crossing slabs and 4 KB splits among them), none waived | `make coverage` |
+| formal proofs | bank ownership, nothing lost or duplicated, mapping, tags; a table write never meets a pixel read of the same RAM, and the set in use cannot change inside a frame; the scatter under every bank shift | all proved in full (no bounded proof), the mapping for every row of the RGB and two-plane tables, the scatter for any shift of each bank | `make formal` |
 | mutants | 30, at most two waived | 48 rows: 36 killed, 11 proved equivalent, 1 waived (a reset value that is loaded before use, whose proof is too slow for CI) | `make mutants` |
-| clock, full size (MAX_LINE 2160) | 450 MHz at the slow corner | met: worst setup slack +18.0 ps with an ideal clock and +52.8 ps by the synthesizer's layout estimate; 106,299 cells, 93 RAM macros (64 fakeram7_2048x39, 12 fakeram7_128x64, 12 fakeram7_256x32, 5 fakeregfile_32x46); the reader 19,684 cells and 3,313 um2, against 44,693 cells and 6,652 um2 with its flop FIFO; the color unit 21,690 cells | `make synth` |
-| layout at a 512-pixel maximum line | routed, no DRC, no negative slack at WC and BC, equivalent to the RTL | every net routed, no router DRC violation; setup +208.8 ps and hold +19.9 ps at WC, setup +741.0 ps and hold +2.7 ps at BC, every arc timed; each of the eleven units' synthesized netlists proved equal to its RTL (at most 64 s), and the routed netlist to the synthesized one | `make pnr` |
+| clock, full size (MAX_LINE 2160) | 450 MHz at the slow corner | met: worst setup slack +110.3 ps with an ideal clock and +107.6 ps by the synthesizer's layout estimate; 108,222 cells, 93 RAM macros (64 fakeram7_2048x39, 12 fakeram7_128x64, 12 fakeram7_256x32, 5 fakeregfile_32x46); the reader 19,684 cells and 3,313 um2, against 44,693 cells and 6,652 um2 with its flop FIFO; the color unit 21,690 cells | `make synth` |
+| layout at a 512-pixel maximum line | routed, no DRC, no negative slack at WC and BC, equivalent to the RTL | every net routed, no router DRC violation; setup +27.7 ps and hold +48.9 ps at WC, setup +700.0 ps and hold +6.9 ps at BC, every arc timed; each of the eleven units' synthesized netlists proved equal to its RTL (at most 64 s), and the routed netlist to the synthesized one | `make pnr` |
 | gate-level test | every control output known after reset from X, one top-level test passes | all nine control outputs known from the end of reset; rot90_small_linear seed 1 passes on the synthesized MAX_LINE 512 netlist | `make gls` |
 | CI run time on 8 cores | about half an hour | 36 min for `.ci/run` in a clean clone, package installs included, of which 21 min for coverage and 4 min for the mutants | `.ci/run` |
 
