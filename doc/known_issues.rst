@@ -67,6 +67,11 @@ Weaknesses found by reasoning
 * The testbench checks that no read of a band reaches AR before its event
   by address, so an early read of blocks that another latched band also
   needs would not be seen.
+* The mutant drawer skips the lines that the table records, but a row
+  keeps the line number of the file as it stood when the row was drawn,
+  so after edits the drawer can offer a line that a row already holds.
+  The shift rows were drawn on a copy whose table gave every row its
+  current line.
 * The scatter proofs over every bank shift run for 8 to 14 minutes each
   alone (``make formal``), and their time-out is 30 minutes.
 

@@ -1268,6 +1268,7 @@ task automatic run_test(string name, int seed);
     "eye_rot90_tile32_argb_shift_x79": test_eye_shift(seed, 1, 79);
     "eye_rot90_linear_argb_shift": test_eye_shift(seed, 0, 64);
     "eye_rot90_linear_argb_shift_x79": test_eye_shift(seed, 0, 79);
+    "line_offset_carry": test_line_offset_carry(seed);
     default: tb_error($sformatf("no test named %s", name));
   endcase
   wait_cycles(10);

@@ -197,6 +197,7 @@ module tb #(
   `include "ajg_tb_tests_color.svh"
   `include "ajg_tb_tests_shift.svh"
   `include "ajg_tb_tests_shift_eye.svh"
+  `include "ajg_tb_tests_mutant_shift.svh"
 
   initial begin
     int seed;

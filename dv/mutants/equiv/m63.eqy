@@ -1,0 +1,44 @@
+[gold]
+read_slang -I @GOLD@/include @GOLD@/ajg_walk_shift.v @GOLD@/ajg_walk_plane.v @GOLD@/ajg_walk.v --top ajg_walk
+prep -top ajg_walk
+
+[gate]
+read_slang -I @GATE@/include @GATE@/ajg_walk_shift.v @GATE@/ajg_walk_plane.v @GATE@/ajg_walk.v --top ajg_walk
+prep -top ajg_walk
+
+[match *]
+gold-nomatch *walk_tile_last_s2
+gate-nomatch *walk_tile_last_s2
+gold-nomatch *walk_tiles_m1_s3
+gate-nomatch *walk_tiles_m1_s3
+gold-nomatch *walk_band_load
+gate-nomatch *walk_band_load
+gold-nomatch *walk_it_take
+gate-nomatch *walk_it_take
+# The iterator's valid flag is also named by the plane port and the walker
+# wire.
+gold-nomatch *walk_it_valid_q
+gate-nomatch *walk_it_valid_q
+gold-nomatch *walk_run_valid
+gate-nomatch *walk_run_valid
+gold-nomatch walk_luma_valid
+gate-nomatch walk_luma_valid
+gold-nomatch walk_chroma_valid
+gate-nomatch walk_chroma_valid
+
+[collect *]
+join *
+
+[partition *]
+# Readers of the band state take its gold logic, reset included.
+amend walk_state_q
+amend walk_settle_q
+
+[strategy sat]
+use sat
+depth 5
+
+[strategy sby]
+use sby
+depth 5
+engine abc pdr
