@@ -67,6 +67,10 @@ Weaknesses found by reasoning
 * The testbench checks that no read of a band reaches AR before its event
   by address, so an early read of blocks that another latched band also
   needs would not be seen.
+* The CI run now exceeds the half-hour aim. The four shifted eye frames,
+  the longer scatter proofs and ten more mutant rows add to it, and a run
+  on a shared machine took 89 minutes up to the end of the proofs. It has
+  not been timed on an idle machine since.
 * The mutant drawer skips the lines that the table records, but a row
   keeps the line number of the file as it stood when the row was drawn,
   so after edits the drawer can offer a line that a row already holds.

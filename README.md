@@ -122,7 +122,7 @@ The reference model runs on its own and prints the expected frame CRC:
 | clock, full size (MAX_LINE 2160) | 450 MHz at the slow corner | met: worst setup slack +110.3 ps with an ideal clock and +107.6 ps by the synthesizer's layout estimate; 108,222 cells, 93 RAM macros (64 fakeram7_2048x39, 12 fakeram7_128x64, 12 fakeram7_256x32, 5 fakeregfile_32x46); the reader 19,684 cells and 3,313 um2, against 44,693 cells and 6,652 um2 with its flop FIFO; the color unit 21,690 cells | `make synth` |
 | layout at a 512-pixel maximum line | routed, no DRC, no negative slack at WC and BC, equivalent to the RTL | every net routed, no router DRC violation; setup +27.7 ps and hold +48.9 ps at WC, setup +700.0 ps and hold +6.9 ps at BC, every arc timed; each of the eleven units' synthesized netlists proved equal to its RTL (at most 64 s), and the routed netlist to the synthesized one | `make pnr` |
 | gate-level test | every control output known after reset from X, one top-level test passes | all nine control outputs known from the end of reset; rot90_small_linear seed 1 passes on the synthesized MAX_LINE 512 netlist | `make gls` |
-| CI run time on 8 cores | about half an hour | 36 min for `.ci/run` in a clean clone, package installs included, of which 21 min for coverage and 4 min for the mutants | `.ci/run` |
+| CI run time on 8 cores | about half an hour | not measured on an idle machine since the per-band shift. A clean-clone `.ci/run` on 8 cores shared with a layout, proofs and mutant runs took 89 min from the package installs to the end of the proofs (34 min of it coverage, 12 min the proofs), and `make mutants` alone in a clean clone 13 min; before the shift the whole run took 36 min on an idle machine | `.ci/run`, `make mutants` |
 
 ## Known issues
 
