@@ -3,7 +3,9 @@ Interface specification
 
 Ajuga-DPU reads a frame buffer over AXI4, turns it by 0, 90, 180 or 270
 degrees with an optional mirror, converts it to 30-bit RGB and sends two
-pixels per valid cycle to a panel link. Everything runs on one clock,
+pixels per valid cycle to a panel link. An optional second layer is read
+from its own buffer, turned the same way and blended over the first with
+per-pixel alpha. Everything runs on one clock,
 ``clk``, with one active-low asynchronous reset, ``rst_n``. The pixel rate
 is set by a valid cadence, and the output never sees backpressure.
 
@@ -24,6 +26,9 @@ Parameters
      - 2160
      - longest output line in pixels, a multiple of 8 and at least 72
        (512 in the layout build)
+   * - OVERLAY
+     - 1
+     - 1 builds the second layer (see `Second layer`_), 0 leaves it out
 
 Ports
 -----
@@ -185,7 +190,7 @@ zero unless given.
    * - 0x004
      - CAPS
      - RO
-     - 15:0 MAX_LINE
+     - 15:0 MAX_LINE, 16 OVERLAY
    * - 0x008
      - CTRL
      - RW
@@ -200,7 +205,7 @@ zero unless given.
      - STATUS
      - RO
      - 0 ACTIVE_BUF, 1 COMMIT_PENDING, 2 COMMIT_REJECTED, 3 IDLE
-       (reset 1), 4 LOCKED, 5 FRAME_FAILED, 6 RUNNING, 26:16
+       (reset 1), 4 LOCKED, 5 FRAME_FAILED, 6 RUNNING, 31:16
        REJECT_CAUSE
    * - 0x014
      - INT_STATUS
@@ -214,7 +219,7 @@ zero unless given.
    * - 0x01C
      - ERR_INFO
      - RO, bit 31 W1C
-     - 1:0 RESP, 15:8 BAND, 16 OLD_FRAME, 31 VALID
+     - 1:0 RESP, 15:8 BAND, 16 OLD_FRAME, 17 LAYER, 31 VALID
    * - 0x020
      - ERR_ADDR_LO
      - RO
@@ -354,6 +359,39 @@ zero unless given.
      - SHIFT_STATUS
      - RO
      - 15:0 DX, 31:16 DY of the last latched shift, signed
+   * - 0x0E0
+     - OVL_CTRL
+     - RW
+     - 0 OVL_EN, 1 PREMULT (0 coverage, 1 premultiplied), 15:8
+       PLANE_ALPHA
+   * - 0x0E4
+     - OVL_BASE_LO
+     - RW
+     - overlay buffer address bits 31:0
+   * - 0x0E8
+     - OVL_BASE_HI
+     - RW
+     - 7:0 overlay buffer address bits 39:32
+   * - 0x0EC
+     - OVL_PITCH
+     - RW
+     - 15:0 bytes per row of the overlay buffer
+   * - 0x0F0
+     - OVL_FMT
+     - RW
+     - 2:0 format: 0 RGB565, 1 ARGB8888, 2 ARGB2101010
+   * - 0x0F4
+     - OVL_LAYOUT
+     - RW
+     - 0 layout: 0 LINEAR, 1 TILE32
+   * - 0x0F8, 0x0FC
+     - OVL_SRC_X, OVL_SRC_Y
+     - RW
+     - 12:0 overlay source origin
+   * - 0x100 to 0x10C
+     - OVL_X, OVL_Y, OVL_W, OVL_H
+     - RW
+     - 12:0 overlay rectangle in window coordinates
 
 Bits not named read as zero and ignore writes.
 
@@ -433,9 +471,24 @@ check sets its bit of REJECT_CAUSE.
        SRC_Y + SRC_H + SHIFT_MAX <= 8,192
    * - 10
      - with SHIFT_EN set: PREFETCH_LINE + 32 <= V_ACTIVE_START + WIN_Y
+   * - 11
+     - with OVL_EN set: OVL_W >= 1, OVL_H >= 1, OVL_X + OVL_W <= OUT_W
+       and OVL_Y + OVL_H <= OUT_H
+   * - 12
+     - with OVL_EN set: OVL_FMT is 0 to 2, and the block is built with
+       OVERLAY = 1
+   * - 13
+     - with OVL_EN set: OVL_BASE is a multiple of 64 for LINEAR and of
+       4096 for TILE32, and OVL_PITCH is a multiple of 64 for LINEAR and
+       of 128 for TILE32
+   * - 14
+     - with OVL_EN set: OVL_SRC_X + OVL_SW <= 8,192 and
+       OVL_SRC_Y + OVL_SH <= 8,192 (see `Overlay geometry`_)
+   * - 15
+     - with OVL_EN set: PREFETCH_LINE + 32 <= V_ACTIVE_START + WIN_Y
 
 The minimum H_TOTAL of 128 pixels makes every line at least 64 cycles long,
-longer than the 50 cycles from a slot to its output (``L + D``), so
+longer than the 53 cycles from a slot to its output (``L + D``), so
 LATCH_LINE >= 1 guarantees that the last pixels of a frame have left before
 its successor's settings take effect.
 
@@ -462,9 +515,9 @@ Inside the window, ``u = x - WIN_X`` and ``v = y - WIN_Y``.
 
 The cycle given above is the slot's cycle on the timing generator's
 cadence. The generator asserts the slot's data enable (DE) ``L = 16`` cycles
-later, and the pair leaves on ``pix_valid`` exactly ``D = 34`` cycles after
+later, and the pair leaves on ``pix_valid`` exactly ``D = 37`` cycles after
 its DE, in every format, orientation, color setting and state of the block.
-A pair therefore leaves 50 cycles after its slot cycle. The lead ``L`` lets the
+A pair therefore leaves 53 cycles after its slot cycle. The lead ``L`` lets the
 band deadline fall before the DE of the slot that needs the band. ``pix_line_start`` marks the first
 active pair of each line and ``pix_frame_start`` the first active pair of
 the frame. An active slot always produces a pair, and no other cycle does.
@@ -712,13 +765,165 @@ With a one-column first band at ROT 90 (SRC_X % 16 = 15), band 1's
 deadline is only 17 lines after a 16-line prefetch lead, which is why the
 lead must be 32 lines.
 
+Second layer
+------------
+
+A block built with OVERLAY = 1 can blend a second layer, the overlay, over
+the frame described so far, which we call the base layer. The overlay is
+meant for a head-locked layer such as system UI. It is read from its own
+buffer in RGB565, ARGB8888 or ARGB2101010, in LINEAR or TILE32 layout, is
+turned with the base layer's ROT and MIRROR, is never scaled, and covers a
+rectangle of the window. It is blended in linear light with its own
+per-pixel alpha and a plane alpha (see `Blend`_).
+
+Every overlay register is a shadow register, so the overlay is enabled,
+moved and flipped to a new buffer by a COMMIT like any other setting, and a
+frame uses one overlay setting from its first pixel to its last. With
+OVL_EN clear in the active copy nothing is read for the overlay, and every
+pixel, CRC and register of the block is as it would be without it. The
+shift of `Per-band shift`_ applies to the base layer only.
+
+Overlay geometry
+~~~~~~~~~~~~~~~~
+
+The rectangle is OVL_X, OVL_Y, OVL_W and OVL_H in window coordinates, and
+window pixel ``(u, v)`` is inside it when ``OVL_X <= u < OVL_X + OVL_W``
+and ``OVL_Y <= v < OVL_Y + OVL_H``. The overlay's source rectangle is
+``OVL_SW x OVL_SH`` elements from ``(OVL_SRC_X, OVL_SRC_Y)``, with
+``OVL_SW = OVL_H`` and ``OVL_SH = OVL_W`` for ROT 90 and 270, and
+``OVL_SW = OVL_W`` and ``OVL_SH = OVL_H`` otherwise. With ``u' = u -
+OVL_X`` and ``v' = v - OVL_Y``, an inside pixel shows the overlay element
+at ``(OVL_SRC_X + x', OVL_SRC_Y + y')``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - ROT
+     - MIRROR
+     - x'
+     - y'
+   * - 0
+     - 0
+     - u'
+     - v'
+   * - 0
+     - 1
+     - OVL_SW - 1 - u'
+     - v'
+   * - 90
+     - 0
+     - v'
+     - OVL_SH - 1 - u'
+   * - 90
+     - 1
+     - OVL_SW - 1 - v'
+     - OVL_SH - 1 - u'
+   * - 180
+     - 0
+     - OVL_SW - 1 - u'
+     - OVL_SH - 1 - v'
+   * - 180
+     - 1
+     - u'
+     - OVL_SH - 1 - v'
+   * - 270
+     - 0
+     - OVL_SW - 1 - v'
+     - u'
+   * - 270
+     - 1
+     - v'
+     - u'
+
+This is the table of `Orientation and window`_ applied to the rectangle, so
+the overlay is drawn for the same rotated panel as the base layer. A pixel
+outside the rectangle is transparent, and so is every pixel while OVL_EN is
+clear. Whether a pixel is inside is decided by its position alone.
+
+Overlay elements are addressed as in `Memory formats`_, with OVL_BASE,
+OVL_PITCH, OVL_FMT and OVL_LAYOUT in place of the selected base, PITCH, FMT
+and LAYOUT. The overlay has one plane and one buffer, so BUF_SEL and
+PLANE1_OFFSET do not apply to it.
+
+Overlay fetch
+~~~~~~~~~~~~~
+
+The overlay is fetched on the base layer's bands. Band ``b`` reads, besides
+its base layer elements, the overlay elements of those of its window lines
+that meet the rectangle, at the positions inside it. Every overlay read
+lies in a 32-byte block that holds an overlay element that its band needs
+(LINEAR) or overlaps a micro-tile that holds one (TILE32), and belongs to
+one band. The rules of `AXI reads`_ hold for both layers. The order of base
+and overlay reads within a band is free.
+
+A band is complete when the reads of both layers have been written. Its
+deadline is that of `Bands`_, the completion time after its last beat is
+the same for an overlay beat as for a base beat of the same format, and
+`Band slack`_ counts the band once, when both layers are complete.
+
+The overlay is aligned when the overlay source coordinate of every window
+line equals the base layer's band coordinate of that line mod 16 (the
+source x for ROT 90 and 270, the source y otherwise). An aligned overlay
+reads the same blocks per band as a base layer of its format and layout
+over the same part of the window would, and an unaligned one reads what a
+shifted band reads. The condition depends on the rectangle's position as
+well as on the overlay's origin:
+
+.. list-table::
+   :header-rows: 1
+
+   * - ROT, MIRROR
+     - aligned when, mod 16
+   * - 0 and 0 mirrored
+     - ``OVL_SRC_Y - OVL_Y = SRC_Y``
+   * - 180 and 180 mirrored
+     - ``OVL_SRC_Y + OVL_Y + OVL_H = SRC_Y + SRC_H``
+   * - 90, and 270 mirrored
+     - ``OVL_SRC_X - OVL_Y = SRC_X``
+   * - 90 mirrored, and 270
+     - ``OVL_SRC_X + OVL_Y + OVL_H = SRC_X + SRC_W``
+
+Overlay failures
+~~~~~~~~~~~~~~~~
+
+The overlay fails a frame exactly as the base layer does (see `Failures
+and recovery`_). A band whose overlay reads are not complete at its
+deadline underflows, an error beat of an overlay read fails the frame at
+its band, and a pair whose overlay data is not ready when it is due to
+leave shows FILL_COLOR and counts as an underflow. ERR_INFO.LAYER records
+the layer of the captured error beat, 0 for the base layer and 1 for the
+overlay. A disable, a reset and the drain treat overlay reads like any
+other read.
+
+Builds without the overlay
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A block built with OVERLAY = 0 has no overlay. CAPS.OVERLAY reads 0, every
+overlay register reads zero and ignores writes except OVL_CTRL.OVL_EN,
+which is kept for the commit check alone, and a COMMIT with OVL_EN set is
+rejected with cause 12. ``D`` and every other timing are those of a block
+built with OVERLAY = 1.
+
 Conversion
 ----------
 
 RGB formats are widened to 10 bits by bit replication: a 5-bit component
 ``c`` becomes ``{c, c}``, a 6-bit one ``{c, c[5:2]}`` and an 8-bit one
-``{c, c[7:6]}``. ARGB2101010 components are taken as they are. Alpha is
-dropped.
+``{c, c[7:6]}``. ARGB2101010 components are taken as they are. The base
+layer's alpha is dropped.
+
+The overlay's components are widened in the same way. Its alpha is widened
+by bit replication to a 10-bit ``a10`` and an 8-bit ``a8``: ARGB8888 gives
+``a10 = {A, A[7:6]}`` and ``a8 = A``, ARGB2101010 repeats its 2-bit alpha
+five and four times, and RGB565 is opaque, with ``a10 = 1023`` and
+``a8 = 255``. In premultiplied mode (OVL_CTRL.PREMULT set) the stored
+components are taken as already multiplied by alpha, and each widened
+component ``c`` is first un-premultiplied to
+``min(1023, (c * R[a8] + 2^18) >> 19)``, where ``R[0] = 0`` and
+``R[a] = ceil(255 * 2^19 / a)`` for ``a`` from 1 to 255. For every ``c``
+and every nonzero ``a8`` this equals ``c * 255 / a8`` rounded to nearest,
+halves up, and limited to 1023. In coverage mode the components are used
+as stored.
 
 For NV12 and P010, every window pixel at absolute source position
 ``(x, y)`` takes its own luma sample ``Y`` (NV12: ``y8 << 2``; P010: bits
@@ -826,7 +1031,35 @@ on as the same fraction:
 
 With every stage off the output therefore equals the converter's output
 exactly, and so does every combination of stages loaded with the identity
-tables below.
+tables below. The blend of the second layer lies between degamma and
+regamma, and with the overlay transparent it passes the base layer's value
+on unchanged.
+
+Blend
+~~~~~
+
+The overlay is blended over the base layer in linear light, between
+degamma and regamma. Its components go through their own copy of the
+degamma curves, which the table writes of the base layer's degamma tables
+load too, so one set of degamma tables serves both layers. With degamma off
+both layers take ``y = c << 6``. For a pixel inside the rectangle with
+OVL_EN set, ``n = a10 * PLANE_ALPHA``, and otherwise ``n = 0``. The weight
+is
+
+``w = (n * 1079006293 + 2^31) >> 32``
+
+on 0 to 65,536, which equals ``65536 n / (1023 * 255)`` rounded to
+nearest, halves up, for every ``n``. Each component of the pixel becomes
+
+``y = (yo * w + yb * (65536 - w) + 32768) >> 16``
+
+from the overlay's ``yo`` and the base layer's ``yb``, and goes on to
+regamma. A weight of zero gives ``yb`` and full pixel and plane alpha give
+``yo``, exactly. Because ``w`` is within half a step of the exact coverage,
+``y`` is within 1 LSB of the double-precision blend
+``yb + (yo - yb) * (a10 / 1023) * (PLANE_ALPHA / 255)`` of the same linear
+values. The blend takes the same three cycles in every mode and every
+build, as part of ``D``.
 
 Curves
 ~~~~~~
@@ -968,10 +1201,11 @@ the cycles from ``A + 1`` on, one at a time, until it completes:
 * Otherwise the access waits with PREADY low.
 
 The degamma RAMs are read for a window pair in the cycle ``DE + 13`` of its
-DE, the regamma RAMs in ``DE + 18`` and the 3D LUT RAMs in ``DE + 23``,
+DE, the regamma RAMs in ``DE + 21`` and the 3D LUT RAMs in ``DE + 26``,
 when that stage is enabled in the active copy, in a failed frame too. Seen
-from the output, these are the cycles 21, 16 and 11 before the pair's
-``pix_valid``. A wait therefore ends at the next cycle without a window
+from the output, these are the cycles 24, 16 and 11 before the pair's
+``pix_valid``. The overlay's degamma copy is read in the same cycle as the
+base layer's, and a degamma write writes both. A wait therefore ends at the next cycle without a window
 pair. A window that fills whole lines at one pair every cycle has no such
 cycle until the window ends, so the wait can then last the whole window.
 The lines before the window (at least three, by the commit checks) always
@@ -1043,9 +1277,9 @@ Failures and recovery
 A frame fails at band ``b`` when:
 
 * band ``b`` is not complete at its deadline (underflow)
-* a beat read for band ``b`` returns SLVERR or DECERR
-* a pair is due to leave and its data is not ready (also an underflow,
-  a safety net that the deadline check makes rare)
+* a beat read for band ``b`` returns SLVERR or DECERR, for either layer
+* a pair is due to leave and its data, of either layer, is not ready
+  (also an underflow, a safety net that the deadline check makes rare)
 
 From the failure on, no new read is issued for the frame, outstanding reads
 complete, and the buffer is released. From the first window slot of a line
@@ -1057,7 +1291,7 @@ its prefetch line, waiting for the drain if it has not finished.
 An underflow sets INT_STATUS.UNDERFLOW and counts once a frame in
 UNDERFLOW_COUNT. Every error beat sets INT_STATUS.AXI_ERROR. The first
 error beat while ERR_INFO.VALID is clear is captured in ERR_INFO and
-ERR_ADDR (the burst address, the response and the band), and VALID is set
+ERR_ADDR (the burst address, the response, the band and the layer), and VALID is set
 until it is written with 1. An error beat whose R handshake is in cycle ``R`` is taken into ERR_INFO in
 cycle ``R + 3``. When a write that clears VALID completes in that cycle,
 the error is captured and VALID stays set.
@@ -1133,3 +1367,22 @@ Programming notes
   cycles this takes about 29,000 cycles, more than the 26,667 cycles of 16
   lines at the eye timing. Such a frame needs lines of at least 1,850
   cycles, or the TILE32 layout.
+* An aligned overlay costs the reads of a base layer band of its format
+  and layout over its part of the window. A full-window ARGB8888 overlay in
+  TILE32 at ROT 90 adds 540 reads and 4,320 beats a band, so with a TILE32
+  base a band reads about 1,080 bursts and 8,640 beats, which takes about
+  12 to 13 lines of 16 at the eye timing with a read latency of 200 to
+  1,500 cycles. Bands 0 and 1 are fetched back to back after the prefetch,
+  which is why commit check 15 asks for a 32-line lead.
+* An unaligned overlay reads what a shifted band reads, about 1,080 reads
+  for the overlay alone in TILE32 at ROT 90 and 2 or 3 beats a source row
+  in LINEAR. Software that can choose the rectangle's position or the
+  overlay's origin keeps the overlay aligned.
+* A LINEAR ARGB8888 base layer at ROT 90 is already limited by the 64
+  reads in flight, at about 2,160 reads and 19,500 cycles a band with a
+  read latency of 200 to 700 cycles. A full-window aligned TILE32 overlay
+  adds 540 reads and brings a band to about 24,500 cycles, and a LINEAR
+  overlay adds 2,160 reads and brings it to about 39,000 cycles. A band
+  then needs lines of at least 1,550 and 2,450 cycles. The eye timing's
+  1,667 cycles fit the first with about one line to spare and not the
+  second, so a LINEAR base with an overlay is not meant for the eye panel.

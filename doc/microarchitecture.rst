@@ -19,7 +19,7 @@ The constants live in ``rtl/include/ajg_defs.vh``.
      - value
      - meaning
    * - AJG_D
-     - 34
+     - 37
      - cycles from a slot's DE to its ``pix_valid``, in every mode
    * - AJG_L
      - 16
@@ -31,7 +31,7 @@ The constants live in ``rtl/include/ajg_defs.vh``.
      - 8
      - ``trd_pix_valid`` to ``cvt_pix_valid``
    * - AJG_CLR_LAT
-     - 18
+     - 21
      - ``cvt_pix_valid`` to ``clr_pix_valid``
    * - AJG_OUT_LAT
      - 4
@@ -530,29 +530,32 @@ is high, and each row ends in a register.
      - slope times each half of the fraction
    * - 4
      - end point plus both products, shift, clip, or the bypass
-   * - 5 to 9
-     - regamma in the same five steps, RAM read in cycle 6
+   * - 5 to 7
+     - blend of the second layer (see Second layer), a plain delay when
+       the overlay is transparent or not built
+   * - 8 to 12
+     - regamma in the same five steps, RAM read in cycle 9
        (``AJG_CLR_RG_READ``)
-   * - 10
+   * - 13
      - 3D LUT node, fractions, tetrahedron and the eight sub-table
        addresses
-   * - 11
-     - 3D LUT RAM read (``AJG_CLR_LUT_READ``)
-   * - 12
-     - the tetrahedron's four vertices from the eight corners
-   * - 13
-     - vertex differences and the ordered weights
    * - 14
-     - each half of a weight times its difference
+     - 3D LUT RAM read (``AJG_CLR_LUT_READ``)
    * - 15
-     - sum of the six products and ``256 C000``
+     - the tetrahedron's four vertices from the eight corners
    * - 16
-     - round, shift, clip, or the bypass
+     - vertex differences and the ordered weights
    * - 17
+     - each half of a weight times its difference
+   * - 18
+     - sum of the six products and ``256 C000``
+   * - 19
+     - round, shift, clip, or the bypass
+   * - 20
      - output register
 
-Each stage takes its enable from the active copy in its first cycle (0, 5
-or 10) and carries it with the pair, so the RAM read and the bypass select
+Each stage takes its enable from the active copy in its first cycle (0, 8
+or 13) and carries it with the pair, so the RAM read and the bypass select
 of a pair always agree. The bypass value is formed at the stage's input and
 carried alongside.
 
@@ -601,6 +604,148 @@ in the next, muxed from lane 0's RAM outputs without a register. A pixel
 read of a stage is known a cycle ahead from the valid bit of the stage
 before the read, so a RAM never sees a table access and a pixel read in one
 cycle.
+
+Second layer
+------------
+
+The overlay reuses the base layer's band machinery. A band still has one
+bank, one ownership state and one outstanding count, and the overlay adds a
+second set of 8 sub-bank RAMs to each bank, a second reader and converter,
+and the blend in clr. With ``cfg_ovl_en`` low every unit behaves cycle for
+cycle as without the overlay. With OVERLAY = 0 the overlay's RAMs, plane
+iterator, reader, converter and blend arithmetic are not built, and clr
+keeps the blend's ``AJG_CLR_BLEND_LAT`` stages as a plain delay.
+
+The overlay is placed in its bank exactly as a shifted base band would be.
+For the rectangle, cfg derives its footprint in the base layer's source
+coordinates, the part of the base crop that the rectangle's window pixels
+would show, and the offset from that footprint to the overlay's source.
+The walker fetches the footprint's part of each band moved by the offset,
+and tbw places every overlay element at the word that its base layer
+position takes, from the shifted bases of Per-band shift with the offset in
+place of the bank's shift and the footprint in place of the crop.
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - from
+     - meaning
+   * - cfg_ovl_en
+     - cfg
+     - OVL_EN of the active copy, low when OVERLAY = 0
+   * - cfg_ovl_premult, cfg_ovl_alpha
+     - cfg
+     - PREMULT and PLANE_ALPHA
+   * - cfg_ovl_base, cfg_ovl_pitch, cfg_ovl_fmt, cfg_ovl_layout
+     - cfg
+     - the overlay's surface
+   * - cfg_ovl_x, cfg_ovl_y, cfg_ovl_w, cfg_ovl_h
+     - cfg
+     - the rectangle in window coordinates
+   * - cfg_ovl_crop_x, cfg_ovl_crop_y, cfg_ovl_crop_w, cfg_ovl_crop_h
+     - cfg
+     - the footprint, absolute in the base layer's source (13 bits each)
+   * - cfg_ovl_dx, cfg_ovl_dy
+     - cfg
+     - overlay source minus footprint position, signed ``AJG_OVL_SHIFT_W``
+       bits
+   * - tgen_de_ovl[1:0]
+     - tgen
+     - with ``tgen_de``: pixel 0 and pixel 1 of the slot lie inside the
+       rectangle and ``cfg_ovl_en`` is high
+   * - walk_req_layer
+     - walk
+     - layer of the request, stored in the tag descriptor
+   * - axr_beat_layer, axr_err_layer
+     - axr
+     - layer of a beat and of a reported error beat
+   * - tbw_wr_layer
+     - tbw
+     - layer of the RAM set written in the cycle
+   * - trd_ovl_rd_bank, trd_ovl_rd_en, trd_ovl_rd_addr, tbuf_ovl_rd_data
+     - overlay trd, tbuf
+     - read port of the overlay RAMs
+   * - tbuf_ovl_bank_full, trd_ovl_bank_take, trd_ovl_bank_release, trd_ovl_bank
+     - tbuf, overlay trd
+     - the overlay reader's view of the banks
+   * - trd_ovl_pix_valid, trd_ovl_pix_empty, trd_ovl_pix_word0, trd_ovl_pix_word1
+     - overlay trd
+     - overlay words, popped on the same cycle as the base layer's
+   * - cvt_ovl_pix0, cvt_ovl_pix1, cvt_ovl_alpha0, cvt_ovl_alpha1
+     - overlay cvt
+     - overlay RGB (straight, 10 bits a component) and ``a10``
+
+The footprint and offset follow from the orientation tables. With ``(x0,
+y0)`` the crop-relative base layer position of the rectangle's corner pixel
+that has the smallest x and y, the footprint starts at ``(SRC_X + x0, SRC_Y
++ y0)``, is ``OVL_SW x OVL_SH`` elements, and the offset is ``(OVL_SRC_X -
+SRC_X - x0, OVL_SRC_Y - SRC_Y - y0)``. cfg computes them in its registered
+check stage from the shadow values and loads them with the active copy. The
+offsets reach -8,191 to 8,191 (15 bits signed), unlike a band shift.
+
+* walk runs a third plane iterator (``ajg_walk_plane``) for the overlay with
+  the overlay's surface, the footprint as its crop and the offset as its
+  shift, after the band range has been clamped to the footprint. A band
+  whose lines miss the footprint has no overlay run. The overlay's runs
+  take their turns with the base layer's runs, and ``walk_req_last`` marks
+  the band's last request of any plane or layer. A transposed LINEAR
+  overlay row is one run split only at 4 KB, as a shifted base row is.
+  SHIFT never moves the overlay, and with SHIFT_EN the band waits for its
+  latch event as before, whatever its layers.
+* axr keeps the layer in the descriptor and hands it back with every beat.
+  An error beat reports its layer with ``axr_err_layer``, and cfg stores it
+  in ERR_INFO.LAYER.
+* tbw picks the format, layout, skew, crop and shifted bases of a beat by
+  ``axr_beat_layer`` in stage 1. An overlay beat is always RGB, so it uses
+  the RGB mapping with the overlay's skew factor. One beat is written a
+  cycle, of either layer, and ``tbw_wr_layer`` selects the RAM set in tbuf.
+  ``tbw_beat_done`` counts overlay beats like any other.
+* tbuf routes each write to the RAM set of its layer. Its bank states do
+  not change: FULL means both layers are in, because the count and the
+  issued flag cover both. When a bank becomes FULL with ``cfg_ovl_en``
+  high it also owes the overlay reader a read. The base reader's take moves
+  the bank to READ, and the bank goes to FREE once the base reader has
+  released it and the overlay reader has released it or owes nothing. A
+  flush clears both.
+* The overlay trd is a second instance of ajg_trd on the overlay RAMs with
+  the overlay's format and layout and the base layer's geometry. It takes
+  banks in band order through ``tbuf_ovl_bank_full``, pops on every
+  ``tgen_de_win`` while ``cfg_ovl_en`` is high and never otherwise, and is
+  flushed with the base reader.
+* The overlay cvt is a second instance of ajg_cvt. It widens the alpha,
+  un-premultiplies in its matrix stages when ``cfg_ovl_premult`` is set
+  (the 256-entry reciprocal table is a constant ROM of
+  ``ceil(255 * 2^19 / a)``), and has the same depth ``AJG_CVT_LAT``.
+* clr delays ``tgen_de_ovl`` by ``AJG_TRD_LAT + AJG_CVT_LAT`` to its cycle
+  0, forms ``n`` and the weight in cycles 0 to 4 beside degamma, runs the
+  overlay's degamma copy on the same RAM read cycle as the base layer's,
+  and blends in cycles 5 to 7. Regamma and the 3D LUT follow three cycles
+  later than before.
+* mon counts an empty pop of either reader as an underflow.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cycle of clr
+     - blend work
+   * - 0
+     - ``n = a10 * PLANE_ALPHA``, zero outside the rectangle
+   * - 1
+     - ``n`` times ``AJG_BLEND_K`` in two halves
+   * - 2
+     - sum of the halves, rounded and shifted: the weight ``w``
+   * - 5
+     - ``yo - yb`` for each component
+   * - 6
+     - ``(yo - yb) * w``
+   * - 7
+     - ``+ yb * 65536 + 32768``, shifted by 16, to regamma
+
+The first form of the blend in the interface specification equals
+``yb + (((yo - yb) * w + 32768) >> 16)`` with an arithmetic shift, because
+``yb * 65536`` is a multiple of 65,536, so clr takes one signed multiply a
+component.
 
 Monitor
 -------

@@ -55,7 +55,19 @@
 #define AJG_REG_SHIFT           0x0D4u
 #define AJG_REG_SHIFT_CTRL      0x0D8u
 #define AJG_REG_SHIFT_STATUS    0x0DCu
-#define AJG_REG_SPAN            0x0E0u  /* first offset past the map */
+#define AJG_REG_OVL_CTRL        0x0E0u
+#define AJG_REG_OVL_BASE_LO     0x0E4u
+#define AJG_REG_OVL_BASE_HI     0x0E8u
+#define AJG_REG_OVL_PITCH       0x0ECu
+#define AJG_REG_OVL_FMT         0x0F0u
+#define AJG_REG_OVL_LAYOUT      0x0F4u
+#define AJG_REG_OVL_SRC_X       0x0F8u
+#define AJG_REG_OVL_SRC_Y       0x0FCu
+#define AJG_REG_OVL_X           0x100u
+#define AJG_REG_OVL_Y           0x104u
+#define AJG_REG_OVL_W           0x108u
+#define AJG_REG_OVL_H           0x10Cu
+#define AJG_REG_SPAN            0x110u  /* first offset past the map */
 
 /* ID */
 #define AJG_ID_MAGIC_SHIFT   16
@@ -68,6 +80,7 @@
 /* CAPS */
 #define AJG_CAPS_MAX_LINE_SHIFT 0
 #define AJG_CAPS_MAX_LINE_MASK  0x0000FFFFu
+#define AJG_CAPS_OVERLAY        0x00010000u
 
 /* CTRL */
 #define AJG_CTRL_ENABLE_SHIFT    0
@@ -96,7 +109,7 @@ enum ajg_lock_mode {
 #define AJG_STATUS_FRAME_FAILED       0x00000020u
 #define AJG_STATUS_RUNNING            0x00000040u
 #define AJG_STATUS_REJECT_CAUSE_SHIFT 16
-#define AJG_STATUS_REJECT_CAUSE_MASK  0x07FF0000u
+#define AJG_STATUS_REJECT_CAUSE_MASK  0xFFFF0000u
 #define AJG_STATUS_RESET              AJG_STATUS_IDLE
 
 /* REJECT_CAUSE bits, one per commit check */
@@ -111,7 +124,12 @@ enum ajg_reject_cause {
     AJG_REJECT_LOCK   = 0x80,
     AJG_REJECT_OUT_H_MAX = 0x100,
     AJG_REJECT_SHIFT_MAX = 0x200,
-    AJG_REJECT_SHIFT_LEAD = 0x400
+    AJG_REJECT_SHIFT_LEAD = 0x400,
+    AJG_REJECT_OVL_RECT  = 0x800,
+    AJG_REJECT_OVL_FMT   = 0x1000,
+    AJG_REJECT_OVL_ALIGN = 0x2000,
+    AJG_REJECT_OVL_SRC   = 0x4000,
+    AJG_REJECT_OVL_LEAD  = 0x8000
 };
 #define AJG_MAX_OUT_H 4080u  /* tallest output window */
 
@@ -133,6 +151,7 @@ enum ajg_int {
 #define AJG_ERR_INFO_BAND_SHIFT 8
 #define AJG_ERR_INFO_BAND_MASK  0x0000FF00u
 #define AJG_ERR_INFO_OLD_FRAME  0x00010000u
+#define AJG_ERR_INFO_LAYER      0x00020000u  /* 1 for the overlay */
 #define AJG_ERR_INFO_VALID      0x80000000u
 #define AJG_ERR_ADDR_HI_MASK    0x000000FFu
 
@@ -248,5 +267,12 @@ enum ajg_color_table {
 #define AJG_SHIFT_CTRL_MAX_SHIFT 16
 #define AJG_SHIFT_CTRL_MAX_MASK  0x1FFF0000u
 #define AJG_SHIFT_LEAD_LINES     32u  /* prefetch lead with SHIFT_EN */
+
+/* OVL_CTRL */
+#define AJG_OVL_CTRL_EN                0x00000001u
+#define AJG_OVL_CTRL_PREMULT           0x00000002u
+#define AJG_OVL_CTRL_PLANE_ALPHA_SHIFT 8
+#define AJG_OVL_CTRL_PLANE_ALPHA_MASK  0x0000FF00u
+#define AJG_OVL_FMT_MASK               0x00000007u  /* RGB565, ARGB8888 or ARGB2101010 */
 
 #endif

@@ -28,13 +28,18 @@ localparam AJG_CHROMA_LINES = 10; // chroma lines of a band in the bank
 localparam AJG_SHIFT_W   = 16;   // SHIFT component, signed source pixels
 localparam AJG_BANK_SHIFT_W = 14; // clamped shift of a band, signed
 localparam AJG_SHIFT_LEAD = 32;  // prefetch lead in lines with SHIFT_EN
+localparam AJG_OVL_LEAD   = 32;  // prefetch lead in lines with OVL_EN
+localparam AJG_OVL_SHIFT_W = 15; // overlay source minus its base-layer position, signed
+localparam AJG_ALPHA_W    = 10;  // widened overlay alpha
+localparam AJG_PLANE_ALPHA_W = 8;
+localparam AJG_WEIGHT_W   = 17;  // blend weight, 0 to 65,536
 
 // PIPELINE CONSTANTS
-localparam AJG_D          = 34;  // DE to pixel output, every mode
+localparam AJG_D          = 37;  // DE to pixel output, every mode and build
 localparam AJG_L          = 16;  // band deadline lead before the first window slot
 localparam AJG_TRD_LAT    = 4;   // DE to trd output
 localparam AJG_CVT_LAT    = 8;   // trd output to cvt output
-localparam AJG_CLR_LAT    = 18;  // cvt output to clr output
+localparam AJG_CLR_LAT    = 21;  // cvt output to clr output, blend included
 localparam AJG_OUT_LAT    = AJG_D - AJG_TRD_LAT - AJG_CVT_LAT - AJG_CLR_LAT;
 localparam AJG_TBUF_RD_LAT = 2;  // read enable to read data
 localparam AJG_LOCK_DELAY = 4;   // lock pulse to frame start
@@ -50,6 +55,9 @@ localparam [2:0] AJG_FMT_P010        = 3'd4;
 // LAYOUTS
 localparam AJG_LAYOUT_LINEAR = 1'b0;
 localparam AJG_LAYOUT_TILE32 = 1'b1;
+// LAYERS
+localparam AJG_LAYER_BASE    = 1'b0;
+localparam AJG_LAYER_OVERLAY = 1'b1;
 
 // ROTATIONS
 localparam [1:0] AJG_ROT_0   = 2'd0;
@@ -76,8 +84,13 @@ localparam AJG_LUT_NODES   = 17;   // along each axis
 localparam AJG_TBL_SEL_W   = 3;
 localparam AJG_TBL_INDEX_W = 15;   // {B, G, R} nodes of 5 bits, or a curve point
 localparam AJG_CLR_DG_READ  = 1;   // clr input to the degamma RAM read
-localparam AJG_CLR_RG_READ  = 6;   // clr input to the regamma RAM read
-localparam AJG_CLR_LUT_READ = 11;  // clr input to the 3D LUT RAM read
+localparam AJG_CLR_BLEND    = 5;   // clr input to the first blend stage
+localparam AJG_CLR_BLEND_LAT = 3;  // blend stages, in every mode and build
+localparam AJG_CLR_RG_READ  = 9;   // clr input to the regamma RAM read
+localparam AJG_CLR_LUT_READ = 14;  // clr input to the 3D LUT RAM read
+localparam [30:0] AJG_BLEND_K = 31'd1079006293;  // 2^48 / (1023 * 255), rounded
+localparam AJG_BLEND_K_SHIFT = 32;
+localparam AJG_UNPREMULT_SHIFT = 19;  // reciprocal table scale
 
 // COLOR TABLES
 localparam [2:0] AJG_TBL_DG_R  = 3'd0;

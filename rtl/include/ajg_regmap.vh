@@ -57,6 +57,18 @@ localparam [11:0] AJG_REG_COLOR_DATA_B    = 12'h0D0;
 localparam [11:0] AJG_REG_SHIFT           = 12'h0D4;
 localparam [11:0] AJG_REG_SHIFT_CTRL      = 12'h0D8;
 localparam [11:0] AJG_REG_SHIFT_STATUS    = 12'h0DC;
+localparam [11:0] AJG_REG_OVL_CTRL        = 12'h0E0;
+localparam [11:0] AJG_REG_OVL_BASE_LO     = 12'h0E4;
+localparam [11:0] AJG_REG_OVL_BASE_HI     = 12'h0E8;
+localparam [11:0] AJG_REG_OVL_PITCH       = 12'h0EC;
+localparam [11:0] AJG_REG_OVL_FMT         = 12'h0F0;
+localparam [11:0] AJG_REG_OVL_LAYOUT      = 12'h0F4;
+localparam [11:0] AJG_REG_OVL_SRC_X       = 12'h0F8;
+localparam [11:0] AJG_REG_OVL_SRC_Y       = 12'h0FC;
+localparam [11:0] AJG_REG_OVL_X           = 12'h100;
+localparam [11:0] AJG_REG_OVL_Y           = 12'h104;
+localparam [11:0] AJG_REG_OVL_W           = 12'h108;
+localparam [11:0] AJG_REG_OVL_H           = 12'h10C;
 
 // ID AND VERSION
 localparam [15:0] AJG_ID_MAGIC   = 16'h414A;
@@ -77,7 +89,7 @@ localparam AJG_STATUS_LOCKED         = 4;
 localparam AJG_STATUS_FRAME_FAILED   = 5;
 localparam AJG_STATUS_RUNNING        = 6;
 localparam AJG_STATUS_CAUSE_LSB      = 16;
-localparam AJG_STATUS_CAUSE_MSB      = 26;
+localparam AJG_STATUS_CAUSE_MSB      = 31;
 
 // COMMIT CHECK CAUSES, bit positions within STATUS.REJECT_CAUSE
 localparam AJG_CHECK_OUT_W    = 0;
@@ -91,7 +103,12 @@ localparam AJG_CHECK_LOCK     = 7;
 localparam AJG_CHECK_OUT_H_MAX = 8;
 localparam AJG_CHECK_SHIFT_MAX = 9;
 localparam AJG_CHECK_SHIFT_LEAD = 10;
-localparam AJG_CHECKS         = 11;
+localparam AJG_CHECK_OVL_RECT = 11;
+localparam AJG_CHECK_OVL_FMT  = 12;
+localparam AJG_CHECK_OVL_ALIGN = 13;
+localparam AJG_CHECK_OVL_SRC  = 14;
+localparam AJG_CHECK_OVL_LEAD = 15;
+localparam AJG_CHECKS         = 16;
 
 // INTERRUPT BITS
 localparam AJG_INT_FRAME_END    = 0;
@@ -109,6 +126,7 @@ localparam AJG_ERR_RESP_MSB  = 1;
 localparam AJG_ERR_BAND_LSB  = 8;
 localparam AJG_ERR_BAND_MSB  = 15;
 localparam AJG_ERR_OLD_FRAME = 16;
+localparam AJG_ERR_LAYER     = 17;
 localparam AJG_ERR_VALID     = 31;
 
 // ROT FIELDS
@@ -146,4 +164,10 @@ localparam AJG_SHIFT_DY_LSB      = 16;
 localparam AJG_SHIFT_CTRL_EN     = 0;
 localparam AJG_SHIFT_CTRL_MAX_LSB = 16;
 localparam AJG_SHIFT_CTRL_MAX_MSB = 28;
+// CAPS AND OVL_CTRL FIELDS
+localparam AJG_CAPS_OVERLAY      = 16;
+localparam AJG_OVL_CTRL_EN       = 0;
+localparam AJG_OVL_CTRL_PREMULT  = 1;
+localparam AJG_OVL_CTRL_ALPHA_LSB = 8;
+localparam AJG_OVL_CTRL_ALPHA_MSB = 15;
 /* verilator lint_on UNUSEDPARAM */
