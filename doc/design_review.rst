@@ -5,9 +5,9 @@ The plan was reviewed before any RTL was written by reviewers who had only
 the requirements and the plan. They worked concrete cases through it and
 reported faults they could show. A second reading of the plan later added
 three cases, and a review of the two-plane buffer plan, the old-frame read
-rule and the output height limit added six more. The color pipeline plan
-and the per-band shift plans were reviewed in the same way before their RTL, and
-their rows close the table. Every row below held against the plan, and the plan and the
+rule and the output height limit added six more. The color pipeline, the
+per-band shift and the second layer were reviewed in the same way before
+their RTL, and their rows close the table. Every row below held against the plan, and the plan and the
 specification were changed as shown. The last column names the test or run
 that covers the row. A row whose test is not yet in the regression says so,
 and the gap is listed in the known issues.
@@ -227,3 +227,51 @@ and the gap is listed in the known issues.
        reads a band is the typical shifted band
      - walker request checker (at most 8 beats, no 4 KB or tile crossing,
        one band a read) in random_shift_small; eye_rot90_tile32_argb_shift
+   * - a full-window aligned TILE32 overlay over a TILE32 base at ROT 90
+       with SRC_X % 16 = 15 and a 16-line lead: bands 0 and 1 need about
+       2,160 reads before band 1's deadline 17 lines after the prefetch,
+       some 25 lines of fetch, so band 1 underflows in every frame, and
+       the first band alone keeps only 3.1 to 3.9 lines
+     - high
+     - the budget was redone with in-order return per ID; with OVL_EN the
+       commit check requires the prefetch at least 32 lines before the
+       first window line, and the targets include the one-column first
+       band
+     - ovl_commit_checks (check 15 at its limit and one past it);
+       eye_rot90_tile32_argb_ovl and its one-column, shifted and shifted
+       one-column versions, first band and minimum slack printed
+   * - premultiplied mode with sRGB degamma: white at alpha one half,
+       stored as code 514, degammas to 0.216 of full scale instead of 0.5,
+       and blends over white to code 882 instead of 1,023
+     - high
+     - the overlay converter un-premultiplies through a 256-entry
+       reciprocal table of the 8-bit alpha and one multiply, clamped at
+       full scale, before degamma, and the coverage blend follows
+     - ovl_blend (premultiplied over bright bases with degamma and regamma
+       on); make model-check (the un-premultiplied code against double
+       precision for every code and alpha); unit/cvt (the same, on the RTL)
+   * - coverage mode, ARGB2101010 white overlay at alpha code 1 over black,
+       degamma off: weights on 0 to 1,024 give 21,824 or 21,888 against
+       the exact 21,845, 21 LSB off, so a 1 LSB check can never pass
+     - medium
+     - the weight is taken to 0 to 65,536 by a constant multiply and
+       rounded to nearest, still divided by shifting, exact at both ends
+     - make model-check (the blend within 1 LSB at 16 bits over every
+       alpha code and plane alpha, both modes, extremes exact); unit/clr
+   * - ROT 90, SRC_X 0, OVL_SRC_X 0 and OVL_Y 2: the overlay looks aligned
+       by its origin, but every band reads columns 16b - 2 to 16b + 13,
+       five micro-tiles a slab, 1,620 reads a band, and underflows
+     - medium
+     - alignment is defined per window line, the overlay's source
+       coordinate of each line against the base layer's mod 16, and stated
+       for every orientation; the programming notes give both costs
+     - ovl_blend and random overlay tests with aligned and unaligned
+       origins; full-size overlay eye frames
+   * - the cast instance built with OVERLAY = 0 drops the blend's stages,
+       so its D differs from the eye instances' and the D check of the
+       release 1.0 tests fails, or the specification needs two values
+     - low
+     - OVERLAY = 0 keeps the blend's three stages as plain delay, one D
+       for every build and mode
+     - release 1.0 tests on the OVERLAY = 0 build with D measured on every
+       line; lint and elaboration of that build
