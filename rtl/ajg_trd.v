@@ -15,6 +15,7 @@ module ajg_trd (
     cfg_out_h,
     cfg_band_skip,
     cfg_band_last,
+    cfg_layer_en,
     tgen_frame_start,
     tgen_de_win,
     mon_flush,
@@ -95,6 +96,7 @@ module ajg_trd (
   input [3:0] cfg_band_skip;
   /* verilator lint_on UNUSEDSIGNAL */
   input [AJG_BAND_W-1:0] cfg_band_last;
+  input cfg_layer_en;  // low: no bank taken, no read and no pop
   input tgen_frame_start;
   input tgen_de_win;
   input mon_flush;
@@ -266,9 +268,11 @@ module ajg_trd (
 
   // LINE STEP
   wire trd_band_first = (trd_band_q == {AJG_BAND_W{1'b0}});
-  wire trd_take = (trd_state_q == ST_WAIT) && tbuf_bank_full[trd_band_q[0]] && !trd_restart;
+  wire trd_take = (trd_state_q == ST_WAIT) && tbuf_bank_full[trd_band_q[0]] && !trd_restart &&
+      cfg_layer_en;
   wire trd_credit_free = (trd_credit_q != FIFO_DEPTH[CREDIT_W-1:0]);
-  wire trd_issue = (trd_state_q == ST_READ) && trd_credit_free && !trd_restart && !trd_two_plane_q;
+  wire trd_issue = (trd_state_q == ST_READ) && trd_credit_free && !trd_restart && !trd_two_plane_q &&
+      cfg_layer_en;
   wire trd_seq_issue;
   wire trd_seq_line_end;
   wire trd_line_end = (trd_issue && (trd_u_q == trd_u_last_q)) || trd_seq_line_end;
@@ -409,7 +413,7 @@ module ajg_trd (
   wire [ENTRY_INDEX_W-1:0] trd_land_entry_s3;
   wire [2:0] trd_land_skew_s3;
 
-  wire trd_seq_run = (trd_state_q == ST_READ) && trd_two_plane_q && !trd_restart;
+  wire trd_seq_run = (trd_state_q == ST_READ) && trd_two_plane_q && !trd_restart && cfg_layer_en;
   wire trd_seq_load = (trd_take && trd_band_first) || trd_line_end;
   wire trd_seq_next_last = trd_take ? (trd_v_last_q == {AJG_COORD_W{1'b0}}) :
       (trd_v_q == trd_v_penult_q);
@@ -616,7 +620,7 @@ module ajg_trd (
       trd_pix_valid_q <= 1'b0;
       trd_pix_empty_q <= 1'b0;
     end else begin
-      trd_pop_q       <= {trd_pop_q[POP_DELAY-2:0], tgen_de_win};
+      trd_pop_q       <= {trd_pop_q[POP_DELAY-2:0], tgen_de_win && cfg_layer_en};
       trd_pix_valid_q <= trd_pop;
       trd_pix_empty_q <= trd_pop && !trd_pop_hit;
     end

@@ -13,6 +13,7 @@ bind ajg_trd ajg_trd_chk #(
     .cfg_transposed(cfg_transposed),
     .cfg_src_x(cfg_src_x),
     .cfg_src_y(cfg_src_y),
+    .cfg_layer_en(cfg_layer_en),
     .tbuf_bank_full(tbuf_bank_full),
     .tgen_de_win(tgen_de_win),
     .trd_bank_take(trd_bank_take),

@@ -8,6 +8,7 @@ module ajg_trd_chk (
     cfg_transposed,
     cfg_src_x,
     cfg_src_y,
+    cfg_layer_en,
     tbuf_bank_full,
     tgen_de_win,
     trd_bank_take,
@@ -66,6 +67,7 @@ module ajg_trd_chk (
   input logic cfg_transposed;
   input logic [AJG_COORD_W-1:0] cfg_src_x;
   input logic [AJG_COORD_W-1:0] cfg_src_y;
+  input logic cfg_layer_en;
   input logic [1:0] tbuf_bank_full;
   input logic tgen_de_win;
   input logic trd_bank_take;
@@ -332,10 +334,22 @@ module ajg_trd_chk (
   // POP TIMING
   a_pop_delay :
   assert property (@(posedge clk) disable iff (!rst_n) settled |-> trd_pix_valid == $past(
-      tgen_de_win, AJG_TRD_LAT
+      tgen_de_win && cfg_layer_en, AJG_TRD_LAT
   ));
   a_empty_valid :
   assert property (@(posedge clk) disable iff (!rst_n) trd_pix_empty |-> trd_pix_valid);
+  // LAYER DISABLED
+  a_off_no_take :
+  assert property (@(posedge clk) disable iff (!rst_n) settled && !$past(cfg_layer_en) |->
+      !trd_bank_take);
+  a_off_no_read :
+  assert property (@(posedge clk) disable iff (!rst_n) settled && !$past(cfg_layer_en) |->
+      !(|trd_rd_en));
+  c_off_full_bank :
+  cover property (@(posedge clk) disable iff (!rst_n) !cfg_layer_en && (|tbuf_bank_full));
+  c_off_de :
+  cover property (@(posedge clk) disable iff (!rst_n) !cfg_layer_en && tgen_de_win);
+
   a_rgb_no_chroma :
   assert property (@(posedge clk) disable iff (!rst_n) trd_pix_valid && rgb && $past(
       rgb

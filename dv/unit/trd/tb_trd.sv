@@ -31,6 +31,7 @@ module tb;
   logic [AJG_COORD_W-1:0] cfg_out_h = 13'd2;
   logic [3:0] cfg_band_skip = '0;
   logic [AJG_BAND_W-1:0] cfg_band_last = '0;
+  logic cfg_layer_en = 1'b1;
   logic tgen_frame_start = 1'b0;
   logic tgen_de_win = 1'b0;
   logic mon_flush = 1'b0;
@@ -123,6 +124,7 @@ module tb;
       .cfg_out_h       (cfg_out_h),
       .cfg_band_skip   (cfg_band_skip),
       .cfg_band_last   (cfg_band_last),
+      .cfg_layer_en    (cfg_layer_en),
       .tgen_frame_start(tgen_frame_start),
       .tgen_de_win     (tgen_de_win),
       .mon_flush       (mon_flush),
@@ -167,6 +169,9 @@ module tb;
   int held_restarts = 0;
   int cleared_pops = 0;
   int longest_wait = 0;
+  int off_frames = 0;
+  int off_des = 0;  // window DEs sent with the layer off
+  int off_full_banks = 0;  // cycles with a full bank while the layer is off
 
   // frame geometry
   bit ascending;
@@ -183,6 +188,7 @@ module tb;
   int race_empty;  // empty pops of this frame, whose pairs stay queued
   bit take_seen;
   logic empty_only = 1'b0;  // every pop must find the FIFO empty
+  logic layer_off = 1'b0;  // no take, read or pop may happen
 
   pair_t expect_q[$];
 
@@ -531,6 +537,19 @@ module tb;
     if (trd_bank_take) take_seen = 1'b1;
   end
 
+  // LAYER OFF
+  always @(posedge clk) begin
+    if (rst_n && layer_off) begin
+      if (trd_bank_take || (|trd_rd_en) || trd_pix_valid) begin
+        errors++;
+        if (errors <= REPORT_LIMIT)
+          $display("[%0d] ERROR: layer off, take %b read %b pop %b", cycle, trd_bank_take,
+                   |trd_rd_en, trd_pix_valid);
+      end
+      if (|tbuf_bank_full) off_full_banks++;
+    end
+  end
+
   // CHECK
   always @(posedge clk) begin
     if (rst_n && trd_pix_valid && empty_only) begin
@@ -576,8 +595,15 @@ module tb;
   // SETTINGS
   task automatic pick_settings(int iteration);
     int kind = iteration % 8;
-    cfg_fmt = ($urandom_range(0, 5) == 0) ?
-        AJG_FMT_ARGB8888 : (($urandom_range(0, 1) != 0) ? AJG_FMT_NV12 : AJG_FMT_P010);
+    // The RGB formats stand for the overlay reader too, whose words are
+    // read in the same way.
+    case ($urandom_range(0, 9))
+      0: cfg_fmt = AJG_FMT_ARGB8888;
+      1: cfg_fmt = AJG_FMT_RGB565;
+      2: cfg_fmt = AJG_FMT_ARGB2101010;
+      3, 4, 5: cfg_fmt = AJG_FMT_NV12;
+      default: cfg_fmt = AJG_FMT_P010;
+    endcase
     cfg_layout = kind[0];
     cfg_transposed = kind[1];
     cfg_rot = cfg_transposed ? ($urandom_range(0, 1) ? AJG_ROT_90 : AJG_ROT_270) :
@@ -613,12 +639,42 @@ module tb;
     cfg_band_last = band_last[AJG_BAND_W-1:0];
   endtask
 
+  // LAYER OFF FRAME
+  // The bands of the frame fill both banks and every window DE is sent, but
+  // the reader takes nothing, reads nothing and pops nothing. The flush that
+  // starts the next frame frees the banks, as the monitor's does.
+  task automatic off_frame();
+    int bands = (band_last < 1) ? band_last + 1 : 2;
+    layer_off <= 1'b1;
+    for (int b = 0; b < bands; b++) fill_band(b);
+    for (int v = 0; v < out_h; v++) begin
+      for (int p = 0; p < out_w / 2; p++) begin
+        tgen_de_win <= 1'b1;
+        off_des++;
+        @(posedge clk);
+      end
+      tgen_de_win <= 1'b0;
+      repeat ($urandom_range(2, 6)) @(posedge clk);
+    end
+    repeat (AJG_TRD_LAT + 4) @(posedge clk);
+    layer_off <= 1'b0;
+    if (tbuf_bank_full != ((bands == 2) ? 2'b11 : 2'b01)) begin
+      errors++;
+      $display("[%0d] ERROR: banks %b full after a frame with the layer off", cycle,
+               tbuf_bank_full);
+    end
+    mon_flush <= 1'b1;
+    @(posedge clk);
+    mon_flush <= 1'b0;
+    off_frames++;
+  endtask
+
   // FRAME
   // The settings change after the reader's frame restart, as they do at the
   // latch line. The restart comes AJG_L + AJG_TRD_LAT cycles after the frame
   // start and drops the pairs that a race frame left in the FIFO, so the
   // pops that follow it must find the FIFO empty.
-  task automatic run_frame(int iteration, bit new_settings);
+  task automatic run_frame(int iteration, bit new_settings, bit off);
     int flush_line = -1;
     int flush_pair = 0;
     int blank_min = 2;
@@ -639,13 +695,14 @@ module tb;
           cfg_src_w, cfg_src_h, out_w, out_h);
       repeat (4) @(posedge clk);
     end
+    cfg_layer_en = !off;
     salt = $urandom();
     if ($urandom_range(0, 7) == 0) begin
       flush_line = $urandom_range(0, out_h - 1);
       flush_pair = $urandom_range(0, out_w / 2 - 1);
     end
     if ($urandom_range(0, 2) == 0) blank_max = 4;
-    race = ($urandom_range(0, 4) == 0);
+    race = !off && ($urandom_range(0, 4) == 0);
     race_delay = $urandom_range(0, 8);
     race_empty = 0;
     take_seen = 1'b0;
@@ -654,10 +711,14 @@ module tb;
     flushed   = 1'b0;
     fill_stop = 1'b0;
     if (race) races++;
-    fork
-      fill_frame();
-      display_frame(blank_min, blank_max, flush_line, flush_pair);
-    join
+    if (off) begin
+      off_frame();
+    end else begin
+      fork
+        fill_frame();
+        display_frame(blank_min, blank_max, flush_line, flush_pair);
+      join
+    end
     repeat (AJG_TRD_LAT + 4) @(posedge clk);
     if (!flushed && expect_q.size() != race_empty) begin
       errors++;
@@ -680,13 +741,20 @@ module tb;
     repeat (4) @(posedge clk);
     for (int iteration = 0; iteration < ITERATIONS; iteration++) begin
       frames = $urandom_range(1, 2);
-      for (int f = 0; f < frames; f++) run_frame(iteration, f == 0);
+      for (int f = 0; f < frames; f++)
+        run_frame(iteration, f == 0, iteration == 1 || $urandom_range(0, 7) == 0);
       if (errors > REPORT_LIMIT) break;
     end
     $display("pairs checked %0d, frames %0d, flushes %0d", pairs_checked, frames_run, flushes);
     $display("race frames %0d with %0d empty pops, restarts over held pairs %0d", races,
              race_empty_pops, held_restarts);
     $display("pops checked empty after a flush or restart %0d", cleared_pops);
+    $display("frames with the layer off %0d, with %0d DEs and %0d cycles of a full bank",
+             off_frames, off_des, off_full_banks);
+    if (off_frames == 0 || off_full_banks == 0) begin
+      errors++;
+      $display("ERROR: no frame with the layer off met a full bank");
+    end
     if (errors == 0) $display("PASS trd");
     else $display("FAIL trd: %0d errors", errors);
     $finish;
