@@ -4,6 +4,7 @@ module ajg_cvt (
     rst_n,
     cfg_fmt,
     cfg_csc_mode,
+    cfg_premult,
     trd_pix_valid,
     trd_pix_empty,
     trd_pix_word0,
@@ -13,7 +14,9 @@ module ajg_cvt (
     cvt_pix_valid,
     cvt_pix_empty,
     cvt_pix0,
-    cvt_pix1
+    cvt_pix1,
+    cvt_pix_alpha0,
+    cvt_pix_alpha1
 );
 
   // Shared constants, most of which this unit does not use.
@@ -26,6 +29,11 @@ module ajg_cvt (
   localparam COMP_W = 10;  // output component
   localparam COEF_W = 15;  // coefficient with a zero sign bit
   localparam LUMA_W = 16;  // stored luma sample
+
+  // ALPHA
+  localparam ALPHA8_W = 8;  // stored ARGB8888 alpha
+  localparam [AJG_ALPHA_W-1:0] ALPHA_OPAQUE = {AJG_ALPHA_W{1'b1}};
+  localparam ALPHA_DELAY_W = (STAGES - 2) * AJG_ALPHA_W;
 
   // CHROMA FILTER
   localparam ELEMENTS = 4;  // chroma elements behind one pixel
@@ -65,9 +73,10 @@ module ajg_cvt (
   input rst_n;
   input [2:0] cfg_fmt;
   input [1:0] cfg_csc_mode;
+  input cfg_premult;
   input trd_pix_valid;
   input trd_pix_empty;
-  // Alpha, the bits above an NV12 element and the low bits of P010 chroma are dropped.
+  // The bits above an NV12 element and the low bits of P010 chroma are dropped.
   /* verilator lint_off UNUSEDSIGNAL */
   input [AJG_WORD_W-1:0] trd_pix_word0;
   input [AJG_WORD_W-1:0] trd_pix_word1;
@@ -78,9 +87,12 @@ module ajg_cvt (
   output cvt_pix_empty;
   output [AJG_COLOR_W-1:0] cvt_pix0;
   output [AJG_COLOR_W-1:0] cvt_pix1;
+  output [AJG_ALPHA_W-1:0] cvt_pix_alpha0;
+  output [AJG_ALPHA_W-1:0] cvt_pix_alpha1;
 
   // FRAME SETTINGS
   reg [2:0] cvt_fmt_q;
+  reg cvt_premult_q;
   reg cvt_yuv_q;
   reg cvt_nv12_q;
   reg [COMP_W-1:0] cvt_y_offset_q;
@@ -93,6 +105,7 @@ module ajg_cvt (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cvt_fmt_q      <= AJG_FMT_ARGB8888;
+      cvt_premult_q  <= 1'b0;
       cvt_yuv_q      <= 1'b0;
       cvt_nv12_q     <= 1'b0;
       cvt_y_offset_q <= Y_OFFSET_LIMITED;
@@ -102,9 +115,10 @@ module ajg_cvt (
       cvt_kgv_q      <= KGV_709_LIMITED;
       cvt_kbu_q      <= KBU_709_LIMITED;
     end else begin
-      cvt_fmt_q  <= cfg_fmt;
-      cvt_yuv_q  <= (cfg_fmt == AJG_FMT_NV12) || (cfg_fmt == AJG_FMT_P010);
-      cvt_nv12_q <= cfg_fmt == AJG_FMT_NV12;
+      cvt_fmt_q     <= cfg_fmt;
+      cvt_premult_q <= cfg_premult;
+      cvt_yuv_q     <= (cfg_fmt == AJG_FMT_NV12) || (cfg_fmt == AJG_FMT_P010);
+      cvt_nv12_q    <= cfg_fmt == AJG_FMT_NV12;
       case (cfg_csc_mode)
         AJG_CSC_709_FULL: begin
           cvt_y_offset_q <= {COMP_W{1'b0}};
@@ -171,6 +185,19 @@ module ajg_cvt (
     end
   endfunction
 
+  // Formats without alpha are opaque.
+  function [AJG_ALPHA_W-1:0] unpack_alpha;
+    input [2:0] fmt;
+    input [ALPHA8_W-1:0] top;
+    begin
+      case (fmt)
+        AJG_FMT_ARGB8888: unpack_alpha = {top, top[7:6]};
+        AJG_FMT_ARGB2101010: unpack_alpha = {5{top[7:6]}};
+        default: unpack_alpha = ALPHA_OPAQUE;
+      endcase
+    end
+  endfunction
+
   function [COMP_W-1:0] unpack_luma;
     input [2:0] fmt;
     input [LUMA_W-1:0] word;
@@ -214,6 +241,8 @@ module ajg_cvt (
   // STAGE 1 INPUT AND CHROMA UNPACK
   reg [AJG_COLOR_W-1:0] cvt_word0_s1;
   reg [AJG_COLOR_W-1:0] cvt_word1_s1;
+  reg [ALPHA8_W-1:0] cvt_top0_s1;
+  reg [ALPHA8_W-1:0] cvt_top1_s1;
   reg [SAMPLES_W-1:0] cvt_cb0_s1;
   reg [SAMPLES_W-1:0] cvt_cb1_s1;
   reg [SAMPLES_W-1:0] cvt_cr0_s1;
@@ -223,6 +252,8 @@ module ajg_cvt (
   always @(posedge clk) begin
     cvt_word0_s1 <= trd_pix_word0[AJG_COLOR_W-1:0];
     cvt_word1_s1 <= trd_pix_word1[AJG_COLOR_W-1:0];
+    cvt_top0_s1  <= trd_pix_word0[AJG_WORD_W-1-:ALPHA8_W];
+    cvt_top1_s1  <= trd_pix_word1[AJG_WORD_W-1-:ALPHA8_W];
     for (k = 0; k < ELEMENTS; k = k + 1) begin
       cvt_cb0_s1[k*COMP_W+:COMP_W] <= unpack_chroma(
           cvt_nv12_q,
@@ -250,6 +281,8 @@ module ajg_cvt (
   // STAGE 2 UNPACK AND CHROMA FILTER
   reg [AJG_COLOR_W-1:0] cvt_rgb0_s2;
   reg [AJG_COLOR_W-1:0] cvt_rgb1_s2;
+  reg [AJG_ALPHA_W-1:0] cvt_alpha0_s2;
+  reg [AJG_ALPHA_W-1:0] cvt_alpha1_s2;
   reg [COMP_W-1:0] cvt_y0_s2;
   reg [COMP_W-1:0] cvt_y1_s2;
   reg [COMP_W-1:0] cvt_cb0_s2;
@@ -260,38 +293,56 @@ module ajg_cvt (
   always @(posedge clk) begin
     cvt_rgb0_s2 <= unpack_rgb(cvt_fmt_q, cvt_word0_s1);
     cvt_rgb1_s2 <= unpack_rgb(cvt_fmt_q, cvt_word1_s1);
-    cvt_y0_s2   <= unpack_luma(cvt_fmt_q, cvt_word0_s1[LUMA_W-1:0]);
-    cvt_y1_s2   <= unpack_luma(cvt_fmt_q, cvt_word1_s1[LUMA_W-1:0]);
-    cvt_cb0_s2  <= upsample(cvt_cb0_s1);
-    cvt_cb1_s2  <= upsample(cvt_cb1_s1);
-    cvt_cr0_s2  <= upsample(cvt_cr0_s1);
-    cvt_cr1_s2  <= upsample(cvt_cr1_s1);
+    cvt_alpha0_s2 <= unpack_alpha(cvt_fmt_q, cvt_top0_s1);
+    cvt_alpha1_s2 <= unpack_alpha(cvt_fmt_q, cvt_top1_s1);
+    cvt_y0_s2 <= unpack_luma(cvt_fmt_q, cvt_word0_s1[LUMA_W-1:0]);
+    cvt_y1_s2 <= unpack_luma(cvt_fmt_q, cvt_word1_s1[LUMA_W-1:0]);
+    cvt_cb0_s2 <= upsample(cvt_cb0_s1);
+    cvt_cb1_s2 <= upsample(cvt_cb1_s1);
+    cvt_cr0_s2 <= upsample(cvt_cr0_s1);
+    cvt_cr1_s2 <= upsample(cvt_cr1_s1);
   end
 
-  // RGB DELAY
-  // RGB formats skip the matrix and wait here so that every format has the same depth.
-  reg [AJG_COLOR_W-1:0] cvt_rgb0_s3;
-  reg [AJG_COLOR_W-1:0] cvt_rgb1_s3;
-  reg [AJG_COLOR_W-1:0] cvt_rgb0_s4;
-  reg [AJG_COLOR_W-1:0] cvt_rgb1_s4;
-  reg [AJG_COLOR_W-1:0] cvt_rgb0_s5;
-  reg [AJG_COLOR_W-1:0] cvt_rgb1_s5;
-  reg [AJG_COLOR_W-1:0] cvt_rgb0_s6;
-  reg [AJG_COLOR_W-1:0] cvt_rgb1_s6;
-  reg [AJG_COLOR_W-1:0] cvt_rgb0_s7;
-  reg [AJG_COLOR_W-1:0] cvt_rgb1_s7;
+  // RGB DELAY AND UN-PREMULTIPLY
+  // RGB formats skip the matrix and wait here so that every format has the
+  // same depth. Premultiplied pixels are divided by alpha on the way.
+  wire [AJG_COLOR_W-1:0] cvt_rgb0_s5;
+  wire [AJG_COLOR_W-1:0] cvt_rgb1_s5;
+  reg  [AJG_COLOR_W-1:0] cvt_rgb0_s6;
+  reg  [AJG_COLOR_W-1:0] cvt_rgb1_s6;
+  reg  [AJG_COLOR_W-1:0] cvt_rgb0_s7;
+  reg  [AJG_COLOR_W-1:0] cvt_rgb1_s7;
+
+  ajg_cvt_unpremult u_unpremult0 (
+      .clk         (clk),
+      .cvt_premult (cvt_premult_q),
+      .cvt_rgb_s2  (cvt_rgb0_s2),
+      .cvt_alpha_s2(cvt_alpha0_s2),
+      .cvt_rgb_s5  (cvt_rgb0_s5)
+  );
+
+  ajg_cvt_unpremult u_unpremult1 (
+      .clk         (clk),
+      .cvt_premult (cvt_premult_q),
+      .cvt_rgb_s2  (cvt_rgb1_s2),
+      .cvt_alpha_s2(cvt_alpha1_s2),
+      .cvt_rgb_s5  (cvt_rgb1_s5)
+  );
 
   always @(posedge clk) begin
-    cvt_rgb0_s3 <= cvt_rgb0_s2;
-    cvt_rgb1_s3 <= cvt_rgb1_s2;
-    cvt_rgb0_s4 <= cvt_rgb0_s3;
-    cvt_rgb1_s4 <= cvt_rgb1_s3;
-    cvt_rgb0_s5 <= cvt_rgb0_s4;
-    cvt_rgb1_s5 <= cvt_rgb1_s4;
     cvt_rgb0_s6 <= cvt_rgb0_s5;
     cvt_rgb1_s6 <= cvt_rgb1_s5;
     cvt_rgb0_s7 <= cvt_rgb0_s6;
     cvt_rgb1_s7 <= cvt_rgb1_s6;
+  end
+
+  // ALPHA DELAY, STAGES 3 TO 8
+  reg [ALPHA_DELAY_W-1:0] cvt_alpha0_q;
+  reg [ALPHA_DELAY_W-1:0] cvt_alpha1_q;
+
+  always @(posedge clk) begin
+    cvt_alpha0_q <= {cvt_alpha0_q[ALPHA_DELAY_W-AJG_ALPHA_W-1:0], cvt_alpha0_s2};
+    cvt_alpha1_q <= {cvt_alpha1_q[ALPHA_DELAY_W-AJG_ALPHA_W-1:0], cvt_alpha1_s2};
   end
 
   // STAGES 3 TO 7 COLOR MATRIX
@@ -339,5 +390,7 @@ module ajg_cvt (
   assign cvt_pix_empty = cvt_empty_q[STAGES-1];
   assign cvt_pix0 = cvt_pix0_s8;
   assign cvt_pix1 = cvt_pix1_s8;
+  assign cvt_pix_alpha0 = cvt_alpha0_q[ALPHA_DELAY_W-1-:AJG_ALPHA_W];
+  assign cvt_pix_alpha1 = cvt_alpha1_q[ALPHA_DELAY_W-1-:AJG_ALPHA_W];
 
 endmodule

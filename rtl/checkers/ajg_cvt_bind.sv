@@ -13,5 +13,12 @@ bind ajg_cvt ajg_cvt_chk u_cvt_chk (
     .cb0_s2(cvt_cb0_s2),
     .cb1_s2(cvt_cb1_s2),
     .cr0_s2(cvt_cr0_s2),
-    .cr1_s2(cvt_cr1_s2)
+    .cr1_s2(cvt_cr1_s2),
+    .premult(cvt_premult_q),
+    .rgb0_s2(cvt_rgb0_s2),
+    .rgb1_s2(cvt_rgb1_s2),
+    .alpha0_s2(cvt_alpha0_s2),
+    .alpha1_s2(cvt_alpha1_s2),
+    .rgb0_s5(cvt_rgb0_s5),
+    .rgb1_s5(cvt_rgb1_s5)
 );

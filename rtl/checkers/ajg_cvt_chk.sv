@@ -1,4 +1,4 @@
-// Conversion pipeline depth and chroma filter checks
+// Conversion pipeline depth, chroma filter and un-premultiply checks
 module ajg_cvt_chk (
     clk,
     rst_n,
@@ -13,7 +13,14 @@ module ajg_cvt_chk (
     cb0_s2,
     cb1_s2,
     cr0_s2,
-    cr1_s2
+    cr1_s2,
+    premult,
+    rgb0_s2,
+    rgb1_s2,
+    alpha0_s2,
+    alpha1_s2,
+    rgb0_s5,
+    rgb1_s5
 );
 
   `include "ajg_defs.vh"
@@ -36,6 +43,13 @@ module ajg_cvt_chk (
   input logic [COMP_W-1:0] cb1_s2;
   input logic [COMP_W-1:0] cr0_s2;
   input logic [COMP_W-1:0] cr1_s2;
+  input logic premult;
+  input logic [AJG_COLOR_W-1:0] rgb0_s2;
+  input logic [AJG_COLOR_W-1:0] rgb1_s2;
+  input logic [AJG_ALPHA_W-1:0] alpha0_s2;
+  input logic [AJG_ALPHA_W-1:0] alpha1_s2;
+  input logic [AJG_COLOR_W-1:0] rgb0_s5;
+  input logic [AJG_COLOR_W-1:0] rgb1_s5;
 
   logic [3:0] settle_q;
 
@@ -113,5 +127,41 @@ module ajg_cvt_chk (
   a_chroma_range :
   assert property (@(posedge clk) disable iff (!rst_n) filter_valid_q[1] |-> chroma_in_range)
   else $error("upsampled chroma outside the range of its samples");
+
+  // UN-PREMULTIPLY
+  // Dividing by an alpha of at most one never lowers a component, and an
+  // alpha of zero gives zero. Straight pixels pass unchanged.
+  localparam int UNPREMULT_STAGES = 3;
+
+  logic [4:0] rgb_valid_q;  // bit n: a pair in stage n + 1
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rgb_valid_q <= '0;
+    end else begin
+      rgb_valid_q <= {rgb_valid_q[3:0], trd_pix_valid};
+    end
+  end
+
+  function automatic logic straight_ok(input logic [AJG_COLOR_W-1:0] stored,
+                                       input logic [AJG_ALPHA_W-1:0] alpha,
+                                       input logic [AJG_COLOR_W-1:0] straight);
+    logic ok;
+    ok = 1'b1;
+    for (int c = 0; c < 3; c++) begin
+      if (alpha[AJG_ALPHA_W-1-:8] == '0) ok &= straight[c*COMP_W+:COMP_W] == '0;
+      else ok &= straight[c*COMP_W+:COMP_W] >= stored[c*COMP_W+:COMP_W];
+    end
+    return ok;
+  endfunction
+
+  a_unpremult_range :
+  assert property (@(posedge clk) disable iff (!rst_n) rgb_valid_q[4] && premult |->
+      straight_ok($past(rgb0_s2, UNPREMULT_STAGES), $past(alpha0_s2, UNPREMULT_STAGES), rgb0_s5) &&
+      straight_ok($past(rgb1_s2, UNPREMULT_STAGES), $past(alpha1_s2, UNPREMULT_STAGES), rgb1_s5))
+  else $error("un-premultiplied component below its stored value");
+  a_straight_pass :
+  assert property (@(posedge clk) disable iff (!rst_n) rgb_valid_q[4] && !premult |->
+      rgb0_s5 == $past(rgb0_s2, UNPREMULT_STAGES) && rgb1_s5 == $past(rgb1_s2, UNPREMULT_STAGES));
 
 endmodule

@@ -1,4 +1,6 @@
 +incdir+../../../rtl/include
+../../../rtl/ajg_cvt_recip.v
+../../../rtl/ajg_cvt_unpremult.v
 ../../../rtl/ajg_cvt_csc.v
 ../../../rtl/ajg_cvt.v
 ../../../rtl/checkers/ajg_cvt_chk.sv
