@@ -10,6 +10,9 @@
 #define LINEAR_MAX    65535
 #define GAMMA_MAX     4095
 #define CODE_MAX      1023
+#define WEIGHT_FULL   65536
+#define WEIGHT_K      1079006293ull  /* 2^48 / (1023 * 255), rounded */
+#define WEIGHT_N_MAX  (1023 * 255)
 
 /* Tables start as zeros and survive ajg_model_reset, as in the hardware */
 static uint32_t degamma[SETS][COMPONENTS][AJG_DEGAMMA_POINTS];
@@ -248,21 +251,47 @@ int ajg_color_lut3d(int set, int r, int g, int b)
     return (int)result;
 }
 
-int ajg_color_pixel(int ctrl, int pixel)
+/* BLEND */
+int ajg_blend_weight(int n)
+{
+    uint64_t coverage = n < 0 ? 0 : n > WEIGHT_N_MAX ? WEIGHT_N_MAX : (uint64_t)n;
+
+    return (int)((coverage * WEIGHT_K + (1ull << 31)) >> 32);
+}
+
+int ajg_blend_linear(int overlay, int base, int weight)
+{
+    uint64_t w = (uint64_t)weight;
+
+    return (int)(((uint64_t)overlay * w + (uint64_t)base * (WEIGHT_FULL - w) + WEIGHT_FULL / 2) >> 16);
+}
+
+int ajg_color_blend(int ctrl, int base, int overlay, int n)
 {
     static const unsigned shifts[COMPONENTS] = {
         AJG_COLOR_R_SHIFT, AJG_COLOR_G_SHIFT, AJG_COLOR_B_SHIFT
     };
     unsigned enables = (unsigned)ctrl;
     int set = (enables & AJG_COLOR_SET_B) ? 1 : 0;
+    int weight = ajg_blend_weight(n);
     int gamma[COMPONENTS];
     uint32_t result = 0;
     unsigned c;
 
     for (c = 0; c < COMPONENTS; c++) {
-        int code = (int)(((uint32_t)pixel >> shifts[c]) & AJG_COMPONENT_MASK);
-        int linear = (enables & AJG_COLOR_DEGAMMA_EN) ? ajg_color_degamma(set, (int)c, code)
-                                                      : code << 6;
+        int code = (int)(((uint32_t)base >> shifts[c]) & AJG_COMPONENT_MASK);
+        int over = (int)(((uint32_t)overlay >> shifts[c]) & AJG_COMPONENT_MASK);
+        int linear, linear_over;
+
+        /* both layers take the same degamma curves */
+        if (enables & AJG_COLOR_DEGAMMA_EN) {
+            linear = ajg_color_degamma(set, (int)c, code);
+            linear_over = ajg_color_degamma(set, (int)c, over);
+        } else {
+            linear = code << 6;
+            linear_over = over << 6;
+        }
+        linear = ajg_blend_linear(linear_over, linear, weight);
 
         gamma[c] = (enables & AJG_COLOR_REGAMMA_EN) ? ajg_color_regamma(set, (int)c, linear)
                                                     : linear >> 4;
@@ -277,4 +306,9 @@ int ajg_color_pixel(int ctrl, int pixel)
         result |= (uint32_t)(code > CODE_MAX ? CODE_MAX : code) << shifts[c];
     }
     return (int)result;
+}
+
+int ajg_color_pixel(int ctrl, int pixel)
+{
+    return ajg_color_blend(ctrl, pixel, 0, 0);
 }

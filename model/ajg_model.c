@@ -7,8 +7,13 @@
 #define ADDR_MASK ((1ull << 40) - 1)
 #define BAND_COUNT (AJG_COORD_MASK / 16 + 2)  /* bands of the tallest window, skip included */
 
+#define OVERLAY_KEY 0xD6E8FEB86659FD93ull  /* layer tag of the overlay test image */
+#define RECIPROCAL_SHIFT 19
+#define OVERLAY_LEAD_LINES 32u  /* prefetch lead with OVL_EN */
+
 static uint32_t regs[AJG_REG_SPAN / 4];
 static uint32_t band_shift[BAND_COUNT];  /* raw SHIFT word taken by each band */
+static int overlay_built = 1;  /* OVERLAY parameter of the block */
 
 static uint32_t *frame;        /* expected active area, row-major */
 static size_t frame_capacity;
@@ -73,9 +78,36 @@ static uint32_t write_mask(unsigned offset)
         return AJG_SHIFT_DX_MASK | AJG_SHIFT_DY_MASK;
     case AJG_REG_SHIFT_CTRL:
         return AJG_SHIFT_CTRL_EN | AJG_SHIFT_CTRL_MAX_MASK;
+    case AJG_REG_OVL_CTRL:
+        return AJG_OVL_CTRL_EN | AJG_OVL_CTRL_PREMULT | AJG_OVL_CTRL_PLANE_ALPHA_MASK;
+    case AJG_REG_OVL_BASE_LO:
+        return 0xFFFFFFFFu;
+    case AJG_REG_OVL_BASE_HI:
+        return AJG_BASE_HI_MASK;
+    case AJG_REG_OVL_PITCH:
+        return AJG_PITCH_MASK;
+    case AJG_REG_OVL_FMT:
+        return AJG_OVL_FMT_MASK;
+    case AJG_REG_OVL_LAYOUT:
+        return AJG_LAYOUT_MASK;
+    case AJG_REG_OVL_SRC_X:
+    case AJG_REG_OVL_SRC_Y:
+    case AJG_REG_OVL_X:
+    case AJG_REG_OVL_Y:
+    case AJG_REG_OVL_W:
+    case AJG_REG_OVL_H:
+        return AJG_COORD_MASK;
     default:
         return 0;
     }
+}
+
+/* A block built without the overlay keeps OVL_EN alone, for commit check 12 */
+static uint32_t build_mask(unsigned offset)
+{
+    if (overlay_built || offset < AJG_REG_OVL_CTRL)
+        return 0xFFFFFFFFu;
+    return offset == AJG_REG_OVL_CTRL ? AJG_OVL_CTRL_EN : 0;
 }
 
 uint32_t ajg_model_reg(unsigned offset)
@@ -104,7 +136,17 @@ void ajg_model_set(int offset, int value)
     unsigned word = (unsigned)offset;
 
     if (word < AJG_REG_SPAN && !(word & 3))
-        regs[word / 4] = (uint32_t)value & write_mask(word);
+        regs[word / 4] = (uint32_t)value & write_mask(word) & build_mask(word);
+    ajg_model_invalidate();
+}
+
+void ajg_model_overlay_built(int built)
+{
+    unsigned offset;
+
+    overlay_built = built != 0;
+    for (offset = AJG_REG_OVL_CTRL; offset < AJG_REG_SPAN; offset += 4)
+        regs[offset / 4] &= build_mask(offset);
     ajg_model_invalidate();
 }
 
@@ -162,6 +204,37 @@ void ajg_map_window(unsigned rot, int mirror, unsigned width, unsigned height,
     }
 }
 
+/* OVERLAY GEOMETRY */
+static int overlay_active(void)
+{
+    return overlay_built && (ajg_model_reg(AJG_REG_OVL_CTRL) & AJG_OVL_CTRL_EN) != 0;
+}
+
+unsigned ajg_model_overlay_src_w(void)
+{
+    return ajg_model_reg(transposed() ? AJG_REG_OVL_H : AJG_REG_OVL_W);
+}
+
+unsigned ajg_model_overlay_src_h(void)
+{
+    return ajg_model_reg(transposed() ? AJG_REG_OVL_W : AJG_REG_OVL_H);
+}
+
+int ajg_overlay_source(unsigned u, unsigned v, unsigned *x, unsigned *y)
+{
+    unsigned left = ajg_model_reg(AJG_REG_OVL_X);
+    unsigned top = ajg_model_reg(AJG_REG_OVL_Y);
+
+    if (!overlay_active() || u < left || u >= left + ajg_model_reg(AJG_REG_OVL_W) || v < top
+        || v >= top + ajg_model_reg(AJG_REG_OVL_H))
+        return 0;
+    ajg_map_window(rotation(), mirrored(), ajg_model_overlay_src_w(), ajg_model_overlay_src_h(),
+                   u - left, v - top, x, y);
+    *x += ajg_model_reg(AJG_REG_OVL_SRC_X);
+    *y += ajg_model_reg(AJG_REG_OVL_SRC_Y);
+    return 1;
+}
+
 /* ELEMENTS */
 static unsigned format(void)
 {
@@ -199,37 +272,91 @@ static uint64_t plane_start(unsigned plane)
     return base & ADDR_MASK;
 }
 
-static uint64_t element_offset(unsigned x, unsigned y, unsigned bytes)
-{
-    uint64_t pitch = ajg_model_reg(AJG_REG_PITCH);
+/* SURFACES */
+struct surface {
+    uint64_t start;
+    uint64_t pitch;
+    unsigned bytes;  /* element size */
+    int tiled;
+};
 
-    if (ajg_model_reg(AJG_REG_LAYOUT) == AJG_LAYOUT_LINEAR)
-        return (uint64_t)y * pitch + (uint64_t)x * bytes;
-    return (uint64_t)(y / 32) * 32 * pitch
-         + (uint64_t)(x / 32) * 1024 * bytes
-         + (uint64_t)((y % 32) / 4) * 128 * bytes
-         + (uint64_t)((x % 32) / 4) * 16 * bytes
-         + (uint64_t)(y % 4) * 4 * bytes
-         + (uint64_t)(x % 4) * bytes;
+static struct surface base_surface(unsigned plane)
+{
+    struct surface s;
+
+    s.start = plane_start(plane);
+    s.pitch = ajg_model_reg(AJG_REG_PITCH);
+    s.bytes = ajg_element_bytes(format(), plane);
+    s.tiled = ajg_model_reg(AJG_REG_LAYOUT) == AJG_LAYOUT_TILE32;
+    return s;
+}
+
+static struct surface overlay_surface(void)
+{
+    struct surface s;
+
+    s.start = (((uint64_t)ajg_model_reg(AJG_REG_OVL_BASE_HI) << 32) | ajg_model_reg(AJG_REG_OVL_BASE_LO))
+            & ADDR_MASK;
+    s.pitch = ajg_model_reg(AJG_REG_OVL_PITCH);
+    s.bytes = ajg_element_bytes(ajg_model_reg(AJG_REG_OVL_FMT), 0);
+    s.tiled = ajg_model_reg(AJG_REG_OVL_LAYOUT) == AJG_LAYOUT_TILE32;
+    return s;
+}
+
+static uint64_t surface_addr(const struct surface *s, unsigned x, unsigned y)
+{
+    uint64_t bytes = s->bytes;
+    uint64_t offset;
+
+    if (!s->tiled)
+        offset = (uint64_t)y * s->pitch + (uint64_t)x * bytes;
+    else
+        offset = (uint64_t)(y / 32) * 32 * s->pitch
+               + (uint64_t)(x / 32) * 1024 * bytes
+               + (uint64_t)((y % 32) / 4) * 128 * bytes
+               + (uint64_t)((x % 32) / 4) * 16 * bytes
+               + (uint64_t)(y % 4) * 4 * bytes
+               + (uint64_t)(x % 4) * bytes;
+    return (s->start + offset) & ADDR_MASK;
+}
+
+static uint32_t surface_read(const struct surface *s, unsigned x, unsigned y)
+{
+    uint64_t addr = surface_addr(s, x, y);
+    uint32_t value = 0;
+    unsigned i;
+
+    for (i = s->bytes; i > 0; i--)
+        value = (value << 8) | ajg_mem_peek(addr + i - 1);
+    return value;
 }
 
 uint64_t ajg_element_addr(unsigned plane, unsigned x, unsigned y)
 {
-    unsigned bytes = ajg_element_bytes(format(), plane);
+    struct surface s = base_surface(plane);
 
-    return (plane_start(plane) + element_offset(x, y, bytes)) & ADDR_MASK;
+    return surface_addr(&s, x, y);
 }
 
 uint32_t ajg_element_read(unsigned plane, unsigned x, unsigned y)
 {
-    uint64_t addr = ajg_element_addr(plane, x, y);
-    unsigned bytes = ajg_element_bytes(format(), plane);
-    uint32_t value = 0;
-    unsigned i;
+    struct surface s = base_surface(plane);
 
-    for (i = bytes; i > 0; i--)
-        value = (value << 8) | ajg_mem_peek(addr + i - 1);
-    return value;
+    return surface_read(&s, x, y);
+}
+
+uint64_t ajg_overlay_addr(unsigned x, unsigned y)
+{
+    struct surface s = overlay_surface();
+
+    return surface_addr(&s, x, y);
+}
+
+uint32_t ajg_overlay_read(unsigned x, unsigned y)
+{
+    struct surface s = overlay_surface();
+
+    return surface_read(&s, x, y);
 }
 
 /* PER-BAND SHIFT */
@@ -310,19 +437,92 @@ static void line_shift(unsigned v, int *dx, int *dy)
 }
 
 /* TEST IMAGE */
-static uint32_t element_hash(int seed, unsigned buffer, unsigned plane, int x, int y)
+static uint64_t mix64(uint64_t h)
 {
-    uint64_t h = ((uint64_t)(uint32_t)seed << 32)
-               | ((uint64_t)(buffer & 1) << 31)
-               | ((uint64_t)(plane & 1) << 30)
-               | ((uint64_t)((uint32_t)x & 0x7FFF) << 15)
-               | ((uint64_t)(uint32_t)y & 0x7FFF);
-
     h += 0x9E3779B97F4A7C15ull;
     h = (h ^ (h >> 30)) * 0xBF58476D1CE4E5B9ull;
     h = (h ^ (h >> 27)) * 0x94D049BB133111EBull;
-    h ^= h >> 31;
-    return (uint32_t)h;
+    return h ^ (h >> 31);
+}
+
+static uint64_t element_key(int seed, unsigned buffer, unsigned plane, int x, int y)
+{
+    return ((uint64_t)(uint32_t)seed << 32)
+         | ((uint64_t)(buffer & 1) << 31)
+         | ((uint64_t)(plane & 1) << 30)
+         | ((uint64_t)((uint32_t)x & 0x7FFF) << 15)
+         | ((uint64_t)(uint32_t)y & 0x7FFF);
+}
+
+static uint32_t element_hash(int seed, unsigned buffer, unsigned plane, int x, int y)
+{
+    return (uint32_t)mix64(element_key(seed, buffer, plane, x, y));
+}
+
+/*
+ * An overlay element hashes its coordinate with the layer tag. The upper
+ * half of the hash picks the alpha: a quarter of the elements are
+ * transparent, a quarter opaque and the rest random. Premultiplied images
+ * scale three quarters of their elements by alpha and leave the rest as
+ * drawn, so that un-premultiply also meets components above alpha.
+ */
+static unsigned scale_by(unsigned c, unsigned alpha, unsigned full)
+{
+    return (c * alpha + full / 2) / full;
+}
+
+static uint32_t overlay_value(int seed, unsigned fmt, int premult, int x, int y)
+{
+    uint64_t h = mix64(element_key(seed, 0, 0, x, y) ^ OVERLAY_KEY);
+    uint32_t color = (uint32_t)h;
+    uint32_t pick = (uint32_t)(h >> 32);
+    unsigned kind = pick & 3;
+    int scaled = premult && ((pick >> 8) & 3) != 0;
+    unsigned a8, a2, r, g, b;
+
+    switch (fmt) {
+    case AJG_FMT_ARGB8888:
+        a8 = kind == 0 ? 0 : kind == 1 ? 255 : (pick >> 16) & 0xFF;
+        r = (color >> 16) & 0xFF;
+        g = (color >> 8) & 0xFF;
+        b = color & 0xFF;
+        if (scaled) {
+            r = scale_by(r, a8, 255);
+            g = scale_by(g, a8, 255);
+            b = scale_by(b, a8, 255);
+        }
+        return (a8 << 24) | (r << 16) | (g << 8) | b;
+    case AJG_FMT_ARGB2101010:
+        a2 = kind == 0 ? 0 : kind == 1 ? 3 : (pick >> 16) & 3;
+        r = (color >> 20) & 0x3FF;
+        g = (color >> 10) & 0x3FF;
+        b = color & 0x3FF;
+        if (scaled) {
+            r = scale_by(r, a2, 3);
+            g = scale_by(g, a2, 3);
+            b = scale_by(b, a2, 3);
+        }
+        return (a2 << 30) | (r << 20) | (g << 10) | b;
+    default:
+        return color & 0xFFFF;
+    }
+}
+
+struct image {
+    struct surface surface;
+    int seed;
+    unsigned buffer;
+    unsigned plane;
+    int overlay;
+    unsigned fmt;
+    int premult;
+};
+
+static uint32_t image_value(const struct image *im, int x, int y)
+{
+    if (im->overlay)
+        return overlay_value(im->seed, im->fmt, im->premult, x, y);
+    return element_hash(im->seed, im->buffer, im->plane, x, y);
 }
 
 static void write_element(uint64_t addr, uint32_t value, unsigned bytes)
@@ -335,14 +535,13 @@ static void write_element(uint64_t addr, uint32_t value, unsigned bytes)
 
 /*
  * LINEAR rows are filled in whole 64-byte blocks. A byte of a block outside
- * the crop takes the hash of the element that would hold it in the same row,
- * so a stray read sees a plausible but distinct value.
+ * the crop takes the value of the element that would hold it in the same
+ * row, so a stray read sees a plausible but distinct value.
  */
-static void fill_linear_row(int seed, unsigned buffer, unsigned plane,
-                            unsigned x0, unsigned x1, unsigned y)
+static void fill_linear_row(const struct image *im, unsigned x0, unsigned x1, unsigned y)
 {
-    unsigned bytes = ajg_element_bytes(format(), plane);
-    uint64_t row = plane_start(plane) + (uint64_t)y * ajg_model_reg(AJG_REG_PITCH);
+    unsigned bytes = im->surface.bytes;
+    uint64_t row = im->surface.start + (uint64_t)y * im->surface.pitch;
     uint64_t first = (row + (uint64_t)x0 * bytes) & ~63ull;
     uint64_t last = (row + (uint64_t)(x1 + 1) * bytes + 63) & ~63ull;
     uint64_t addr;
@@ -351,28 +550,39 @@ static void fill_linear_row(int seed, unsigned buffer, unsigned plane,
         int64_t offset = (int64_t)(addr - row);
         int64_t x = offset >= 0 ? offset / bytes : -((-offset + bytes - 1) / bytes);
         unsigned byte = (unsigned)(offset - x * bytes);
-        uint32_t value = element_hash(seed, buffer, plane, (int)x, (int)y);
+        uint32_t value = image_value(im, (int)x, (int)y);
 
         ajg_mem_poke(addr, (uint8_t)(value >> (8 * byte)));
     }
 }
 
-static void fill_plane(int seed, unsigned buffer, unsigned plane,
-                       unsigned x0, unsigned x1, unsigned y0, unsigned y1)
+static void fill_surface(const struct image *im, unsigned x0, unsigned x1, unsigned y0, unsigned y1)
 {
-    unsigned bytes = ajg_element_bytes(format(), plane);
     unsigned x, y;
 
-    if (ajg_model_reg(AJG_REG_LAYOUT) == AJG_LAYOUT_LINEAR) {
+    if (!im->surface.tiled) {
         for (y = y0; y <= y1; y++)
-            fill_linear_row(seed, buffer, plane, x0, x1, y);
+            fill_linear_row(im, x0, x1, y);
         return;
     }
 
     for (y = y0 & ~31u; y <= (y1 | 31u); y++)
         for (x = x0 & ~31u; x <= (x1 | 31u); x++)
-            write_element(ajg_element_addr(plane, x, y),
-                          element_hash(seed, buffer, plane, (int)x, (int)y), bytes);
+            write_element(surface_addr(&im->surface, x, y), image_value(im, (int)x, (int)y),
+                          im->surface.bytes);
+}
+
+static void fill_plane(int seed, unsigned buffer, unsigned plane,
+                       unsigned x0, unsigned x1, unsigned y0, unsigned y1)
+{
+    struct image im;
+
+    memset(&im, 0, sizeof im);
+    im.surface = base_surface(plane);
+    im.seed = seed;
+    im.buffer = buffer;
+    im.plane = plane;
+    fill_surface(&im, x0, x1, y0, y1);
 }
 
 void ajg_model_fill_image(int seed)
@@ -396,6 +606,27 @@ void ajg_model_fill_image(int seed)
     fill_plane(seed, buffer, 0, x0, x1, y0, y1);
     if (two_plane(format()))
         fill_plane(seed, buffer, 1, x0 / 2, x1 / 2, y0 / 2, y1 / 2);
+}
+
+void ajg_model_fill_overlay(int seed, int premult)
+{
+    unsigned width = ajg_model_overlay_src_w();
+    unsigned height = ajg_model_overlay_src_h();
+    unsigned x0 = ajg_model_reg(AJG_REG_OVL_SRC_X);
+    unsigned y0 = ajg_model_reg(AJG_REG_OVL_SRC_Y);
+    struct image im;
+
+    ajg_model_invalidate();
+    if (width == 0 || height == 0)
+        return;
+
+    memset(&im, 0, sizeof im);
+    im.surface = overlay_surface();
+    im.seed = seed;
+    im.overlay = 1;
+    im.fmt = ajg_model_reg(AJG_REG_OVL_FMT);
+    im.premult = premult;
+    fill_surface(&im, x0, x0 + width - 1, y0, y0 + height - 1);
 }
 
 /* CONVERSION */
@@ -467,6 +698,75 @@ int ajg_model_convert(int fmt, int csc_mode, int element, int cb, int cr)
     default:
         return 0;  /* rejected at commit */
     }
+}
+
+/* OVERLAY CONVERSION */
+int ajg_overlay_alpha10(int fmt, int element)
+{
+    uint32_t word = (uint32_t)element;
+
+    switch ((unsigned)fmt) {
+    case AJG_FMT_ARGB8888:
+        return (int)widen8(word >> 24);
+    case AJG_FMT_ARGB2101010:
+        return (int)((word >> 30) * 0x155u);  /* five copies of the 2-bit code */
+    default:
+        return 1023;
+    }
+}
+
+int ajg_overlay_alpha8(int fmt, int element)
+{
+    uint32_t word = (uint32_t)element;
+
+    switch ((unsigned)fmt) {
+    case AJG_FMT_ARGB8888:
+        return (int)(word >> 24);
+    case AJG_FMT_ARGB2101010:
+        return (int)((word >> 30) * 0x55u);
+    default:
+        return 255;
+    }
+}
+
+static uint32_t reciprocal(unsigned a8)
+{
+    static uint32_t table[256];
+    static int ready;
+    unsigned a;
+
+    if (!ready) {
+        table[0] = 0;
+        for (a = 1; a < 256; a++)
+            table[a] = (uint32_t)(((255u << RECIPROCAL_SHIFT) + a - 1) / a);
+        ready = 1;
+    }
+    return table[a8 & 0xFF];
+}
+
+int ajg_overlay_unpremultiply(int c, int a8)
+{
+    uint64_t value = ((uint64_t)(unsigned)c * reciprocal((unsigned)a8) + (1u << (RECIPROCAL_SHIFT - 1)))
+                   >> RECIPROCAL_SHIFT;
+
+    return value > 1023 ? 1023 : (int)value;
+}
+
+int ajg_overlay_convert(int fmt, int premult, int element)
+{
+    uint32_t pixel;
+    int a8 = ajg_overlay_alpha8(fmt, element);
+    unsigned r, g, b;
+
+    if ((unsigned)fmt > AJG_FMT_ARGB2101010)
+        return 0;  /* rejected at commit */
+    pixel = (uint32_t)ajg_model_convert(fmt, 0, element, 512, 512);
+    if (!premult)
+        return (int)pixel;
+    r = (unsigned)ajg_overlay_unpremultiply((int)((pixel >> AJG_COLOR_R_SHIFT) & AJG_COMPONENT_MASK), a8);
+    g = (unsigned)ajg_overlay_unpremultiply((int)((pixel >> AJG_COLOR_G_SHIFT) & AJG_COMPONENT_MASK), a8);
+    b = (unsigned)ajg_overlay_unpremultiply((int)((pixel >> AJG_COLOR_B_SHIFT) & AJG_COMPONENT_MASK), a8);
+    return (int)pack_rgb(r, g, b);
 }
 
 static unsigned clamp_index(int index, unsigned low, unsigned high)
@@ -549,8 +849,9 @@ static uint32_t compute_pixel(unsigned x, unsigned y)
     unsigned out_w = ajg_model_out_w();
     unsigned out_h = ajg_model_out_h();
     uint32_t color_ctrl = ajg_model_reg(AJG_REG_COLOR_CTRL);
+    uint32_t ovl_ctrl = ajg_model_reg(AJG_REG_OVL_CTRL);
     uint32_t pixel;
-    unsigned sx, sy, origin_x, origin_y;
+    unsigned sx, sy, origin_x, origin_y, ox, oy;
     int dx, dy;
 
     if (x < win_x || x >= win_x + out_w || y < win_y || y >= win_y + out_h)
@@ -562,6 +863,17 @@ static uint32_t compute_pixel(unsigned x, unsigned y)
     ajg_map_window(rotation(), mirrored(), ajg_model_reg(AJG_REG_SRC_W),
                    ajg_model_reg(AJG_REG_SRC_H), x - win_x, y - win_y, &sx, &sy);
     pixel = crop_pixel(origin_x + sx, origin_y + sy, origin_x, origin_y);
+
+    /* the shift moves the base layer only */
+    if (ajg_overlay_source(x - win_x, y - win_y, &ox, &oy)) {
+        int fmt = (int)ajg_model_reg(AJG_REG_OVL_FMT);
+        int element = (int)ajg_overlay_read(ox, oy);
+        int plane_alpha = (int)((ovl_ctrl & AJG_OVL_CTRL_PLANE_ALPHA_MASK) >> AJG_OVL_CTRL_PLANE_ALPHA_SHIFT);
+        int overlay = ajg_overlay_convert(fmt, (ovl_ctrl & AJG_OVL_CTRL_PREMULT) != 0, element);
+
+        return (uint32_t)ajg_color_blend((int)color_ctrl, (int)pixel, overlay,
+                                         ajg_overlay_alpha10(fmt, element) * plane_alpha);
+    }
 
     if (color_ctrl & (AJG_COLOR_DEGAMMA_EN | AJG_COLOR_REGAMMA_EN | AJG_COLOR_LUT3D_EN))
         pixel = (uint32_t)ajg_color_pixel((int)color_ctrl, (int)pixel);
@@ -649,6 +961,34 @@ unsigned int ajg_crc_pixel(unsigned int state, int pixel)
 }
 
 /* COMMIT CHECKS */
+/* Checks 11 to 15, which apply with OVL_EN set. A block built without the
+   overlay reads its other overlay registers as zero, so check 11 fails
+   with check 12 there. */
+static int overlay_cause(unsigned out_w, unsigned out_h, unsigned prefetch, unsigned first_line)
+{
+    unsigned ovl_x = ajg_model_reg(AJG_REG_OVL_X);
+    unsigned ovl_y = ajg_model_reg(AJG_REG_OVL_Y);
+    unsigned ovl_w = ajg_model_reg(AJG_REG_OVL_W);
+    unsigned ovl_h = ajg_model_reg(AJG_REG_OVL_H);
+    unsigned coord_span = AJG_COORD_MASK + 1;
+    int tiled = ajg_model_reg(AJG_REG_OVL_LAYOUT) == AJG_LAYOUT_TILE32;
+    uint64_t base = ((uint64_t)ajg_model_reg(AJG_REG_OVL_BASE_HI) << 32) | ajg_model_reg(AJG_REG_OVL_BASE_LO);
+    int cause = 0;
+
+    if (ovl_w < 1 || ovl_h < 1 || ovl_x + ovl_w > out_w || ovl_y + ovl_h > out_h)
+        cause |= AJG_REJECT_OVL_RECT;
+    if (ajg_model_reg(AJG_REG_OVL_FMT) > AJG_FMT_ARGB2101010 || !overlay_built)
+        cause |= AJG_REJECT_OVL_FMT;
+    if (base % (tiled ? 4096 : 64) || ajg_model_reg(AJG_REG_OVL_PITCH) % (tiled ? 128 : 64))
+        cause |= AJG_REJECT_OVL_ALIGN;
+    if (ajg_model_reg(AJG_REG_OVL_SRC_X) + ajg_model_overlay_src_w() > coord_span
+        || ajg_model_reg(AJG_REG_OVL_SRC_Y) + ajg_model_overlay_src_h() > coord_span)
+        cause |= AJG_REJECT_OVL_SRC;
+    if (prefetch + OVERLAY_LEAD_LINES > first_line)
+        cause |= AJG_REJECT_OVL_LEAD;
+    return cause;
+}
+
 int ajg_model_reject_cause(int max_line)
 {
     unsigned out_w = ajg_model_out_w();
@@ -704,5 +1044,7 @@ int ajg_model_reject_cause(int max_line)
         cause |= AJG_REJECT_SHIFT_MAX;
     if (shift_enabled() && prefetch + AJG_SHIFT_LEAD_LINES > v_start + win_y)
         cause |= AJG_REJECT_SHIFT_LEAD;
+    if (ajg_model_reg(AJG_REG_OVL_CTRL) & AJG_OVL_CTRL_EN)
+        cause |= overlay_cause(out_w, out_h, prefetch, v_start + win_y);
     return cause;
 }

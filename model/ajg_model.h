@@ -31,6 +31,20 @@ int  ajg_model_shift_latched(int shift);
 /* Commit checks on the model's register values, as STATUS.REJECT_CAUSE */
 int ajg_model_reject_cause(int max_line);
 
+/* Second layer. ajg_model_overlay_built(0) models a block built with
+   OVERLAY = 0, whose overlay registers keep OVL_EN alone. The overlay test
+   image covers the source rectangle of the overlay registers, and premult
+   scales most of its elements by their alpha. */
+void ajg_model_overlay_built(int built);
+void ajg_model_fill_overlay(int seed, int premult);
+int  ajg_overlay_alpha10(int fmt, int element);
+int  ajg_overlay_alpha8(int fmt, int element);
+int  ajg_overlay_unpremultiply(int c, int a8);
+int  ajg_overlay_convert(int fmt, int premult, int element);
+int  ajg_blend_weight(int n);
+int  ajg_blend_linear(int overlay, int base, int weight);
+int  ajg_color_blend(int ctrl, int base, int overlay, int n);
+
 /* One pixel through the converter, from its plane 0 element as stored (an RGB
    pixel or a luma sample) and its upsampled 10-bit Cb and Cr, which the RGB
    formats ignore */
@@ -61,11 +75,16 @@ unsigned ajg_model_out_w(void);
 unsigned ajg_model_out_h(void);
 void     ajg_map_window(unsigned rot, int mirror, unsigned width, unsigned height,
                         unsigned u, unsigned v, unsigned *x, unsigned *y);
+unsigned ajg_model_overlay_src_w(void);
+unsigned ajg_model_overlay_src_h(void);
+int      ajg_overlay_source(unsigned u, unsigned v, unsigned *x, unsigned *y);
 
 /* ELEMENTS */
 unsigned ajg_element_bytes(unsigned fmt, unsigned plane);
 uint64_t ajg_element_addr(unsigned plane, unsigned x, unsigned y);
 uint32_t ajg_element_read(unsigned plane, unsigned x, unsigned y);
+uint64_t ajg_overlay_addr(unsigned x, unsigned y);
+uint32_t ajg_overlay_read(unsigned x, unsigned y);
 
 /* CONVERSION */
 void     ajg_csc(unsigned mode, int y, int cb, int cr, int *r, int *g, int *b);

@@ -11,6 +11,7 @@
 #define MAX_LINE       2160
 #define SRC0_BASE      0x0100000000ull
 #define SRC1_BASE      0x0200000000ull
+#define OVL_BASE       0x0300000000ull
 #define H_ACTIVE_START 32
 #define V_ACTIVE_START 24
 #define LATCH_LINE     2
@@ -37,6 +38,14 @@ struct settings {
     unsigned shift_max;
     unsigned shift_count;
     int (*shifts)[2];  /* dx, dy of each band from band 0 */
+    int overlay;
+    unsigned ovl_fmt, ovl_layout;
+    unsigned ovl_src_x, ovl_src_y;
+    unsigned ovl_x, ovl_y, ovl_w, ovl_h;
+    unsigned plane_alpha;
+    int premult;
+    const char *overlay_file;
+    const char *overlay_source_file;
 };
 
 static const char usage_text[] =
@@ -64,17 +73,29 @@ static const char usage_text[] =
     "  --shift-list FILE    set SHIFT_EN and latch one \"dx dy\" line of FILE in\n"
     "                       each band from band 0, and zero in bands past its end\n"
     "  --shift-max M        SHIFT_MAX (the largest magnitude given, up to 8191)\n"
+    "  --ovl-rect X,Y,W,H   enable the overlay on this rectangle of the window\n"
+    "  --ovl-fmt F          overlay format rgb565, argb8888 or argb2101010 (argb8888)\n"
+    "  --ovl-layout L       overlay layout linear or tile32 (linear)\n"
+    "  --ovl-src X,Y        overlay source origin (0,0)\n"
+    "  --ovl-alpha N        PLANE_ALPHA 0 to 255 (255)\n"
+    "  --premult            premultiplied blend, and a premultiplied overlay image\n"
     "  --crc                print the expected FRAME_CRC as 8 hex digits\n"
     "  --dump-source FILE   write the crop as raw elements in the source format\n"
     "  --dump-rotated FILE  write the turned crop before conversion, OUT_W x OUT_H\n"
     "                       elements in the source format\n"
+    "  --dump-overlay-source FILE\n"
+    "                       write the overlay's source rectangle as raw elements\n"
+    "  --dump-overlay FILE  write the overlay element of every window pixel inside\n"
+    "                       the rectangle, in output order (OVL_W x OVL_H)\n"
     "  --help               show this text\n"
     "\n"
     "For NV12 and P010 the dumps hold the luma plane followed by the interleaved\n"
     "chroma plane (ffmpeg's nv12 and p010le), and the crop origin and size must\n"
     "be even. The surface is exactly as large as the crop and its origin need,\n"
     "plus SHIFT_MAX on every side with a shift. A shift moves the default crop\n"
-    "origin to SHIFT_MAX in both axes and takes no dump.\n";
+    "origin to SHIFT_MAX in both axes and takes no dump. The overlay image hashes\n"
+    "the same seed with its own layer tag, and its surface is exactly as large\n"
+    "as its source rectangle and origin need.\n";
 
 static void fail(const char *message, const char *value)
 {
@@ -107,6 +128,26 @@ static void parse_pair(const char *text, char separator, unsigned *first, unsign
         fail("bad pair", text);
     *first = (unsigned)a;
     *second = (unsigned)b;
+}
+
+static void parse_rect(const char *text, struct settings *s)
+{
+    unsigned long values[4];
+    const char *next = text;
+    char *end;
+    int i;
+
+    for (i = 0; i < 4; i++) {
+        values[i] = strtoul(next, &end, 10);
+        if (end == next || *end != (i < 3 ? ',' : '\0') || values[i] > AJG_COORD_MASK)
+            fail("bad rectangle", text);
+        next = end + 1;
+    }
+    s->ovl_x = (unsigned)values[0];
+    s->ovl_y = (unsigned)values[1];
+    s->ovl_w = (unsigned)values[2];
+    s->ovl_h = (unsigned)values[3];
+    s->overlay = 1;
 }
 
 static int parse_signed(const char *text, char **end)
@@ -220,6 +261,14 @@ static void parse_options(int argc, char **argv, struct settings *s)
         {"shift", required_argument, NULL, 'x'},
         {"shift-list", required_argument, NULL, 'X'},
         {"shift-max", required_argument, NULL, 'M'},
+        {"ovl-rect", required_argument, NULL, 'q'},
+        {"ovl-fmt", required_argument, NULL, 'F'},
+        {"ovl-layout", required_argument, NULL, 'Y'},
+        {"ovl-src", required_argument, NULL, 'O'},
+        {"ovl-alpha", required_argument, NULL, 'A'},
+        {"premult", no_argument, NULL, 'P'},
+        {"dump-overlay", required_argument, NULL, 'V'},
+        {"dump-overlay-source", required_argument, NULL, 'W'},
         {"crc", no_argument, NULL, 'C'},
         {"dump-source", required_argument, NULL, 'S'},
         {"dump-rotated", required_argument, NULL, 'R'},
@@ -235,6 +284,8 @@ static void parse_options(int argc, char **argv, struct settings *s)
     s->seed = 1;
     s->degamma = -1;
     s->regamma = -1;
+    s->ovl_fmt = AJG_FMT_ARGB8888;
+    s->plane_alpha = 255;
 
     while ((option = getopt_long(argc, argv, "", options, NULL)) != -1) {
         switch (option) {
@@ -276,6 +327,14 @@ static void parse_options(int argc, char **argv, struct settings *s)
             s->shift_max = parse_number(optarg, AJG_COORD_MASK);
             s->shift_max_given = 1;
             break;
+        case 'q': parse_rect(optarg, s); break;
+        case 'F': s->ovl_fmt = parse_choice(optarg, formats, 3); break;
+        case 'Y': s->ovl_layout = parse_choice(optarg, layouts, 2); break;
+        case 'O': parse_pair(optarg, ',', &s->ovl_src_x, &s->ovl_src_y); break;
+        case 'A': s->plane_alpha = parse_number(optarg, 255); break;
+        case 'P': s->premult = 1; break;
+        case 'V': s->overlay_file = optarg; break;
+        case 'W': s->overlay_source_file = optarg; break;
         case 'C': s->print_crc = 1; break;
         case 'S': s->source_file = optarg; break;
         case 'R': s->rotated_file = optarg; break;
@@ -291,8 +350,11 @@ static void parse_options(int argc, char **argv, struct settings *s)
         fail("unexpected argument", argv[optind]);
     if (s->src_w == 0 || s->src_h == 0)
         fail("--src WxH is required and nonzero", NULL);
-    if (!s->print_crc && !s->rotated_file && !s->source_file)
+    if (!s->print_crc && !s->rotated_file && !s->source_file && !s->overlay_file
+        && !s->overlay_source_file)
         fail("nothing to do, give --crc or a dump", NULL);
+    if ((s->overlay_file || s->overlay_source_file) && !s->overlay)
+        fail("an overlay dump needs --ovl-rect", NULL);
     if (s->shift_max_given && !s->shifted)
         fail("--shift-max needs --shift or --shift-list", NULL);
     if (!s->shifted)
@@ -361,6 +423,32 @@ static void program_shift(const struct settings *s, unsigned out_h)
     }
 }
 
+/* OVERLAY REGISTERS */
+static void program_overlay(const struct settings *s, int transposed)
+{
+    int tiled = s->ovl_layout == AJG_LAYOUT_TILE32;
+    unsigned width = s->ovl_src_x + (transposed ? s->ovl_h : s->ovl_w);
+    unsigned row = (tiled ? round_up(width, 32) : width) * ajg_element_bytes(s->ovl_fmt, 0);
+    unsigned ctrl = AJG_OVL_CTRL_EN | (s->plane_alpha << AJG_OVL_CTRL_PLANE_ALPHA_SHIFT);
+
+    if (!s->overlay)
+        return;
+    if (s->premult)
+        ctrl |= AJG_OVL_CTRL_PREMULT;
+    ajg_model_set(AJG_REG_OVL_CTRL, (int)ctrl);
+    ajg_model_set(AJG_REG_OVL_BASE_LO, (int)(uint32_t)OVL_BASE);
+    ajg_model_set(AJG_REG_OVL_BASE_HI, (int)(OVL_BASE >> 32));
+    ajg_model_set(AJG_REG_OVL_PITCH, (int)round_up(row, tiled ? 128 : 64));
+    ajg_model_set(AJG_REG_OVL_FMT, (int)s->ovl_fmt);
+    ajg_model_set(AJG_REG_OVL_LAYOUT, (int)s->ovl_layout);
+    ajg_model_set(AJG_REG_OVL_SRC_X, (int)s->ovl_src_x);
+    ajg_model_set(AJG_REG_OVL_SRC_Y, (int)s->ovl_src_y);
+    ajg_model_set(AJG_REG_OVL_X, (int)s->ovl_x);
+    ajg_model_set(AJG_REG_OVL_Y, (int)s->ovl_y);
+    ajg_model_set(AJG_REG_OVL_W, (int)s->ovl_w);
+    ajg_model_set(AJG_REG_OVL_H, (int)s->ovl_h);
+}
+
 static void program(const struct settings *s)
 {
     int tiled = s->layout == AJG_LAYOUT_TILE32;
@@ -380,7 +468,7 @@ static void program(const struct settings *s)
     unsigned active_w = s->active_given ? s->active_w : s->win_x + out_w;
     unsigned active_h = s->active_given ? s->active_h : s->win_y + out_h;
     unsigned h_total = round_up(H_ACTIVE_START + active_w + 32, 2);
-    unsigned v_start = s->shifted ? PREFETCH_LINE + AJG_SHIFT_LEAD_LINES : V_ACTIVE_START;
+    unsigned v_start = s->shifted || s->overlay ? PREFETCH_LINE + AJG_SHIFT_LEAD_LINES : V_ACTIVE_START;
     int cause;
 
     if (h_total < 128)
@@ -417,6 +505,7 @@ static void program(const struct settings *s)
     ajg_model_set(AJG_REG_BG_COLOR, (int)s->bg);
     program_color(s);
     program_shift(s, out_h);
+    program_overlay(s, transposed);
 
     /* the frame is still computed, but the block would refuse these settings */
     cause = ajg_model_reject_cause(MAX_LINE);
@@ -481,6 +570,41 @@ static void dump(const char *path, int rotated)
         fail("cannot write", path);
 }
 
+static void write_overlay_element(FILE *file, unsigned x, unsigned y)
+{
+    uint32_t value = ajg_overlay_read(x, y);
+    unsigned bytes = ajg_element_bytes(ajg_model_reg(AJG_REG_OVL_FMT), 0);
+    unsigned i;
+
+    for (i = 0; i < bytes; i++)
+        fputc((int)((value >> (8 * i)) & 0xFF), file);
+}
+
+/* The source rectangle as stored, or the element the frame shows at each
+   window pixel inside the rectangle */
+static void dump_overlay(const char *path, int shown)
+{
+    unsigned src_x = ajg_model_reg(AJG_REG_OVL_SRC_X);
+    unsigned src_y = ajg_model_reg(AJG_REG_OVL_SRC_Y);
+    unsigned u, v, x, y;
+    FILE *file = fopen(path, "wb");
+
+    if (!file)
+        fail("cannot open", path);
+    if (shown) {
+        for (v = 0; v < ajg_model_out_h(); v++)
+            for (u = 0; u < ajg_model_out_w(); u++)
+                if (ajg_overlay_source(u, v, &x, &y))
+                    write_overlay_element(file, x, y);
+    } else {
+        for (y = 0; y < ajg_model_overlay_src_h(); y++)
+            for (x = 0; x < ajg_model_overlay_src_w(); x++)
+                write_overlay_element(file, src_x + x, src_y + y);
+    }
+    if (fclose(file) != 0)
+        fail("cannot write", path);
+}
+
 int main(int argc, char **argv)
 {
     struct settings s;
@@ -489,11 +613,17 @@ int main(int argc, char **argv)
     program(&s);
     ajg_mem_clear();
     ajg_model_fill_image(s.seed);
+    if (s.overlay)
+        ajg_model_fill_overlay(s.seed, s.premult);
 
     if (s.source_file)
         dump(s.source_file, 0);
     if (s.rotated_file)
         dump(s.rotated_file, 1);
+    if (s.overlay_source_file)
+        dump_overlay(s.overlay_source_file, 0);
+    if (s.overlay_file)
+        dump_overlay(s.overlay_file, 1);
     if (s.print_crc)
         printf("%08x\n", (unsigned)ajg_model_frame_crc());
     return 0;

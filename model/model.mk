@@ -7,7 +7,8 @@ MODEL_BIN     := model/ajg_ref
 MODEL_BUILD   := $(BUILD)/model
 MODEL_CFLAGS  := -O2 -Wall -Wextra
 
-MODEL_CHECKS := $(MODEL_BUILD)/model_check $(MODEL_BUILD)/csc_check $(MODEL_BUILD)/shift_check
+MODEL_CHECKS := $(MODEL_BUILD)/model_check $(MODEL_BUILD)/csc_check $(MODEL_BUILD)/shift_check \
+                $(MODEL_BUILD)/blend_check $(MODEL_BUILD)/overlay_check
 MODEL_COLOR  := $(MODEL_BUILD)/color_check $(MODEL_BUILD)/lut3d_check
 MODEL_CASES  := dv/tests/cases
 MODEL_CUBES  := $(wildcard $(MODEL_CASES)/lut3d_*.cube)
@@ -74,5 +75,21 @@ model-check: $(MODEL_BIN) $(MODEL_CHECKS) $(MODEL_COLOR)
 	    echo "ajg_ref: argb8888 56x64 rot 270 with a shift list, CRC $$crc"; \
 	else \
 	    echo "ajg_ref: FAIL, no CRC from the shift list command line"; status=1; \
+	fi; \
+	plain=$$($(MODEL_BIN) --fmt argb8888 --layout tile32 --rot 90 --src 48x64 --degamma srgb --regamma srgb --crc); \
+	clear=$$($(MODEL_BIN) --fmt argb8888 --layout tile32 --rot 90 --src 48x64 --degamma srgb --regamma srgb \
+	    --ovl-rect 0,0,64,48 --ovl-fmt argb2101010 --ovl-alpha 0 --premult --crc); \
+	if [ -n "$$plain" ] && [ "$$plain" = "$$clear" ]; then \
+	    echo "ajg_ref: an overlay at plane alpha 0 keeps CRC $$plain"; \
+	else \
+	    echo "ajg_ref: FAIL, plane alpha 0 changes CRC $$plain to $$clear"; status=1; \
+	fi; \
+	crc=$$($(MODEL_BIN) --fmt nv12 --layout tile32 --rot 270 --mirror --src 40x64 --csc 1 \
+	    --degamma srgb --regamma srgb --ovl-rect 5,3,50,31 --ovl-fmt argb8888 --ovl-layout tile32 \
+	    --ovl-src 7,2 --ovl-alpha 200 --premult --crc) || status=1; \
+	if echo "$$crc" | grep -Eqx '[0-9a-f]{8}' && [ "$$crc" != "$$plain" ]; then \
+	    echo "ajg_ref: premultiplied overlay over nv12 rot 270 mirror, CRC $$crc"; \
+	else \
+	    echo "ajg_ref: FAIL, no CRC from the overlay command line"; status=1; \
 	fi; \
 	exit $$status

@@ -61,6 +61,49 @@ for entry in "${cases[@]}"; do
     done
 done
 
+# overlay format, ffmpeg pix_fmt, layout, rectangle in the window, overlay origin
+overlays=(
+    "argb8888    bgra      linear 3,2,14,9  5,3"
+    "rgb565      rgb565le  tile32 0,0,22,22 33,1"
+    "argb2101010 x2rgb10le linear 7,11,15,11 2,7"
+    "argb8888    bgra      tile32 21,21,1,1 30,2"
+)
+
+for entry in "${overlays[@]}"; do
+    read -r fmt pix_fmt layout rect origin <<<"$entry"
+    IFS=, read -r _ _ width height <<<"$rect"
+    for rot in 0 90 180 270; do
+        for mirror in 0 1; do
+            filters=()
+            (( mirror )) && filters+=(hflip)
+            case $rot in
+                90) filters+=("transpose=clock") ;;
+                180) filters+=(hflip vflip) ;;
+                270) filters+=("transpose=cclock") ;;
+            esac
+            chain=$(IFS=,; echo "${filters[*]:-null}")
+            size=${width}x${height}
+            (( rot % 180 )) && size=${height}x${width}
+            flags=(--fmt argb8888 --rot "$rot" --src 38x22 --crop-origin 1,1 --seed $((rot + mirror + 5))
+                   --ovl-rect "$rect" --ovl-fmt "$fmt" --ovl-layout "$layout" --ovl-src "$origin" --ovl-alpha 77)
+            (( mirror )) && flags+=(--mirror)
+            name="overlay $fmt $layout rect $rect rot $rot mirror $mirror"
+
+            "$reference" "${flags[@]}" --dump-overlay-source "$work/source.raw" --dump-overlay "$work/model.raw"
+            ffmpeg -nostdin -v error -f rawvideo -pix_fmt "$pix_fmt" -s "$size" -i "$work/source.raw" \
+                -vf "$chain" -f rawvideo -pix_fmt "$pix_fmt" -y "$work/ffmpeg.raw"
+
+            runs=$((runs + 1))
+            if cmp -s "$work/model.raw" "$work/ffmpeg.raw"; then
+                echo "ffmpeg_check: $name ($chain) matches"
+            else
+                echo "ffmpeg_check: $name ($chain) DIFFERS"
+                failed=$((failed + 1))
+            fi
+        done
+    done
+done
+
 if (( failed )); then
     echo "ffmpeg_check: FAIL, $failed of $runs orientations differ"
     exit 1
