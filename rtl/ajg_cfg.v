@@ -24,6 +24,7 @@ module ajg_cfg (
     axr_err_resp,
     axr_err_band,
     axr_err_old,
+    axr_err_layer,
     out_crc_valid,
     out_crc,
     mon_frame_done,
@@ -80,6 +81,23 @@ module ajg_cfg (
     cfg_shift_max,
     cfg_shift_dx,
     cfg_shift_dy,
+    cfg_ovl_en,
+    cfg_ovl_premult,
+    cfg_ovl_alpha,
+    cfg_ovl_base,
+    cfg_ovl_pitch,
+    cfg_ovl_fmt,
+    cfg_ovl_layout,
+    cfg_ovl_x,
+    cfg_ovl_y,
+    cfg_ovl_w,
+    cfg_ovl_h,
+    cfg_ovl_crop_x,
+    cfg_ovl_crop_y,
+    cfg_ovl_crop_w,
+    cfg_ovl_crop_h,
+    cfg_ovl_dx,
+    cfg_ovl_dy,
     cfg_tbl_req,
     cfg_tbl_write,
     cfg_tbl_sel,
@@ -98,6 +116,7 @@ module ajg_cfg (
   /* verilator lint_on UNUSEDPARAM */
 
   parameter MAX_LINE = 2160;
+  parameter OVERLAY = 1;
 
   localparam WORD_W = 32;
   localparam BASE_HI_W = AJG_ADDR_W - WORD_W;
@@ -120,6 +139,7 @@ module ajg_cfg (
       + CSC_W + 16 * AJG_COORD_W + SKIP_W + 2 * AJG_CAD_W + 2 * AJG_COLOR_W
       + QOS_LEVEL_W + QOS_WM_W;
   localparam [CAPS_W-1:0] CAPS_MAX_LINE = MAX_LINE[CAPS_W-1:0];
+  localparam CAPS_OVERLAY = (OVERLAY != 0);
 
   input clk;
   input rst_n;
@@ -151,6 +171,7 @@ module ajg_cfg (
   input [1:0] axr_err_resp;
   input [AJG_BAND_W-1:0] axr_err_band;
   input axr_err_old;
+  input axr_err_layer;
   input out_crc_valid;
   input [31:0] out_crc;
   input mon_frame_done;
@@ -207,6 +228,23 @@ module ajg_cfg (
   output [AJG_COORD_W-1:0] cfg_shift_max;
   output [AJG_SHIFT_W-1:0] cfg_shift_dx;  // live
   output [AJG_SHIFT_W-1:0] cfg_shift_dy;
+  output cfg_ovl_en;
+  output cfg_ovl_premult;
+  output [AJG_PLANE_ALPHA_W-1:0] cfg_ovl_alpha;
+  output [AJG_ADDR_W-1:0] cfg_ovl_base;
+  output [AJG_PITCH_W-1:0] cfg_ovl_pitch;
+  output [2:0] cfg_ovl_fmt;
+  output cfg_ovl_layout;
+  output [AJG_COORD_W-1:0] cfg_ovl_x;
+  output [AJG_COORD_W-1:0] cfg_ovl_y;
+  output [AJG_COORD_W-1:0] cfg_ovl_w;
+  output [AJG_COORD_W-1:0] cfg_ovl_h;
+  output [AJG_COORD_W-1:0] cfg_ovl_crop_x;  // footprint in the base layer's source
+  output [AJG_COORD_W-1:0] cfg_ovl_crop_y;
+  output [AJG_COORD_W-1:0] cfg_ovl_crop_w;
+  output [AJG_COORD_W-1:0] cfg_ovl_crop_h;
+  output [AJG_OVL_SHIFT_W-1:0] cfg_ovl_dx;  // overlay source minus footprint, signed
+  output [AJG_OVL_SHIFT_W-1:0] cfg_ovl_dy;
   output cfg_tbl_req;
   output cfg_tbl_write;
   output [AJG_TBL_SEL_W-1:0] cfg_tbl_sel;
@@ -522,11 +560,25 @@ module ajg_cfg (
   wire cfg_shadow_shift_en;
   wire [AJG_COORD_W-1:0] cfg_shadow_shift_max;
 
+  // OVERLAY SHADOW SETTINGS
+  wire cfg_shadow_ovl_en;
+  wire [FMT_W-1:0] cfg_shadow_ovl_fmt;
+  wire cfg_shadow_ovl_layout;
+  wire [TILE_ALIGN_W-1:0] cfg_shadow_ovl_base_low;
+  wire [TILE_PITCH_W-1:0] cfg_shadow_ovl_pitch_low;
+  wire [AJG_COORD_W-1:0] cfg_shadow_ovl_src_x;
+  wire [AJG_COORD_W-1:0] cfg_shadow_ovl_src_y;
+  wire [AJG_COORD_W-1:0] cfg_shadow_ovl_x;
+  wire [AJG_COORD_W-1:0] cfg_shadow_ovl_y;
+  wire [AJG_COORD_W-1:0] cfg_shadow_ovl_w;
+  wire [AJG_COORD_W-1:0] cfg_shadow_ovl_h;
+
   // COMMIT CHECKS
   wire [AJG_CHECKS-1:0] cfg_check_cause;
 
   ajg_cfg_check #(
-      .MAX_LINE(MAX_LINE)
+      .MAX_LINE(MAX_LINE),
+      .OVERLAY (OVERLAY)
   ) u_check (
       .clk                      (clk),
       .rst_n                    (rst_n),
@@ -557,6 +609,17 @@ module ajg_cfg (
       .cfg_shadow_latch_line    (cfg_shadow_latch_line_q),
       .cfg_shadow_shift_en      (cfg_shadow_shift_en),
       .cfg_shadow_shift_max     (cfg_shadow_shift_max),
+      .cfg_shadow_ovl_en        (cfg_shadow_ovl_en),
+      .cfg_shadow_ovl_fmt       (cfg_shadow_ovl_fmt),
+      .cfg_shadow_ovl_layout    (cfg_shadow_ovl_layout),
+      .cfg_shadow_ovl_base_low  (cfg_shadow_ovl_base_low),
+      .cfg_shadow_ovl_pitch_low (cfg_shadow_ovl_pitch_low),
+      .cfg_shadow_ovl_src_x     (cfg_shadow_ovl_src_x),
+      .cfg_shadow_ovl_src_y     (cfg_shadow_ovl_src_y),
+      .cfg_shadow_ovl_x         (cfg_shadow_ovl_x),
+      .cfg_shadow_ovl_y         (cfg_shadow_ovl_y),
+      .cfg_shadow_ovl_w         (cfg_shadow_ovl_w),
+      .cfg_shadow_ovl_h         (cfg_shadow_ovl_h),
       .cfg_check_cause          (cfg_check_cause)
   );
 
@@ -711,6 +774,7 @@ module ajg_cfg (
   wire [RESP_W-1:0] cfg_err_resp;
   wire [AJG_BAND_W-1:0] cfg_err_band;
   wire cfg_err_old;
+  wire cfg_err_layer;
   wire [AJG_ADDR_W-1:0] cfg_err_addr;
   wire [AJG_INTS-1:0] cfg_int_status;
 
@@ -735,6 +799,7 @@ module ajg_cfg (
       .axr_err_resp       (axr_err_resp),
       .axr_err_band       (axr_err_band),
       .axr_err_old        (axr_err_old),
+      .axr_err_layer      (axr_err_layer),
       .out_crc_valid      (out_crc_valid),
       .out_crc            (out_crc),
       .mon_frame_done     (mon_frame_done),
@@ -753,6 +818,7 @@ module ajg_cfg (
       .cfg_err_resp       (cfg_err_resp),
       .cfg_err_band       (cfg_err_band),
       .cfg_err_old        (cfg_err_old),
+      .cfg_err_layer      (cfg_err_layer),
       .cfg_err_addr       (cfg_err_addr),
       .cfg_int_status     (cfg_int_status),
       .irq                (irq)
@@ -778,6 +844,57 @@ module ajg_cfg (
       .cfg_shift_dy        (cfg_shift_dy),
       .cfg_shift_word      (cfg_shift_word),
       .cfg_shift_ctrl_word (cfg_shift_ctrl_word)
+  );
+
+  // OVERLAY REGISTERS
+  wire [WORD_W-1:0] cfg_ovl_word;
+
+  ajg_cfg_ovl #(
+      .OVERLAY(OVERLAY)
+  ) u_ovl (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .cfg_write               (cfg_write),
+      .cfg_addr                (cfg_addr),
+      .cfg_wset                (cfg_wset),
+      .cfg_wkeep               (cfg_wkeep),
+      .cfg_apply               (cfg_apply),
+      .cfg_rot                 (cfg_rot),
+      .cfg_mirror              (cfg_mirror),
+      .cfg_transposed          (cfg_transposed),
+      .cfg_src_x               (cfg_src_x),
+      .cfg_src_y               (cfg_src_y),
+      .cfg_src_w               (cfg_src_w),
+      .cfg_src_h               (cfg_src_h),
+      .cfg_shadow_ovl_en       (cfg_shadow_ovl_en),
+      .cfg_shadow_ovl_fmt      (cfg_shadow_ovl_fmt),
+      .cfg_shadow_ovl_layout   (cfg_shadow_ovl_layout),
+      .cfg_shadow_ovl_base_low (cfg_shadow_ovl_base_low),
+      .cfg_shadow_ovl_pitch_low(cfg_shadow_ovl_pitch_low),
+      .cfg_shadow_ovl_src_x    (cfg_shadow_ovl_src_x),
+      .cfg_shadow_ovl_src_y    (cfg_shadow_ovl_src_y),
+      .cfg_shadow_ovl_x        (cfg_shadow_ovl_x),
+      .cfg_shadow_ovl_y        (cfg_shadow_ovl_y),
+      .cfg_shadow_ovl_w        (cfg_shadow_ovl_w),
+      .cfg_shadow_ovl_h        (cfg_shadow_ovl_h),
+      .cfg_ovl_en              (cfg_ovl_en),
+      .cfg_ovl_premult         (cfg_ovl_premult),
+      .cfg_ovl_alpha           (cfg_ovl_alpha),
+      .cfg_ovl_base            (cfg_ovl_base),
+      .cfg_ovl_pitch           (cfg_ovl_pitch),
+      .cfg_ovl_fmt             (cfg_ovl_fmt),
+      .cfg_ovl_layout          (cfg_ovl_layout),
+      .cfg_ovl_x               (cfg_ovl_x),
+      .cfg_ovl_y               (cfg_ovl_y),
+      .cfg_ovl_w               (cfg_ovl_w),
+      .cfg_ovl_h               (cfg_ovl_h),
+      .cfg_ovl_crop_x          (cfg_ovl_crop_x),
+      .cfg_ovl_crop_y          (cfg_ovl_crop_y),
+      .cfg_ovl_crop_w          (cfg_ovl_crop_w),
+      .cfg_ovl_crop_h          (cfg_ovl_crop_h),
+      .cfg_ovl_dx              (cfg_ovl_dx),
+      .cfg_ovl_dy              (cfg_ovl_dy),
+      .cfg_ovl_word            (cfg_ovl_word)
   );
 
   // COLOR REGISTERS AND TABLE PORT
@@ -848,6 +965,7 @@ module ajg_cfg (
     cfg_err_info_word[AJG_ERR_RESP_MSB:AJG_ERR_RESP_LSB] = cfg_err_resp;
     cfg_err_info_word[AJG_ERR_BAND_MSB:AJG_ERR_BAND_LSB] = cfg_err_band;
     cfg_err_info_word[AJG_ERR_OLD_FRAME] = cfg_err_old;
+    cfg_err_info_word[AJG_ERR_LAYER] = cfg_err_layer;
     cfg_err_info_word[AJG_ERR_VALID] = cfg_err_valid;
 
     cfg_rot_word = {WORD_W{1'b0}};
@@ -868,7 +986,10 @@ module ajg_cfg (
     cfg_mapped = 1'b1;
     case (cfg_addr)
       AJG_REG_ID: cfg_read_data = {AJG_ID_MAGIC, AJG_ID_VERSION};
-      AJG_REG_CAPS: cfg_read_data[CAPS_W-1:0] = CAPS_MAX_LINE;
+      AJG_REG_CAPS: begin
+        cfg_read_data[CAPS_W-1:0] = CAPS_MAX_LINE;
+        cfg_read_data[AJG_CAPS_OVERLAY] = CAPS_OVERLAY;
+      end
       AJG_REG_CTRL: cfg_read_data = cfg_ctrl_word;
       AJG_REG_COMMIT: cfg_read_data[0] = cfg_pending_q;
       AJG_REG_STATUS: cfg_read_data = cfg_status_word;
@@ -920,6 +1041,18 @@ module ajg_cfg (
       AJG_REG_SHIFT: cfg_read_data = cfg_shift_word;
       AJG_REG_SHIFT_CTRL: cfg_read_data = cfg_shift_ctrl_word;
       AJG_REG_SHIFT_STATUS: cfg_read_data = cfg_shift_status_word;
+      AJG_REG_OVL_CTRL: cfg_read_data = cfg_ovl_word;
+      AJG_REG_OVL_BASE_LO: cfg_read_data = cfg_ovl_word;
+      AJG_REG_OVL_BASE_HI: cfg_read_data = cfg_ovl_word;
+      AJG_REG_OVL_PITCH: cfg_read_data = cfg_ovl_word;
+      AJG_REG_OVL_FMT: cfg_read_data = cfg_ovl_word;
+      AJG_REG_OVL_LAYOUT: cfg_read_data = cfg_ovl_word;
+      AJG_REG_OVL_SRC_X: cfg_read_data = cfg_ovl_word;
+      AJG_REG_OVL_SRC_Y: cfg_read_data = cfg_ovl_word;
+      AJG_REG_OVL_X: cfg_read_data = cfg_ovl_word;
+      AJG_REG_OVL_Y: cfg_read_data = cfg_ovl_word;
+      AJG_REG_OVL_W: cfg_read_data = cfg_ovl_word;
+      AJG_REG_OVL_H: cfg_read_data = cfg_ovl_word;
       default: cfg_mapped = 1'b0;
     endcase
   end

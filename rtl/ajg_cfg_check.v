@@ -29,6 +29,17 @@ module ajg_cfg_check (
     cfg_shadow_latch_line,
     cfg_shadow_shift_en,
     cfg_shadow_shift_max,
+    cfg_shadow_ovl_en,
+    cfg_shadow_ovl_fmt,
+    cfg_shadow_ovl_layout,
+    cfg_shadow_ovl_base_low,
+    cfg_shadow_ovl_pitch_low,
+    cfg_shadow_ovl_src_x,
+    cfg_shadow_ovl_src_y,
+    cfg_shadow_ovl_x,
+    cfg_shadow_ovl_y,
+    cfg_shadow_ovl_w,
+    cfg_shadow_ovl_h,
     cfg_check_cause
 );
 
@@ -39,6 +50,7 @@ module ajg_cfg_check (
   /* verilator lint_on UNUSEDPARAM */
 
   parameter MAX_LINE = 2160;
+  parameter OVERLAY = 1;
 
   localparam TILE_ALIGN_W = 12;  // TILE32 bases on 4 KB
   localparam LINEAR_ALIGN_W = 6;  // LINEAR bases and pitch on 64 bytes
@@ -52,6 +64,9 @@ module ajg_cfg_check (
   localparam [1:0] LOCK_RESERVED = 2'd3;
   localparam [EDGE_W-1:0] COORD_LIMIT = 1 << AJG_COORD_W;
   localparam [SUM_W-1:0] SHIFT_LEAD = AJG_SHIFT_LEAD;
+  localparam [SUM_W-1:0] OVL_LEAD = AJG_OVL_LEAD;
+  localparam [2:0] OVL_FMT_LAST = AJG_FMT_ARGB2101010;
+  localparam BUILT = (OVERLAY != 0);
 
   // Causes of the reset values, so that a COMMIT held through reset is
   // rejected as it would be a cycle later
@@ -87,6 +102,17 @@ module ajg_cfg_check (
   input [AJG_COORD_W-1:0] cfg_shadow_latch_line;
   input cfg_shadow_shift_en;
   input [AJG_COORD_W-1:0] cfg_shadow_shift_max;
+  input cfg_shadow_ovl_en;
+  input [2:0] cfg_shadow_ovl_fmt;
+  input cfg_shadow_ovl_layout;
+  input [TILE_ALIGN_W-1:0] cfg_shadow_ovl_base_low;
+  input [TILE_PITCH_W-1:0] cfg_shadow_ovl_pitch_low;
+  input [AJG_COORD_W-1:0] cfg_shadow_ovl_src_x;
+  input [AJG_COORD_W-1:0] cfg_shadow_ovl_src_y;
+  input [AJG_COORD_W-1:0] cfg_shadow_ovl_x;
+  input [AJG_COORD_W-1:0] cfg_shadow_ovl_y;
+  input [AJG_COORD_W-1:0] cfg_shadow_ovl_w;
+  input [AJG_COORD_W-1:0] cfg_shadow_ovl_h;
   output [AJG_CHECKS-1:0] cfg_check_cause;
 
   reg [AJG_CHECKS-1:0] cfg_check_cause_q;
@@ -108,6 +134,24 @@ module ajg_cfg_check (
   wire [EDGE_W-1:0] cfg_check_shift_bottom = {2'b00, cfg_shadow_src_y} + {2'b00, cfg_shadow_src_h}
       + {2'b00, cfg_shadow_shift_max};
   wire [SUM_W-1:0] cfg_check_lead_line = {1'b0, cfg_shadow_prefetch_line} + SHIFT_LEAD;
+
+  // OVERLAY RECTANGLE AND SOURCE
+  // Each is one add and one compare, no deeper than the window and shift checks.
+  wire [AJG_COORD_W-1:0] cfg_check_ovl_sw = cfg_shadow_transposed ? cfg_shadow_ovl_h : cfg_shadow_ovl_w;
+  wire [AJG_COORD_W-1:0] cfg_check_ovl_sh = cfg_shadow_transposed ? cfg_shadow_ovl_w : cfg_shadow_ovl_h;
+  wire [SUM_W-1:0] cfg_check_ovl_right = {1'b0, cfg_shadow_ovl_x} + {1'b0, cfg_shadow_ovl_w};
+  wire [SUM_W-1:0] cfg_check_ovl_bottom = {1'b0, cfg_shadow_ovl_y} + {1'b0, cfg_shadow_ovl_h};
+  wire [EDGE_W-1:0] cfg_check_ovl_src_right = {2'b00, cfg_shadow_ovl_src_x} + {2'b00, cfg_check_ovl_sw};
+  wire [EDGE_W-1:0] cfg_check_ovl_src_bottom = {2'b00, cfg_shadow_ovl_src_y} + {2'b00, cfg_check_ovl_sh};
+  wire [SUM_W-1:0] cfg_check_ovl_lead_line = {1'b0, cfg_shadow_prefetch_line} + OVL_LEAD;
+  wire cfg_check_ovl_tile_bad = (cfg_shadow_ovl_base_low != {TILE_ALIGN_W{1'b0}})
+      || (cfg_shadow_ovl_pitch_low != {TILE_PITCH_W{1'b0}});
+  wire cfg_check_ovl_linear_bad = (cfg_shadow_ovl_base_low[LINEAR_ALIGN_W-1:0] != {LINEAR_ALIGN_W{1'b0}})
+      || (cfg_shadow_ovl_pitch_low[LINEAR_ALIGN_W-1:0] != {LINEAR_ALIGN_W{1'b0}});
+
+  // Without the overlay only check 12 looks at OVL_EN, so a commit with it set is rejected for
+  // that cause alone.
+  wire cfg_check_ovl_on = cfg_shadow_ovl_en && BUILT;
 
   // SURFACE ALIGNMENT
   wire [TILE_ALIGN_W-1:0] cfg_check_base = cfg_shadow_buf_sel ? cfg_shadow_src1_low : cfg_shadow_src0_low;
@@ -168,6 +212,26 @@ module ajg_cfg_check (
 
     cfg_check_cause_d[AJG_CHECK_SHIFT_LEAD] = cfg_shadow_shift_en
         && (cfg_check_lead_line > cfg_check_first_line);
+
+    cfg_check_cause_d[AJG_CHECK_OVL_RECT] = cfg_check_ovl_on
+        && ((cfg_shadow_ovl_w == {AJG_COORD_W{1'b0}})
+        || (cfg_shadow_ovl_h == {AJG_COORD_W{1'b0}})
+        || (cfg_check_ovl_right > {1'b0, cfg_check_out_w})
+        || (cfg_check_ovl_bottom > {1'b0, cfg_check_out_h}));
+
+    cfg_check_cause_d[AJG_CHECK_OVL_FMT] = cfg_shadow_ovl_en
+        && (!BUILT || (cfg_shadow_ovl_fmt > OVL_FMT_LAST));
+
+    cfg_check_cause_d[AJG_CHECK_OVL_ALIGN] = cfg_check_ovl_on
+        && ((cfg_shadow_ovl_layout == AJG_LAYOUT_TILE32) ?
+        cfg_check_ovl_tile_bad : cfg_check_ovl_linear_bad);
+
+    cfg_check_cause_d[AJG_CHECK_OVL_SRC] = cfg_check_ovl_on
+        && ((cfg_check_ovl_src_right > COORD_LIMIT)
+        || (cfg_check_ovl_src_bottom > COORD_LIMIT));
+
+    cfg_check_cause_d[AJG_CHECK_OVL_LEAD] = cfg_check_ovl_on
+        && (cfg_check_ovl_lead_line > cfg_check_first_line);
   end
 
   always @(posedge clk or negedge rst_n) begin

@@ -17,6 +17,7 @@ module ajg_cfg_status (
     axr_err_resp,
     axr_err_band,
     axr_err_old,
+    axr_err_layer,
     out_crc_valid,
     out_crc,
     mon_frame_done,
@@ -35,6 +36,7 @@ module ajg_cfg_status (
     cfg_err_resp,
     cfg_err_band,
     cfg_err_old,
+    cfg_err_layer,
     cfg_err_addr,
     cfg_int_status,
     irq
@@ -70,6 +72,7 @@ module ajg_cfg_status (
   input [RESP_W-1:0] axr_err_resp;
   input [AJG_BAND_W-1:0] axr_err_band;
   input axr_err_old;
+  input axr_err_layer;
   input out_crc_valid;
   input [WORD_W-1:0] out_crc;
   input mon_frame_done;
@@ -88,6 +91,7 @@ module ajg_cfg_status (
   output [RESP_W-1:0] cfg_err_resp;
   output [AJG_BAND_W-1:0] cfg_err_band;
   output cfg_err_old;
+  output cfg_err_layer;
   output [AJG_ADDR_W-1:0] cfg_err_addr;
   output [AJG_INTS-1:0] cfg_int_status;
   output irq;
@@ -159,6 +163,7 @@ module ajg_cfg_status (
   reg [RESP_W-1:0] cfg_err_resp_q;
   reg [AJG_BAND_W-1:0] cfg_err_band_q;
   reg cfg_err_old_q;
+  reg cfg_err_layer_q;
   reg [AJG_ADDR_W-1:0] cfg_err_addr_q;
 
   // An error that meets the clear of VALID is kept rather than lost.
@@ -170,14 +175,16 @@ module ajg_cfg_status (
       cfg_err_resp_q  <= {RESP_W{1'b0}};
       cfg_err_band_q  <= {AJG_BAND_W{1'b0}};
       cfg_err_old_q   <= 1'b0;
+      cfg_err_layer_q <= 1'b0;
       cfg_err_addr_q  <= {AJG_ADDR_W{1'b0}};
     end else begin
       cfg_err_valid_q <= cfg_err_capture || (cfg_err_valid_q && !cfg_err_clear);
       if (cfg_err_capture) begin
-        cfg_err_resp_q <= axr_err_resp;
-        cfg_err_band_q <= axr_err_band;
-        cfg_err_old_q  <= axr_err_old;
-        cfg_err_addr_q <= axr_err_addr;
+        cfg_err_resp_q  <= axr_err_resp;
+        cfg_err_band_q  <= axr_err_band;
+        cfg_err_old_q   <= axr_err_old;
+        cfg_err_layer_q <= axr_err_layer;
+        cfg_err_addr_q  <= axr_err_addr;
       end
     end
   end
@@ -223,6 +230,7 @@ module ajg_cfg_status (
   assign cfg_err_resp        = cfg_err_resp_q;
   assign cfg_err_band        = cfg_err_band_q;
   assign cfg_err_old         = cfg_err_old_q;
+  assign cfg_err_layer       = cfg_err_layer_q;
   assign cfg_err_addr        = cfg_err_addr_q;
   assign cfg_int_status      = cfg_int_status_q;
   assign irq                 = cfg_irq_q;

@@ -1,6 +1,7 @@
 // APB, commit and status checks for the register block
 module ajg_cfg_chk #(
-    parameter int ACTIVE_W = 441
+    parameter int ACTIVE_W = 441,
+    parameter int OVERLAY  = 1
 ) (
     input logic                clk,
     input logic                rst_n,
@@ -23,13 +24,13 @@ module ajg_cfg_chk #(
     input logic                mon_underflow,
     input logic                irq,
     input logic                cfg_valid,
-    input logic [        10:0] check_cause,
+    input logic [        15:0] check_cause,
     input logic                commit_accept,
     input logic                commit_reject,
     input logic                apply,
     input logic                pending,
     input logic                rejected,
-    input logic [        10:0] reject_cause,
+    input logic [        15:0] reject_cause,
     input logic [ACTIVE_W-1:0] active,
     input logic [ACTIVE_W-1:0] active_next,
     input logic [         6:0] int_status,
@@ -65,7 +66,38 @@ module ajg_cfg_chk #(
     input logic [        15:0] cfg_shift_dx,
     input logic [        15:0] cfg_shift_dy,
     input logic [        15:0] walk_shift_last_dx,
-    input logic [        15:0] walk_shift_last_dy
+    input logic [        15:0] walk_shift_last_dy,
+    input logic                axr_err_layer,
+    input logic                err_layer,
+    input logic                shadow_transposed,
+    input logic [        12:0] shadow_src_w,
+    input logic [        12:0] shadow_src_h,
+    input logic [        12:0] shadow_v_active_start,
+    input logic [        12:0] shadow_win_y,
+    input logic [        12:0] shadow_prefetch_line,
+    input logic [         1:0] cfg_rot,
+    input logic                cfg_mirror,
+    input logic [        12:0] cfg_src_x,
+    input logic [        12:0] cfg_src_y,
+    input logic [        12:0] cfg_src_w,
+    input logic [        12:0] cfg_src_h,
+    input logic                cfg_ovl_en,
+    input logic                cfg_ovl_premult,
+    input logic [         7:0] cfg_ovl_alpha,
+    input logic [        39:0] cfg_ovl_base,
+    input logic [        15:0] cfg_ovl_pitch,
+    input logic [         2:0] cfg_ovl_fmt,
+    input logic                cfg_ovl_layout,
+    input logic [        12:0] cfg_ovl_x,
+    input logic [        12:0] cfg_ovl_y,
+    input logic [        12:0] cfg_ovl_w,
+    input logic [        12:0] cfg_ovl_h,
+    input logic [        12:0] cfg_ovl_crop_x,
+    input logic [        12:0] cfg_ovl_crop_y,
+    input logic [        12:0] cfg_ovl_crop_w,
+    input logic [        12:0] cfg_ovl_crop_h,
+    input logic [        14:0] cfg_ovl_dx,
+    input logic [        14:0] cfg_ovl_dy
 );
 
   `include "ajg_defs.vh"
@@ -299,13 +331,17 @@ module ajg_cfg_chk #(
   ));
 
   a_refused_no_change :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      port_decide && refused |=> $stable(color_index) && $stable(color_data_b));
+  assert property (@(posedge clk) disable iff (!rst_n) port_decide && refused |=> $stable(
+      color_index
+  ) && $stable(
+      color_data_b
+  ));
 
   // COLOR CONTROL
   a_color_active_changes :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !$stable({cfg_color_set, cfg_lut_en, cfg_rg_en, cfg_dg_en}) |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n) !$stable(
+      {cfg_color_set, cfg_lut_en, cfg_rg_en, cfg_dg_en}
+  ) |-> $past(
       pending && (tgen_latch || !tgen_running)
   ));
 
@@ -393,27 +429,34 @@ module ajg_cfg_chk #(
 
   a_shift_written :
   assert property (@(posedge clk) disable iff (!rst_n)
-      write_shift |=> {cfg_shift_dy, cfg_shift_dx} == $past(shift_merged));
+      write_shift |=> {cfg_shift_dy, cfg_shift_dx} == $past(
+      shift_merged
+  ));
 
   a_shift_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !write_shift |=> $stable({cfg_shift_dy, cfg_shift_dx}));
+  assert property (@(posedge clk) disable iff (!rst_n) !write_shift |=> $stable(
+      {cfg_shift_dy, cfg_shift_dx}
+  ));
 
   a_shift_active_changes :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !$stable({cfg_shift_en, cfg_shift_max}) |-> $past(apply));
+  assert property (@(posedge clk) disable iff (!rst_n) !$stable(
+      {cfg_shift_en, cfg_shift_max}
+  ) |-> $past(
+      apply
+  ));
 
   a_shift_active_loads :
   assert property (@(posedge clk) disable iff (!rst_n)
-      apply |=> {cfg_shift_en, cfg_shift_max} == $past({shadow_shift_en, shadow_shift_max}));
+      apply |=> {cfg_shift_en, cfg_shift_max} == $past(
+      {shadow_shift_en, shadow_shift_max}
+  ));
 
   // INTERRUPTS
   a_irq_level :
   assert property (@(posedge clk) disable iff (!rst_n) irq == |(int_status & int_enable));
 
   a_set_frame_end :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      frame_end |=> int_status[AJG_INT_FRAME_END]);
+  assert property (@(posedge clk) disable iff (!rst_n) frame_end |=> int_status[AJG_INT_FRAME_END]);
 
   a_set_underflow :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -470,10 +513,277 @@ module ajg_cfg_chk #(
 
   a_err_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      err_valid && !(err_clear && axr_err_valid) |=> $stable(err_addr));
+      err_valid && !(err_clear && axr_err_valid) |=> $stable(
+      err_addr
+  ));
 
   a_err_captured :
   assert property (@(posedge clk) disable iff (!rst_n) axr_err_valid |=> err_valid);
+
+  a_err_layer_captured :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      axr_err_valid && (!err_valid || err_clear) |=> err_layer == $past(
+      axr_err_layer
+  ));
+
+  a_err_layer_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      err_valid && !(err_clear && axr_err_valid) |=> $stable(
+      err_layer
+  ));
+
+  a_err_layer_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_done && word_addr == AJG_REG_ERR_INFO |-> apb_prdata[AJG_ERR_LAYER] == err_layer);
+
+  // OVERLAY REGISTERS
+  // The checker keeps its own copy of every overlay register as written. A block built without
+  // the overlay reads them all as zero and keeps OVL_EN only for check 12.
+  localparam int OVL_REGS = 12;
+  localparam logic BUILT = OVERLAY != 0;
+  localparam logic [31:0] COORD_MASK = 32'h0000_1FFF;
+  localparam logic [31:0] OVL_FIELDS[OVL_REGS] = '{
+      32'h0000_FF03,
+      32'hFFFF_FFFF,
+      32'h0000_00FF,
+      32'h0000_FFFF,
+      32'h0000_0007,
+      32'h0000_0001,
+      COORD_MASK,
+      COORD_MASK,
+      COORD_MASK,
+      COORD_MASK,
+      COORD_MASK,
+      COORD_MASK
+  };
+
+  logic [31:0] ovl_q[OVL_REGS];
+  logic [31:0] ovl_src_x_active_q;
+  logic [31:0] ovl_src_y_active_q;
+  logic [2:0] applied_q;
+  logic ovl_write;
+  logic ovl_read;
+  int ovl_index;
+
+  assign ovl_index = (int'(word_addr) - int'(AJG_REG_OVL_CTRL)) / 4;
+  assign ovl_write = access && apb_pwrite && word_addr >= AJG_REG_OVL_CTRL
+      && word_addr <= AJG_REG_OVL_H;
+  assign ovl_read = read_done && word_addr >= AJG_REG_OVL_CTRL && word_addr <= AJG_REG_OVL_H;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int i = 0; i < OVL_REGS; i++) ovl_q[i] <= '0;
+      ovl_src_x_active_q <= '0;
+      ovl_src_y_active_q <= '0;
+      applied_q <= '0;
+    end else begin
+      if (ovl_write)
+        ovl_q[ovl_index] <= ((ovl_q[ovl_index] & ~wmask) | (apb_pwdata & wmask))
+            & OVL_FIELDS[ovl_index];
+      if (apply) begin
+        ovl_src_x_active_q <= ovl_q[6];
+        ovl_src_y_active_q <= ovl_q[7];
+      end
+      applied_q <= {applied_q[1:0], apply};
+    end
+  end
+
+  logic        model_ovl_en;
+  logic [12:0] model_ovl_src_x;
+  logic [12:0] model_ovl_src_y;
+  logic [12:0] model_ovl_x;
+  logic [12:0] model_ovl_y;
+  logic [12:0] model_ovl_w;
+  logic [12:0] model_ovl_h;
+
+  assign model_ovl_en = ovl_q[0][AJG_OVL_CTRL_EN];
+  assign model_ovl_src_x = ovl_q[6][12:0];
+  assign model_ovl_src_y = ovl_q[7][12:0];
+  assign model_ovl_x = ovl_q[8][12:0];
+  assign model_ovl_y = ovl_q[9][12:0];
+  assign model_ovl_w = ovl_q[10][12:0];
+  assign model_ovl_h = ovl_q[11][12:0];
+
+  a_ovl_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ovl_read |-> apb_prdata == (BUILT ? ovl_q[ovl_index] : 32'd0) && !apb_pslverr);
+
+  a_caps_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_done && word_addr == AJG_REG_CAPS |-> apb_prdata[AJG_CAPS_OVERLAY] == BUILT);
+
+  // Active copy in the order of the registers
+  localparam int OVL_ACTIVE_W = 1 + 1 + 8 + 40 + 16 + 3 + 1 + 4 * 13;
+
+  logic [OVL_ACTIVE_W-1:0] ovl_active;
+  logic [OVL_ACTIVE_W-1:0] ovl_written;
+
+  assign ovl_active = {
+    cfg_ovl_en,
+    cfg_ovl_premult,
+    cfg_ovl_alpha,
+    cfg_ovl_base,
+    cfg_ovl_pitch,
+    cfg_ovl_fmt,
+    cfg_ovl_layout,
+    cfg_ovl_x,
+    cfg_ovl_y,
+    cfg_ovl_w,
+    cfg_ovl_h
+  };
+  assign ovl_written = {
+    model_ovl_en,
+    ovl_q[0][AJG_OVL_CTRL_PREMULT],
+    ovl_q[0][AJG_OVL_CTRL_ALPHA_MSB:AJG_OVL_CTRL_ALPHA_LSB],
+    ovl_q[2][7:0],
+    ovl_q[1],
+    ovl_q[3][15:0],
+    ovl_q[4][2:0],
+    ovl_q[5][0],
+    model_ovl_x,
+    model_ovl_y,
+    model_ovl_w,
+    model_ovl_h
+  };
+
+  a_ovl_active_changes :
+  assert property (@(posedge clk) disable iff (!rst_n) !$stable(ovl_active) |-> $past(apply));
+
+  // OVERLAY COMMIT CHECKS
+  // Recomputed from the checker's copy, which a write two cycles before the COMMIT has already
+  // reached, as it has the check stage.
+  logic [12:0] model_out_w;
+  logic [12:0] model_out_h;
+  logic [12:0] model_ovl_sw;
+  logic [12:0] model_ovl_sh;
+  logic [ 4:0] model_ovl_cause;
+  logic [31:0] model_ovl_base_lo;
+  logic [15:0] model_ovl_pitch;
+  logic        model_ovl_tile;
+  logic        model_ovl_on;
+
+  assign model_out_w = shadow_transposed ? shadow_src_h : shadow_src_w;
+  assign model_out_h = shadow_transposed ? shadow_src_w : shadow_src_h;
+  assign model_ovl_sw = shadow_transposed ? model_ovl_h : model_ovl_w;
+  assign model_ovl_sh = shadow_transposed ? model_ovl_w : model_ovl_h;
+  assign model_ovl_base_lo = ovl_q[1];
+  assign model_ovl_pitch = ovl_q[3][15:0];
+  assign model_ovl_tile = ovl_q[5][0];
+  assign model_ovl_on = model_ovl_en && BUILT;
+
+  always_comb begin
+    model_ovl_cause = '0;
+    model_ovl_cause[0] = model_ovl_on && (model_ovl_w == 0 || model_ovl_h == 0
+        || 32'(model_ovl_x) + 32'(model_ovl_w) > 32'(model_out_w)
+        || 32'(model_ovl_y) + 32'(model_ovl_h) > 32'(model_out_h));
+    model_ovl_cause[1] = model_ovl_en && (!BUILT || ovl_q[4][2:0] > 3'd2);
+    model_ovl_cause[2] = model_ovl_on && (model_ovl_tile ?
+        (model_ovl_base_lo % 4096 != 0 || model_ovl_pitch % 128 != 0) :
+        (model_ovl_base_lo % 64 != 0 || model_ovl_pitch % 64 != 0));
+    model_ovl_cause[3] = model_ovl_on && (32'(model_ovl_src_x) + 32'(model_ovl_sw) > 8192
+        || 32'(model_ovl_src_y) + 32'(model_ovl_sh) > 8192);
+    model_ovl_cause[4] = model_ovl_on && 32'(shadow_prefetch_line) + AJG_OVL_LEAD
+        > 32'(shadow_v_active_start) + 32'(shadow_win_y);
+  end
+
+  a_ovl_commit_checks :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit_accept || commit_reject |->
+      check_cause[AJG_CHECK_OVL_LEAD:AJG_CHECK_OVL_RECT] == model_ovl_cause);
+
+  // OVERLAY FOOTPRINT
+  // Formed here from the two corners of the rectangle through the orientation table. It must
+  // hold from the third cycle after the active copy changes.
+  function automatic logic [25:0] crop_position(input logic [1:0] rot, input logic mirror,
+                                                input int u, input int v, input int w, input int h);
+    int x;
+    int y;
+    case ({
+      rot, mirror
+    })
+      3'b000: begin
+        x = u;
+        y = v;
+      end
+      3'b001: begin
+        x = w - 1 - u;
+        y = v;
+      end
+      3'b010: begin
+        x = v;
+        y = h - 1 - u;
+      end
+      3'b011: begin
+        x = w - 1 - v;
+        y = h - 1 - u;
+      end
+      3'b100: begin
+        x = w - 1 - u;
+        y = h - 1 - v;
+      end
+      3'b101: begin
+        x = u;
+        y = h - 1 - v;
+      end
+      3'b110: begin
+        x = w - 1 - v;
+        y = u;
+      end
+      default: begin
+        x = v;
+        y = u;
+      end
+    endcase
+    return {13'(y), 13'(x)};
+  endfunction
+
+  logic [25:0] corner_first;
+  logic [25:0] corner_last;
+  logic [12:0] expect_crop_x;
+  logic [12:0] expect_crop_y;
+  logic [14:0] expect_dx;
+  logic [14:0] expect_dy;
+  logic        transposed_active;
+
+  assign transposed_active = cfg_rot[0];
+  assign corner_first = crop_position(
+      cfg_rot, cfg_mirror, cfg_ovl_x, cfg_ovl_y, cfg_src_w, cfg_src_h
+  );
+  assign corner_last = crop_position(
+      cfg_rot,
+      cfg_mirror,
+      cfg_ovl_x + cfg_ovl_w - 1,
+      cfg_ovl_y + cfg_ovl_h - 1,
+      cfg_src_w,
+      cfg_src_h
+  );
+  assign expect_crop_x = cfg_src_x + ((corner_first[12:0] < corner_last[12:0]) ?
+      corner_first[12:0] : corner_last[12:0]);
+  assign expect_crop_y = cfg_src_y + ((corner_first[25:13] < corner_last[25:13]) ?
+      corner_first[25:13] : corner_last[25:13]);
+  assign expect_dx = 15'(ovl_src_x_active_q) - 15'(expect_crop_x);
+  assign expect_dy = 15'(ovl_src_y_active_q) - 15'(expect_crop_y);
+
+  // Active copy and footprint of each build
+  generate
+    if (OVERLAY == 0) begin : g_unbuilt
+      a_ovl_off_unbuilt :
+      assert property (@(posedge clk) disable iff (!rst_n) !cfg_ovl_en);
+    end else begin : g_built
+      a_ovl_active_loads :
+      assert property (@(posedge clk) disable iff (!rst_n) apply |=> ovl_active == $past(
+          ovl_written
+      ));
+
+      a_ovl_footprint :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          cfg_ovl_en && applied_q == 3'b000 && !apply |->
+          cfg_ovl_crop_x == expect_crop_x && cfg_ovl_crop_y == expect_crop_y
+          && cfg_ovl_crop_w == (transposed_active ? cfg_ovl_h : cfg_ovl_w)
+          && cfg_ovl_crop_h == (transposed_active ? cfg_ovl_w : cfg_ovl_h)
+          && cfg_ovl_dx == expect_dx && cfg_ovl_dy == expect_dy);
+    end
+  endgenerate
 
   // COVERAGE
   c_apply_at_latch :
@@ -514,7 +824,42 @@ module ajg_cfg_chk #(
   c_shift_write_partial :
   cover property (@(posedge clk) disable iff (!rst_n) write_shift && apb_pstrb != 4'hf);
 
+  c_ovl_rect_reject :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      commit_reject && check_cause[AJG_CHECK_OVL_RECT]);
+
+  c_ovl_fmt_reject :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      commit_reject && check_cause[AJG_CHECK_OVL_FMT]);
+
+  c_ovl_align_reject :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      commit_reject && check_cause[AJG_CHECK_OVL_ALIGN]);
+
+  c_ovl_src_reject :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      commit_reject && check_cause[AJG_CHECK_OVL_SRC]);
+
+  c_ovl_lead_reject :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      commit_reject && check_cause[AJG_CHECK_OVL_LEAD]);
+
+  c_ovl_accept :
+  cover property (@(posedge clk) disable iff (!rst_n) commit_accept && model_ovl_on);
+
+  c_ovl_on_at_latch :
+  cover property (@(posedge clk) disable iff (!rst_n) apply && tgen_latch && tgen_running
+      && model_ovl_en && !cfg_ovl_en);
+
+  c_err_layer_overlay :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      axr_err_valid && axr_err_layer && (!err_valid || err_clear));
+
   c_color_set_flip :
-  cover property (@(posedge clk) disable iff (!rst_n) !$stable(cfg_color_set) && $past(tgen_running));
+  cover property (@(posedge clk) disable iff (!rst_n) !$stable(
+      cfg_color_set
+  ) && $past(
+      tgen_running
+  ));
 
 endmodule
