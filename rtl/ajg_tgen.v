@@ -21,6 +21,11 @@ module ajg_tgen (
     cfg_out_h,
     cfg_band_skip,
     cfg_band_last,
+    cfg_ovl_en,
+    cfg_ovl_x,
+    cfg_ovl_y,
+    cfg_ovl_w,
+    cfg_ovl_h,
     frame_lock_in,
     frame_lock_out,
     tgen_running,
@@ -43,7 +48,8 @@ module ajg_tgen (
     tgen_de_frame_first,
     tgen_de_frame_last,
     tgen_de_band_first,
-    tgen_de_band
+    tgen_de_band,
+    tgen_de_ovl
 );
 
   `include "ajg_defs.vh"
@@ -69,6 +75,11 @@ module ajg_tgen (
   input [AJG_COORD_W-1:0] cfg_out_h;
   input [3:0] cfg_band_skip;
   input [AJG_BAND_W-1:0] cfg_band_last;
+  input cfg_ovl_en;
+  input [AJG_COORD_W-1:0] cfg_ovl_x;
+  input [AJG_COORD_W-1:0] cfg_ovl_y;
+  input [AJG_COORD_W-1:0] cfg_ovl_w;
+  input [AJG_COORD_W-1:0] cfg_ovl_h;
   input frame_lock_in;
   output frame_lock_out;
   output tgen_running;
@@ -92,6 +103,7 @@ module ajg_tgen (
   output tgen_de_frame_last;
   output tgen_de_band_first;
   output [AJG_BAND_W-1:0] tgen_de_band;
+  output [1:0] tgen_de_ovl;  // pixel 1 and pixel 0 inside the overlay rectangle
 
   // SEQUENCER STATES
   localparam TGEN_ST_W = 3;
@@ -116,13 +128,15 @@ module ajg_tgen (
   localparam [TGEN_DRAIN_W-1:0] TGEN_DRAIN_LAST = AJG_L + AJG_D - 1;
 
   // DE PIPELINE FIELDS
-  localparam TGEN_DE_W = 6;
+  localparam TGEN_DE_W = 8;
   localparam TGEN_DE_BIT = 0;
   localparam TGEN_WIN_BIT = 1;
   localparam TGEN_LINE_FIRST_BIT = 2;
   localparam TGEN_FRAME_FIRST_BIT = 3;
   localparam TGEN_FRAME_LAST_BIT = 4;
   localparam TGEN_BAND_FIRST_BIT = 5;
+  localparam TGEN_OVL0_BIT = 6;
+  localparam TGEN_OVL1_BIT = 7;
   localparam TGEN_PIPE_W = TGEN_DE_W * AJG_L;
   localparam TGEN_OUT_LSB = TGEN_DE_W * (AJG_L - 1);
   localparam TGEN_PRE_LSB = TGEN_DE_W * (AJG_L - 2);
@@ -154,6 +168,8 @@ module ajg_tgen (
   reg tgen_h_u0_q;
   reg tgen_h_first_q;
   reg tgen_h_final_q;
+  reg tgen_h_ovl0_q;
+  reg tgen_h_ovl1_q;
 
   // FLAGS OF THE CURRENT LINE
   reg tgen_v_act_q;
@@ -162,6 +178,7 @@ module ajg_tgen (
   reg tgen_v_win_q;
   reg tgen_v_band_first_q;
   reg tgen_v_last_q;
+  reg tgen_v_ovl_q;
   reg [TGEN_VPOS_W-1:0] tgen_vpos_q;
 
   // FLAGS OF THE NEXT LINE
@@ -173,6 +190,7 @@ module ajg_tgen (
   reg tgen_n_last_q;
   reg tgen_n_latch_q;
   reg tgen_n_prefetch_q;
+  reg tgen_n_ovl_q;
   reg [TGEN_VPOS_W-1:0] tgen_n_vpos_q;
 
   // FRAME EVENTS
@@ -207,6 +225,21 @@ module ajg_tgen (
   reg [TGEN_SUM_W-1:0] tgen_wv0_q;
   reg [TGEN_SUM_W-1:0] tgen_wv1_q;
   reg [AJG_COORD_W-1:0] tgen_vt_m1_q;
+
+  // OVERLAY LIMITS
+  // Pixel 0 of slot s is at 2s - H_ACTIVE_START - WIN_X, so with A and B the rectangle's ends
+  // plus H_ACTIVE_START + WIN_X, pixel 0 is inside for ceil(A/2) <= s < ceil(B/2) and pixel 1
+  // for floor(A/2) <= s < floor(B/2).
+  reg [TGEN_SUM_W-1:0] tgen_oa_q;
+  reg [TGEN_SUM_W-1:0] tgen_ob_q;
+  reg [AJG_COORD_W-1:0] tgen_o0s_m1_q;
+  reg [AJG_COORD_W-1:0] tgen_o0e_m1_q;
+  reg [AJG_COORD_W-1:0] tgen_o1s_m1_q;
+  reg [AJG_COORD_W-1:0] tgen_o1e_m1_q;
+  reg tgen_o0_zero_q;  // pixel 0 of slot 0 inside
+  reg tgen_o1_zero_q;
+  reg [TGEN_SUM_W-1:0] tgen_ov0_q;
+  reg [TGEN_SUM_W-1:0] tgen_ov1_q;
 
   wire tgen_slave = (cfg_lock_mode == AJG_LOCK_SLAVE);
   wire tgen_run = (tgen_state_q == TGEN_RUN);
@@ -262,6 +295,10 @@ module ajg_tgen (
   wire tgen_eq_ha1_m2 = (tgen_slot_idx_q == tgen_ha1_m2_q);
   wire tgen_eq_w0_m1 = (tgen_slot_idx_q == tgen_w0_m1_q);
   wire tgen_eq_w1_m1 = (tgen_slot_idx_q == tgen_w1_m1_q);
+  wire tgen_eq_o0s_m1 = (tgen_slot_idx_q == tgen_o0s_m1_q);
+  wire tgen_eq_o0e_m1 = (tgen_slot_idx_q == tgen_o0e_m1_q);
+  wire tgen_eq_o1s_m1 = (tgen_slot_idx_q == tgen_o1s_m1_q);
+  wire tgen_eq_o1e_m1 = (tgen_slot_idx_q == tgen_o1e_m1_q);
 
   // BAND DEADLINE LOOK-AHEAD
   wire tgen_n_band_first = tgen_n_win_q && (tgen_n_win_first_q || (tgen_n_vpos_q[3:0] == 4'd0));
@@ -279,6 +316,10 @@ module ajg_tgen (
   assign tgen_early_de[TGEN_FRAME_FIRST_BIT] = tgen_slot && tgen_h_first_q && tgen_v_first_q;
   assign tgen_early_de[TGEN_FRAME_LAST_BIT] = tgen_slot && tgen_h_final_q && tgen_v_final_q;
   assign tgen_early_de[TGEN_BAND_FIRST_BIT] = tgen_slot && tgen_h_u0_q && tgen_v_band_first_q;
+  assign tgen_early_de[TGEN_OVL0_BIT] = tgen_slot && tgen_h_win_q && tgen_v_win_q && tgen_h_ovl0_q
+      && tgen_v_ovl_q;
+  assign tgen_early_de[TGEN_OVL1_BIT] = tgen_slot && tgen_h_win_q && tgen_v_win_q && tgen_h_ovl1_q
+      && tgen_v_ovl_q;
 
   // LIMIT ARITHMETIC
   wire [TGEN_SUM_W-1:0] tgen_h_total_ext = {2'b00, cfg_h_total};
@@ -294,6 +335,10 @@ module ajg_tgen (
   wire [TGEN_SUM_W-1:0] tgen_ha1_m2 = tgen_h_start_ext + tgen_h_active_ext - 15'd4;
   wire [TGEN_SUM_W-1:0] tgen_w0_m1 = tgen_hw0_q - 15'd2;
   wire [TGEN_SUM_W-1:0] tgen_w1_m1 = tgen_hw0_q + tgen_out_w_ext - 15'd2;
+  wire [TGEN_SUM_W-1:0] tgen_o0s_m1 = tgen_oa_q - 15'd1;
+  wire [TGEN_SUM_W-1:0] tgen_o0e_m1 = tgen_ob_q - 15'd1;
+  wire [TGEN_SUM_W-1:0] tgen_o1s_m1 = tgen_oa_q - 15'd2;
+  wire [TGEN_SUM_W-1:0] tgen_o1e_m1 = tgen_ob_q - 15'd2;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [TGEN_SUM_W-1:0] tgen_line_next_ext = {2'b00, tgen_line_next_q};
 
@@ -317,6 +362,16 @@ module ajg_tgen (
       tgen_wv0_q <= {TGEN_SUM_W{1'b0}};
       tgen_wv1_q <= {TGEN_SUM_W{1'b0}};
       tgen_vt_m1_q <= {AJG_COORD_W{1'b0}};
+      tgen_oa_q <= {TGEN_SUM_W{1'b0}};
+      tgen_ob_q <= {TGEN_SUM_W{1'b0}};
+      tgen_o0s_m1_q <= {AJG_COORD_W{1'b0}};
+      tgen_o0e_m1_q <= {AJG_COORD_W{1'b0}};
+      tgen_o1s_m1_q <= {AJG_COORD_W{1'b0}};
+      tgen_o1e_m1_q <= {AJG_COORD_W{1'b0}};
+      tgen_o0_zero_q <= 1'b0;
+      tgen_o1_zero_q <= 1'b0;
+      tgen_ov0_q <= {TGEN_SUM_W{1'b0}};
+      tgen_ov1_q <= {TGEN_SUM_W{1'b0}};
     end else begin
       tgen_hs_m2_q <= tgen_hs_m2[AJG_COORD_W:1];
       tgen_ha0_m1_q <= tgen_ha0_m1[AJG_COORD_W:1];
@@ -334,6 +389,17 @@ module ajg_tgen (
       tgen_wv1_q <= tgen_wv0_q + {2'b00, cfg_out_h};
       tgen_vt_m1_q <= (cfg_v_total == {AJG_COORD_W{1'b0}}) ? {AJG_COORD_W{1'b0}}
           : cfg_v_total - 13'd1;
+      tgen_oa_q <= tgen_hw0_q + {2'b00, cfg_ovl_x};
+      tgen_ob_q <= tgen_oa_q + {2'b00, cfg_ovl_w};
+      tgen_o0s_m1_q <= tgen_o0s_m1[AJG_COORD_W:1];
+      tgen_o0e_m1_q <= tgen_o0e_m1[AJG_COORD_W:1];
+      tgen_o1s_m1_q <= tgen_o1s_m1[AJG_COORD_W:1];
+      tgen_o1e_m1_q <= tgen_o1e_m1[AJG_COORD_W:1];
+      tgen_o0_zero_q <= (tgen_oa_q == {TGEN_SUM_W{1'b0}}) && (tgen_ob_q != {TGEN_SUM_W{1'b0}});
+      tgen_o1_zero_q <= (tgen_oa_q[TGEN_SUM_W-1:1] == {(TGEN_SUM_W - 1) {1'b0}})
+          && (tgen_ob_q[TGEN_SUM_W-1:1] != {(TGEN_SUM_W - 1) {1'b0}});
+      tgen_ov0_q <= tgen_wv0_q + {2'b00, cfg_ovl_y};
+      tgen_ov1_q <= tgen_ov0_q + {2'b00, cfg_ovl_h};
     end
   end
 
@@ -350,6 +416,7 @@ module ajg_tgen (
       tgen_n_last_q <= 1'b0;
       tgen_n_latch_q <= 1'b0;
       tgen_n_prefetch_q <= 1'b0;
+      tgen_n_ovl_q <= 1'b0;
       tgen_n_vpos_q <= {TGEN_VPOS_W{1'b0}};
     end else begin
       tgen_n_act_q <= (tgen_line_next_q >= cfg_v_active_start)
@@ -361,6 +428,8 @@ module ajg_tgen (
       tgen_n_last_q <= (tgen_line_next_q >= tgen_vt_m1_q);
       tgen_n_latch_q <= (tgen_line_next_q == cfg_latch_line);
       tgen_n_prefetch_q <= (tgen_line_next_q >= cfg_prefetch_line);
+      tgen_n_ovl_q <= cfg_ovl_en && (tgen_line_next_ext >= tgen_ov0_q)
+          && (tgen_line_next_ext < tgen_ov1_q);
       tgen_n_vpos_q <= tgen_n_win_first_q ? {{(TGEN_VPOS_W - 4) {1'b0}}, cfg_band_skip}
           : tgen_vpos_q + {{(TGEN_VPOS_W - 1) {1'b0}}, 1'b1};
     end
@@ -501,6 +570,8 @@ module ajg_tgen (
       tgen_h_u0_q <= 1'b0;
       tgen_h_first_q <= 1'b0;
       tgen_h_final_q <= 1'b0;
+      tgen_h_ovl0_q <= 1'b0;
+      tgen_h_ovl1_q <= 1'b0;
     end else begin
       if (!tgen_run || tgen_frame_last) begin
         tgen_acc_q <= {AJG_CAD_W{1'b0}};
@@ -518,6 +589,8 @@ module ajg_tgen (
         tgen_h_u0_q <= tgen_w0_zero_q;
         tgen_h_first_q <= tgen_ha0_zero_q;
         tgen_h_final_q <= tgen_ha1_one_q;
+        tgen_h_ovl0_q <= tgen_o0_zero_q;
+        tgen_h_ovl1_q <= tgen_o1_zero_q;
       end else if (tgen_slot) begin
         tgen_slot_idx_q <= tgen_slot_idx_q + {{(AJG_COORD_W - 1) {1'b0}}, 1'b1};
         tgen_h_last_q <= tgen_eq_hs_m2;
@@ -526,6 +599,9 @@ module ajg_tgen (
         tgen_h_u0_q <= tgen_eq_w0_m1;
         tgen_h_first_q <= tgen_eq_ha0_m1;
         tgen_h_final_q <= tgen_eq_ha1_m2;
+        // An empty range starts and ends on the same slot and never sets the flag.
+        tgen_h_ovl0_q <= (tgen_eq_o0s_m1 || tgen_h_ovl0_q) && !tgen_eq_o0e_m1;
+        tgen_h_ovl1_q <= (tgen_eq_o1s_m1 || tgen_h_ovl1_q) && !tgen_eq_o1e_m1;
       end
     end
   end
@@ -541,6 +617,7 @@ module ajg_tgen (
       tgen_v_win_q <= 1'b0;
       tgen_v_band_first_q <= 1'b0;
       tgen_v_last_q <= 1'b0;
+      tgen_v_ovl_q <= 1'b0;
       tgen_vpos_q <= {TGEN_VPOS_W{1'b0}};
     end else begin
       if (!tgen_run && !tgen_begin) begin
@@ -561,6 +638,7 @@ module ajg_tgen (
         tgen_v_win_q <= tgen_n_win_q;
         tgen_v_band_first_q <= tgen_n_band_first;
         tgen_v_last_q <= tgen_n_last_q;
+        tgen_v_ovl_q <= tgen_n_ovl_q;
         if (tgen_n_win_q) begin
           tgen_vpos_q <= tgen_n_vpos_q;
         end
@@ -571,6 +649,7 @@ module ajg_tgen (
         tgen_v_win_q <= 1'b0;
         tgen_v_band_first_q <= 1'b0;
         tgen_v_last_q <= 1'b0;
+        tgen_v_ovl_q <= 1'b0;
       end
     end
   end
@@ -659,6 +738,9 @@ module ajg_tgen (
   assign tgen_de_frame_last = tgen_de_pipe_q[TGEN_OUT_LSB+TGEN_FRAME_LAST_BIT];
   assign tgen_de_band_first = tgen_de_pipe_q[TGEN_OUT_LSB+TGEN_BAND_FIRST_BIT];
   assign tgen_de_band = tgen_de_band_q;
+  assign tgen_de_ovl = {
+    tgen_de_pipe_q[TGEN_OUT_LSB+TGEN_OVL1_BIT], tgen_de_pipe_q[TGEN_OUT_LSB+TGEN_OVL0_BIT]
+  };
 
   // SHIFT LATCH EVENTS
   // Decoded after the prefetch and deadline registers, which keeps the band compare off the

@@ -35,5 +35,15 @@ bind ajg_tgen ajg_tgen_chk u_tgen_chk (
     .tgen_latched_q     (tgen_latched_q),
     .tgen_hold_expired_q(tgen_hold_expired_q),
     .tgen_seen_q        (tgen_seen_q),
-    .tgen_decide_q      (tgen_decide_q)
+    .tgen_decide_q      (tgen_decide_q),
+    .cfg_h_active_start (cfg_h_active_start),
+    .cfg_v_active_start (cfg_v_active_start),
+    .cfg_win_x          (cfg_win_x),
+    .cfg_win_y          (cfg_win_y),
+    .cfg_ovl_en         (cfg_ovl_en),
+    .cfg_ovl_x          (cfg_ovl_x),
+    .cfg_ovl_y          (cfg_ovl_y),
+    .cfg_ovl_w          (cfg_ovl_w),
+    .cfg_ovl_h          (cfg_ovl_h),
+    .tgen_de_ovl        (tgen_de_ovl)
 );

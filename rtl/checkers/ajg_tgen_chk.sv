@@ -32,11 +32,21 @@ module ajg_tgen_chk (
     input logic        tgen_frame_last,
     input logic [12:0] tgen_slot_idx_q,
     input logic [12:0] tgen_line_q,
-    input logic [ 5:0] tgen_early_de,
+    input logic [ 7:0] tgen_early_de,
     input logic        tgen_latched_q,
     input logic        tgen_hold_expired_q,
     input logic        tgen_seen_q,
-    input logic        tgen_decide_q
+    input logic        tgen_decide_q,
+    input logic [12:0] cfg_h_active_start,
+    input logic [12:0] cfg_v_active_start,
+    input logic [12:0] cfg_win_x,
+    input logic [12:0] cfg_win_y,
+    input logic        cfg_ovl_en,
+    input logic [12:0] cfg_ovl_x,
+    input logic [12:0] cfg_ovl_y,
+    input logic [12:0] cfg_ovl_w,
+    input logic [12:0] cfg_ovl_h,
+    input logic [ 1:0] tgen_de_ovl
 );
 
   `include "ajg_defs.vh"
@@ -103,9 +113,9 @@ module ajg_tgen_chk (
   // DE TIMELINE
   a_de_delay :
   assert property (@(posedge clk) disable iff (!rst_n)
-      warm |-> {tgen_de_band_first, tgen_de_frame_first, tgen_de_line_first, tgen_de_win, tgen_de}
-      == $past(
-      {tgen_early_de[5], tgen_early_de[3:0]}, AJG_L
+      warm |-> {tgen_de_ovl, tgen_de_band_first, tgen_de_frame_first, tgen_de_line_first,
+                tgen_de_win, tgen_de} == $past(
+      {tgen_early_de[7:5], tgen_early_de[3:0]}, AJG_L
   ));
 
   a_due_lead :
@@ -116,6 +126,35 @@ module ajg_tgen_chk (
 
   a_win_is_active :
   assert property (@(posedge clk) disable iff (!rst_n) tgen_de_win |-> tgen_de);
+
+  // OVERLAY RECTANGLE
+  // The window position of the slot's pixels is rebuilt from the slot index and the line, and
+  // only window slots can be inside.
+  int slot_u;
+  int slot_v;
+  logic [1:0] expect_ovl;
+
+  assign slot_u = 2 * int'(tgen_slot_idx_q) - int'(cfg_h_active_start) - int'(cfg_win_x);
+  assign slot_v = int'(tgen_line_q) - int'(cfg_v_active_start) - int'(cfg_win_y);
+
+  always_comb begin
+    for (int i = 0; i < 2; i++) begin
+      expect_ovl[i] = cfg_ovl_en && tgen_early_de[1] && slot_u + i >= int'(cfg_ovl_x)
+          && slot_u + i < int'(cfg_ovl_x) + int'(cfg_ovl_w) && slot_v >= int'(cfg_ovl_y)
+          && slot_v < int'(cfg_ovl_y) + int'(cfg_ovl_h);
+    end
+  end
+
+  a_ovl_early :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tgen_slot |-> tgen_early_de[7:6] == expect_ovl);
+
+  a_ovl_only_slots :
+  assert property (@(posedge clk) disable iff (!rst_n) !tgen_slot |-> tgen_early_de[7:6] == 2'b00);
+
+  a_ovl_in_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tgen_de_ovl != 2'b00 |-> tgen_de && tgen_de_win && cfg_ovl_en);
 
   // SHIFT LATCH EVENTS
   // A late prefetch can fall on the deadline of band 1 or later. Its own event is then the only
@@ -149,7 +188,9 @@ module ajg_tgen_chk (
 
   a_shift_latch_pulse :
   assert property (@(posedge clk) disable iff (!rst_n)
-      tgen_shift_latch |=> !tgen_shift_latch || tgen_shift_pair != $past(tgen_shift_pair));
+      tgen_shift_latch |=> !tgen_shift_latch || tgen_shift_pair != $past(
+      tgen_shift_pair
+  ));
 
   a_shift_running :
   assert property (@(posedge clk) disable iff (!rst_n) tgen_shift_latch |-> tgen_running);
@@ -195,6 +236,12 @@ module ajg_tgen_chk (
   c_shift_band_last :
   cover property (@(posedge clk) disable iff (!rst_n)
       tgen_shift_latch && !tgen_shift_pair && tgen_shift_band == cfg_band_last);
+  c_ovl_pair :
+  cover property (@(posedge clk) disable iff (!rst_n) tgen_de_ovl == 2'b11);
+  c_ovl_pixel0_only :
+  cover property (@(posedge clk) disable iff (!rst_n) tgen_de_ovl == 2'b01);
+  c_ovl_pixel1_only :
+  cover property (@(posedge clk) disable iff (!rst_n) tgen_de_ovl == 2'b10);
   c_drain :
   cover property (@(posedge clk) disable iff (!rst_n) tgen_state_q == DRAIN);
 
