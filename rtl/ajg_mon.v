@@ -27,6 +27,8 @@ module ajg_mon (
     tbuf_band_done_band,
     trd_pix_valid,
     trd_pix_empty,
+    trd_ovl_pix_valid,
+    trd_ovl_pix_empty,
     axr_err_valid,
     axr_err_band,
     axr_err_old,
@@ -77,6 +79,8 @@ module ajg_mon (
   input [AJG_BAND_W-1:0] tbuf_band_done_band;
   input trd_pix_valid;
   input trd_pix_empty;
+  input trd_ovl_pix_valid;
+  input trd_ovl_pix_empty;
   input axr_err_valid;
   input [AJG_BAND_W-1:0] axr_err_band;
   input axr_err_old;
@@ -165,7 +169,8 @@ module ajg_mon (
       || (mon_ahead_q && (mon_after_next == mon_due_band))
       || (tbuf_band_done && (tbuf_band_done_band == tgen_band_due_band));
   wire mon_miss = tgen_band_due && !mon_due_done;
-  wire mon_pop_empty = trd_pix_valid && trd_pix_empty;
+  // Both readers pop in the same cycle, and an empty pop of either fails the pair.
+  wire mon_pop_empty = (trd_pix_valid && trd_pix_empty) || (trd_ovl_pix_valid && trd_ovl_pix_empty);
   wire mon_pop_fail = mon_pop_empty && mon_pop_cur_q && !tgen_frame_start;
   wire mon_err = axr_err_valid && !axr_err_old && (mon_pref_q || tgen_prefetch);
   wire mon_fail_event = mon_miss || mon_pop_fail || mon_err || mon_dis_q;

@@ -31,5 +31,8 @@ bind ajg_mon ajg_mon_chk u_mon_chk (
     .mon_first_fail     (mon_first_fail),
     .mon_first_underflow(mon_first_underflow),
     .mon_next_band_q    (mon_next_band_q),
-    .mon_ahead_q        (mon_ahead_q)
+    .mon_ahead_q        (mon_ahead_q),
+    .trd_ovl_pix_valid  (trd_ovl_pix_valid),
+    .trd_ovl_pix_empty  (trd_ovl_pix_empty),
+    .mon_pop_cur_q      (mon_pop_cur_q)
 );

@@ -32,7 +32,10 @@ module ajg_mon_chk (
     input logic        mon_first_fail,
     input logic        mon_first_underflow,
     input logic [ 8:0] mon_next_band_q,
-    input logic        mon_ahead_q
+    input logic        mon_ahead_q,
+    input logic        trd_ovl_pix_valid,
+    input logic        trd_ovl_pix_empty,
+    input logic        mon_pop_cur_q
 );
 
   // The QoS register loads its first level one cycle after reset.
@@ -108,6 +111,17 @@ module ajg_mon_chk (
   )) || (mon_qos == $past(
       cfg_qos_level2
   ))));
+
+  // OVERLAY READER
+  // An empty overlay pop of the current frame fails it and fills from that pair.
+  a_ovl_empty_fails :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trd_ovl_pix_valid && trd_ovl_pix_empty && mon_pop_cur_q && !tgen_frame_start
+      |=> mon_fail_q && mon_fill_q);
+
+  c_ovl_empty :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      trd_ovl_pix_valid && trd_ovl_pix_empty && mon_pop_cur_q);
 
   c_underflow :
   cover property (@(posedge clk) disable iff (!rst_n) mon_underflow);
