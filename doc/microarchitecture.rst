@@ -680,10 +680,72 @@ The footprint and offset follow from the orientation tables. With ``(x0,
 y0)`` the crop-relative base layer position of the rectangle's corner pixel
 that has the smallest x and y, the footprint starts at ``(SRC_X + x0, SRC_Y
 + y0)``, is ``OVL_SW x OVL_SH`` elements, and the offset is ``(OVL_SRC_X -
-SRC_X - x0, OVL_SRC_Y - SRC_Y - y0)``. cfg computes them in its registered
-check stage from the shadow values and loads them with the active copy. The
-offsets reach -8,191 to 8,191 (15 bits signed), unlike a band shift.
+SRC_X - x0, OVL_SRC_Y - SRC_Y - y0)``. The offsets reach -8,191 to 8,191
+(15 bits signed), unlike a band shift. An axis on which the source
+coordinate falls as the window coordinate rises takes its corner from the
+rectangle's far edge:
 
+.. list-table::
+   :header-rows: 1
+
+   * - ROT
+     - MIRROR
+     - x0
+     - y0
+   * - 0
+     - 0
+     - OVL_X
+     - OVL_Y
+   * - 0
+     - 1
+     - SRC_W - OVL_X - OVL_W
+     - OVL_Y
+   * - 90
+     - 0
+     - OVL_Y
+     - SRC_H - OVL_X - OVL_W
+   * - 90
+     - 1
+     - SRC_W - OVL_Y - OVL_H
+     - SRC_H - OVL_X - OVL_W
+   * - 180
+     - 0
+     - SRC_W - OVL_X - OVL_W
+     - SRC_H - OVL_Y - OVL_H
+   * - 180
+     - 1
+     - OVL_X
+     - SRC_H - OVL_Y - OVL_H
+   * - 270
+     - 0
+     - SRC_W - OVL_Y - OVL_H
+     - OVL_X
+   * - 270
+     - 1
+     - OVL_Y
+     - OVL_X
+
+cfg derives the footprint and offset from the active copy in three register
+stages of one add each, so they hold their frame's values from the third
+cycle after the copy changes. Nothing reads them before the prefetch, which
+comes at least a line after the latch. They are not formed from the shadow
+values in the check stage, because a shadow write in the cycle before the
+latch must still reach the active copy and the check stage sees it a cycle
+too late.
+
+* cfg keeps the overlay registers in ``ajg_cfg_ovl`` and takes their active
+  copy at the apply with the rest. Checks 11 to 15 are formed in the
+  registered check stage beside the others. Each is one add and one compare,
+  no deeper than checks 2 and 9, so STATUS keeps its timing after a COMMIT.
+  With OVERLAY = 0 only OVL_EN is stored, for check 12, and checks 11 and 13
+  to 15 are not made, so such a commit is rejected with cause 12 alone.
+* tgen forms ``tgen_de_ovl`` on its early timeline beside the window flags
+  and carries it down the DE delay line. The rectangle's rows give a line
+  flag from two registered line limits. Its columns give a slot flag for
+  each pixel, set and cleared by equality with registered slot limits as
+  the window's flag is. With ``A = H_ACTIVE_START + WIN_X + OVL_X`` and
+  ``B = A + OVL_W``, pixel 0 of slot ``s`` is inside for ``ceil(A / 2) <= s
+  < ceil(B / 2)`` and pixel 1 for ``floor(A / 2) <= s < floor(B / 2)``.
 * walk runs a third plane iterator (``ajg_walk_plane``) for the overlay with
   the overlay's surface, the footprint as its crop and the offset as its
   shift, after the band range has been clamped to the footprint. A band
@@ -723,6 +785,9 @@ offsets reach -8,191 to 8,191 (15 bits signed), unlike a band shift.
   and blends in cycles 5 to 7. Regamma and the 3D LUT follow three cycles
   later than before.
 * mon counts an empty pop of either reader as an underflow.
+* The top level builds the overlay trd and cvt only with OVERLAY = 1.
+  Otherwise their outputs are tied to zero, which clr and mon see as a
+  transparent overlay that never pops empty.
 
 .. list-table::
    :header-rows: 1
