@@ -6,6 +6,8 @@ module ajg_clr_formal (
     input logic cfg_rg_en,
     input logic cfg_lut_en,
     input logic cfg_color_set,
+    input logic cfg_ovl_en,
+    input logic [7:0] cfg_ovl_alpha,
     input logic cfg_tbl_req,
     input logic cfg_tbl_write,
     input logic [2:0] cfg_tbl_sel,
@@ -15,7 +17,12 @@ module ajg_clr_formal (
     input logic cvt_pix_valid,
     input logic cvt_pix_empty,
     input logic [29:0] cvt_pix0,
-    input logic [29:0] cvt_pix1
+    input logic [29:0] cvt_pix1,
+    input logic [1:0] tgen_de_ovl,
+    input logic [29:0] cvt_ovl_pix0,
+    input logic [29:0] cvt_ovl_pix1,
+    input logic [9:0] cvt_ovl_alpha0,
+    input logic [9:0] cvt_ovl_alpha1
 );
 
   `include "ajg_defs.vh"
@@ -36,6 +43,8 @@ module ajg_clr_formal (
       .cfg_rg_en    (cfg_rg_en),
       .cfg_lut_en   (cfg_lut_en),
       .cfg_color_set(cfg_color_set),
+      .cfg_ovl_en   (cfg_ovl_en),
+      .cfg_ovl_alpha(cfg_ovl_alpha),
       .cfg_tbl_req  (cfg_tbl_req),
       .cfg_tbl_write(cfg_tbl_write),
       .cfg_tbl_sel  (cfg_tbl_sel),
@@ -48,6 +57,11 @@ module ajg_clr_formal (
       .cvt_pix_empty(cvt_pix_empty),
       .cvt_pix0     (cvt_pix0),
       .cvt_pix1     (cvt_pix1),
+      .tgen_de_ovl  (tgen_de_ovl),
+      .cvt_ovl_pix0 (cvt_ovl_pix0),
+      .cvt_ovl_pix1 (cvt_ovl_pix1),
+      .cvt_ovl_alpha0(cvt_ovl_alpha0),
+      .cvt_ovl_alpha1(cvt_ovl_alpha1),
       .clr_pix_valid(),
       .clr_pix_empty(),
       .clr_pix0     (),
@@ -107,7 +121,8 @@ module ajg_clr_formal (
 
   // CURVE RAMS
   // A pixel read holds the RAM for itself, and a write reaches a RAM only in
-  // a granted write of its own table.
+  // a granted write of its own table. The overlay's degamma copies follow
+  // the same rule and take no table read.
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     for (genvar comp = 0; comp < COMPS; comp++) begin : g_comp
       wire dg_even_ce = u_clr.g_lane[lane].g_comp[comp].u_dg.clr_even_ce;
@@ -120,6 +135,11 @@ module ajg_clr_formal (
       wire rg_odd_ce = u_clr.g_lane[lane].g_comp[comp].u_rg.clr_odd_ce;
       wire rg_odd_we = u_clr.g_lane[lane].g_comp[comp].u_rg.clr_odd_we;
       wire rg_pixel_addr = u_clr.g_lane[lane].g_comp[comp].u_rg.clr_read_s1;
+      wire dg_ovl_even_ce = u_clr.g_lane[lane].g_comp[comp].g_ovl.u_dg_ovl.clr_even_ce;
+      wire dg_ovl_even_we = u_clr.g_lane[lane].g_comp[comp].g_ovl.u_dg_ovl.clr_even_we;
+      wire dg_ovl_odd_ce = u_clr.g_lane[lane].g_comp[comp].g_ovl.u_dg_ovl.clr_odd_ce;
+      wire dg_ovl_odd_we = u_clr.g_lane[lane].g_comp[comp].g_ovl.u_dg_ovl.clr_odd_we;
+      wire dg_ovl_pixel_addr = u_clr.g_lane[lane].g_comp[comp].g_ovl.u_dg_ovl.clr_read_s1;
       wire dg_own = tbl_write && cfg_tbl_sel == AJG_TBL_DG_R + comp;
       wire rg_own = tbl_write && cfg_tbl_sel == AJG_TBL_RG_R + comp;
 
@@ -128,6 +148,12 @@ module ajg_clr_formal (
           if (dg_busy) begin
             a_dg_read :
             assert (dg_even_ce && !dg_even_we && dg_odd_ce && !dg_odd_we && dg_pixel_addr);
+            a_dg_ovl_read :
+            assert (dg_ovl_even_ce && !dg_ovl_even_we && dg_ovl_odd_ce && !dg_ovl_odd_we &&
+                dg_ovl_pixel_addr);
+          end
+          if (!dg_busy) begin
+            a_dg_ovl_no_read : assert (!(dg_ovl_even_ce || dg_ovl_odd_ce) || tbl_write);
           end
           if (rg_busy) begin
             a_rg_read :
@@ -135,6 +161,7 @@ module ajg_clr_formal (
           end
         end
         a_dg_write : assert (!(dg_even_we || dg_odd_we) || dg_own);
+        a_dg_ovl_write : assert (!(dg_ovl_even_we || dg_ovl_odd_we) || dg_own);
         a_rg_write : assert (!(rg_even_we || rg_odd_we) || rg_own);
       end
     end
@@ -159,18 +186,23 @@ module ajg_clr_formal (
 
   // COVER
   logic req_wait_q;
+  logic dg_busy_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       req_wait_q <= 1'b0;
+      dg_busy_q  <= 1'b0;
     end else begin
       req_wait_q <= cfg_tbl_req && !clr_tbl_grant;
+      dg_busy_q  <= dg_busy;
     end
   end
 
   always_comb begin
     if (rst_n) begin
       c_dg_write_before_read : cover (tbl_write && sel_dg && cvt_pix_valid && cfg_dg_en);
+      c_dg_ovl_write_after_read :
+      cover (u_clr.g_lane[1].g_comp[2].g_ovl.u_dg_ovl.clr_odd_we && req_wait_q && dg_busy_q);
       c_rg_write_after_wait : cover (tbl_write && sel_rg && req_wait_q);
       c_lut_write_after_wait : cover (tbl_write && sel_lut && req_wait_q);
       c_lut_read_busy : cover (lut_busy && cfg_tbl_req && sel_lut);

@@ -1,4 +1,4 @@
-// Color stages: degamma, regamma and 3D LUT on both pixel lanes
+// Color stages: degamma, overlay blend, regamma and 3D LUT on both pixel lanes
 module ajg_clr (
     clk,
     rst_n,
@@ -6,6 +6,8 @@ module ajg_clr (
     cfg_rg_en,
     cfg_lut_en,
     cfg_color_set,
+    cfg_ovl_en,
+    cfg_ovl_alpha,
     cfg_tbl_req,
     cfg_tbl_write,
     cfg_tbl_sel,
@@ -18,6 +20,11 @@ module ajg_clr (
     cvt_pix_empty,
     cvt_pix0,
     cvt_pix1,
+    tgen_de_ovl,
+    cvt_ovl_pix0,
+    cvt_ovl_pix1,
+    cvt_ovl_alpha0,
+    cvt_ovl_alpha1,
     clr_pix_valid,
     clr_pix_empty,
     clr_pix0,
@@ -29,6 +36,8 @@ module ajg_clr (
   `include "ajg_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
+  parameter OVERLAY = 1;
+
   localparam LANES = 2;
   localparam COMPS = 3;
   localparam COMP_W = AJG_COLOR_W / COMPS;
@@ -37,6 +46,9 @@ module ajg_clr (
   localparam RG_INDEX_W = $clog2(AJG_RG_POINTS);
   localparam NODE_INDEX_W = AJG_TBL_INDEX_W / COMPS;
   localparam HALF_W = NODE_INDEX_W - 1;
+  localparam CURVES = LANES * COMPS;
+  localparam LANE_LIN_W = COMPS * AJG_LIN_W;
+  localparam OVL_DELAY = AJG_TRD_LAT + AJG_CVT_LAT;  // tgen_de_ovl to cycle 0
 
   // ENABLE PIPELINE LENGTHS
   localparam DG_ON_STAGES = 4;
@@ -49,6 +61,11 @@ module ajg_clr (
   input cfg_rg_en;
   input cfg_lut_en;
   input cfg_color_set;
+  // The overlay inputs are left open in a build without the overlay.
+  /* verilator lint_off UNUSEDSIGNAL */
+  input cfg_ovl_en;
+  input [AJG_PLANE_ALPHA_W-1:0] cfg_ovl_alpha;
+  /* verilator lint_on UNUSEDSIGNAL */
   input cfg_tbl_req;
   input cfg_tbl_write;
   input [AJG_TBL_SEL_W-1:0] cfg_tbl_sel;
@@ -61,6 +78,13 @@ module ajg_clr (
   input cvt_pix_empty;
   input [AJG_COLOR_W-1:0] cvt_pix0;
   input [AJG_COLOR_W-1:0] cvt_pix1;
+  /* verilator lint_off UNUSEDSIGNAL */
+  input [LANES-1:0] tgen_de_ovl;
+  input [AJG_COLOR_W-1:0] cvt_ovl_pix0;
+  input [AJG_COLOR_W-1:0] cvt_ovl_pix1;
+  input [AJG_ALPHA_W-1:0] cvt_ovl_alpha0;
+  input [AJG_ALPHA_W-1:0] cvt_ovl_alpha1;
+  /* verilator lint_on UNUSEDSIGNAL */
   output clr_pix_valid;
   output clr_pix_empty;
   output [AJG_COLOR_W-1:0] clr_pix0;
@@ -178,17 +202,60 @@ module ajg_clr (
     end
   endgenerate
 
+  // OVERLAY FLAGS
+  // The rectangle flags come with the DE and wait here for their pair. The
+  // overlay's degamma copies take every degamma write but no table read, and
+  // they read for pixels in the cycles that the base copies do, so the grant
+  // rule covers them. Without the overlay these are tied off, and only the
+  // checker reads them.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [ LANES-1:0] clr_inside;
+  wire [CURVES-1:0] clr_dg_ovl_even;
+  wire [CURVES-1:0] clr_dg_ovl_odd;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  generate
+    if (OVERLAY != 0) begin : g_ovl_flags
+      reg [OVL_DELAY*LANES-1:0] clr_de_ovl_q;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          clr_de_ovl_q <= {(OVL_DELAY * LANES) {1'b0}};
+        end else begin
+          clr_de_ovl_q <= {clr_de_ovl_q[(OVL_DELAY-1)*LANES-1:0], tgen_de_ovl};
+        end
+      end
+
+      assign clr_inside = clr_de_ovl_q[OVL_DELAY*LANES-1-:LANES] & {LANES{cfg_ovl_en}};
+      assign clr_dg_ovl_even = clr_dg_tbl_even & {CURVES{cfg_tbl_write}};
+      assign clr_dg_ovl_odd = clr_dg_tbl_odd & {CURVES{cfg_tbl_write}};
+    end else begin : g_no_ovl_flags
+      assign clr_inside = {LANES{1'b0}};
+      assign clr_dg_ovl_even = {CURVES{1'b0}};
+      assign clr_dg_ovl_odd = {CURVES{1'b0}};
+    end
+  endgenerate
+
   // LANES
-  // Lane 1 is written together with lane 0 and never read back.
+  // Lane 1 and the overlay copies are written together with lane 0 and
+  // never read back.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [LANES*COMPS*AJG_DG_POINT_W-1:0] clr_dg_rdata;
+  wire [LANES*COMPS*AJG_DG_POINT_W-1:0] clr_dg_ovl_rdata;
   wire [LANES*COMPS*AJG_RG_POINT_W-1:0] clr_rg_rdata;
   wire [LANES*AJG_LUT_ENTRY_W-1:0] clr_lut_rdata;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [LANES*COMPS*AJG_LIN_W-1:0] clr_lin_s5;
-  wire [LANES*COMPS*AJG_GAMMA_W-1:0] clr_gamma_s10;
-  wire [LANES*AJG_COLOR_W-1:0] clr_lut_s17;
+  wire [LANES*LANE_LIN_W-1:0] clr_lin_s5;
+  wire [LANES*LANE_LIN_W-1:0] clr_blend_s8;
+  wire [LANES*COMPS*AJG_GAMMA_W-1:0] clr_gamma_s13;
+  wire [LANES*AJG_COLOR_W-1:0] clr_lut_s20;
   wire [LANES*AJG_COLOR_W-1:0] clr_pix_in = {cvt_pix1, cvt_pix0};
+  // Left unread in a build without the overlay.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [LANES*LANE_LIN_W-1:0] clr_ovl_lin_s5;
+  wire [LANES*AJG_COLOR_W-1:0] clr_ovl_in = {cvt_ovl_pix1, cvt_ovl_pix0};
+  wire [LANES*AJG_ALPHA_W-1:0] clr_alpha_in = {cvt_ovl_alpha1, cvt_ovl_alpha0};
+  /* verilator lint_on UNUSEDSIGNAL */
 
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
@@ -217,7 +284,33 @@ module ajg_clr (
             .clr_tbl_rdata(clr_dg_rdata[CURVE*AJG_DG_POINT_W+:AJG_DG_POINT_W])
         );
 
-        // REGAMMA, STAGES 5 TO 9
+        // OVERLAY DEGAMMA, STAGES 0 TO 4
+        if (OVERLAY != 0) begin : g_ovl
+          ajg_clr_curve #(
+              .IN_W   (COMP_W),
+              .OUT_W  (AJG_LIN_W),
+              .POINT_W(AJG_DG_POINT_W)
+          ) u_dg_ovl (
+              .clk          (clk),
+              .clr_set      (cfg_color_set),
+              .clr_in       (clr_ovl_in[lane*AJG_COLOR_W+(COMPS-1-comp)*COMP_W+:COMP_W]),
+              .clr_read_s1  (clr_dg_read_s1),
+              .clr_on_s4    (clr_dg_on_q[DG_ON_STAGES-1]),
+              .clr_out_s5   (clr_ovl_lin_s5[CURVE*AJG_LIN_W+:AJG_LIN_W]),
+              .clr_tbl_even (clr_dg_ovl_even[CURVE]),
+              .clr_tbl_odd  (clr_dg_ovl_odd[CURVE]),
+              .clr_tbl_we   (cfg_tbl_write),
+              .clr_tbl_set  (cfg_tbl_set),
+              .clr_tbl_pair (cfg_tbl_index[DG_INDEX_W-1:1]),
+              .clr_tbl_wdata(cfg_tbl_wdata[AJG_DG_POINT_W-1:0]),
+              .clr_tbl_rdata(clr_dg_ovl_rdata[CURVE*AJG_DG_POINT_W+:AJG_DG_POINT_W])
+          );
+        end else begin : g_no_ovl
+          assign clr_ovl_lin_s5[CURVE*AJG_LIN_W+:AJG_LIN_W] = {AJG_LIN_W{1'b0}};
+          assign clr_dg_ovl_rdata[CURVE*AJG_DG_POINT_W+:AJG_DG_POINT_W] = {AJG_DG_POINT_W{1'b0}};
+        end
+
+        // REGAMMA, STAGES 8 TO 12
         ajg_clr_curve #(
             .IN_W   (AJG_LIN_W),
             .OUT_W  (AJG_GAMMA_W),
@@ -225,10 +318,10 @@ module ajg_clr (
         ) u_rg (
             .clk          (clk),
             .clr_set      (cfg_color_set),
-            .clr_in       (clr_lin_s5[CURVE*AJG_LIN_W+:AJG_LIN_W]),
+            .clr_in       (clr_blend_s8[CURVE*AJG_LIN_W+:AJG_LIN_W]),
             .clr_read_s1  (clr_rg_read_s6),
             .clr_on_s4    (clr_rg_on_q[RG_ON_STAGES-1]),
-            .clr_out_s5   (clr_gamma_s10[CURVE*AJG_GAMMA_W+:AJG_GAMMA_W]),
+            .clr_out_s5   (clr_gamma_s13[CURVE*AJG_GAMMA_W+:AJG_GAMMA_W]),
             .clr_tbl_even (clr_rg_tbl_even[CURVE]),
             .clr_tbl_odd  (clr_rg_tbl_odd[CURVE]),
             .clr_tbl_we   (cfg_tbl_write),
@@ -239,18 +332,44 @@ module ajg_clr (
         );
       end
 
-      // 3D LUT, STAGES 10 TO 16
+      // BLEND, STAGES 5 TO 7
+      if (OVERLAY != 0) begin : g_blend
+        ajg_clr_blend u_blend (
+            .clk            (clk),
+            .rst_n          (rst_n),
+            .clr_plane_alpha(cfg_ovl_alpha),
+            .clr_inside     (clr_inside[lane]),
+            .clr_alpha      (clr_alpha_in[lane*AJG_ALPHA_W+:AJG_ALPHA_W]),
+            .clr_base_s5    (clr_lin_s5[lane*LANE_LIN_W+:LANE_LIN_W]),
+            .clr_over_s5    (clr_ovl_lin_s5[lane*LANE_LIN_W+:LANE_LIN_W]),
+            .clr_out_s8     (clr_blend_s8[lane*LANE_LIN_W+:LANE_LIN_W])
+        );
+      end else begin : g_delay
+        reg [LANE_LIN_W-1:0] clr_lin_s6;
+        reg [LANE_LIN_W-1:0] clr_lin_s7;
+        reg [LANE_LIN_W-1:0] clr_lin_s8;
+
+        always @(posedge clk) begin
+          clr_lin_s6 <= clr_lin_s5[lane*LANE_LIN_W+:LANE_LIN_W];
+          clr_lin_s7 <= clr_lin_s6;
+          clr_lin_s8 <= clr_lin_s7;
+        end
+
+        assign clr_blend_s8[lane*LANE_LIN_W+:LANE_LIN_W] = clr_lin_s8;
+      end
+
+      // 3D LUT, STAGES 13 TO 19
       localparam GAMMA_BASE = lane * COMPS * AJG_GAMMA_W;
 
       ajg_clr_lut u_lut (
           .clk          (clk),
           .clr_set      (cfg_color_set),
-          .clr_r_s10    (clr_gamma_s10[GAMMA_BASE+:AJG_GAMMA_W]),
-          .clr_g_s10    (clr_gamma_s10[GAMMA_BASE+AJG_GAMMA_W+:AJG_GAMMA_W]),
-          .clr_b_s10    (clr_gamma_s10[GAMMA_BASE+2*AJG_GAMMA_W+:AJG_GAMMA_W]),
+          .clr_r_s10    (clr_gamma_s13[GAMMA_BASE+:AJG_GAMMA_W]),
+          .clr_g_s10    (clr_gamma_s13[GAMMA_BASE+AJG_GAMMA_W+:AJG_GAMMA_W]),
+          .clr_b_s10    (clr_gamma_s13[GAMMA_BASE+2*AJG_GAMMA_W+:AJG_GAMMA_W]),
           .clr_read_s11 (clr_lut_read_s11),
           .clr_on_s16   (clr_lut_on_q[LUT_ON_STAGES-1]),
-          .clr_pix_s17  (clr_lut_s17[lane*AJG_COLOR_W+:AJG_COLOR_W]),
+          .clr_pix_s17  (clr_lut_s20[lane*AJG_COLOR_W+:AJG_COLOR_W]),
           .clr_tbl_ce   (clr_lut_tbl_ce[lane*SUBTABLES+:SUBTABLES]),
           .clr_tbl_we   (cfg_tbl_write),
           .clr_tbl_set  (cfg_tbl_set),
@@ -261,17 +380,17 @@ module ajg_clr (
     end
   endgenerate
 
-  // STAGE 17 OUTPUT REGISTER
-  reg [LANES*AJG_COLOR_W-1:0] clr_pair_s18;
+  // STAGE 20 OUTPUT REGISTER
+  reg [LANES*AJG_COLOR_W-1:0] clr_pair_s21;
 
   always @(posedge clk) begin
-    clr_pair_s18 <= clr_lut_s17;
+    clr_pair_s21 <= clr_lut_s20;
   end
 
   assign clr_pix_valid = clr_valid_q[AJG_CLR_LAT-1];
   assign clr_pix_empty = clr_empty_q[AJG_CLR_LAT-1];
-  assign clr_pix0 = clr_pair_s18[0+:AJG_COLOR_W];
-  assign clr_pix1 = clr_pair_s18[AJG_COLOR_W+:AJG_COLOR_W];
+  assign clr_pix0 = clr_pair_s21[0+:AJG_COLOR_W];
+  assign clr_pix1 = clr_pair_s21[AJG_COLOR_W+:AJG_COLOR_W];
 
   // TABLE READ DATA
   // The entry comes straight from lane 0's RAM outputs in the cycle after the

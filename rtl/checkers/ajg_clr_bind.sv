@@ -1,5 +1,7 @@
 // Bind of the color unit checker
-bind ajg_clr ajg_clr_chk u_clr_chk (
+bind ajg_clr ajg_clr_chk #(
+    .OVERLAY(OVERLAY)
+) u_clr_chk (
     .clk          (clk),
     .rst_n        (rst_n),
     .cfg_dg_en    (cfg_dg_en),
@@ -25,5 +27,11 @@ bind ajg_clr ajg_clr_chk u_clr_chk (
     .dg_tbl_odd   (clr_dg_tbl_odd),
     .rg_tbl_even  (clr_rg_tbl_even),
     .rg_tbl_odd   (clr_rg_tbl_odd),
-    .lut_tbl      (clr_lut_tbl_ce)
+    .lut_tbl      (clr_lut_tbl_ce),
+    .dg_ovl_even  (clr_dg_ovl_even),
+    .dg_ovl_odd   (clr_dg_ovl_odd),
+    .ovl_inside   (clr_inside),
+    .base_s5      (clr_lin_s5),
+    .over_s5      (clr_ovl_lin_s5),
+    .blend_s8     (clr_blend_s8)
 );

@@ -1,4 +1,4 @@
-// Color unit depth, RAM access and table port checks
+// Color unit depth, RAM access, table port and blend checks
 module ajg_clr_chk (
     clk,
     rst_n,
@@ -25,10 +25,18 @@ module ajg_clr_chk (
     dg_tbl_odd,
     rg_tbl_even,
     rg_tbl_odd,
-    lut_tbl
+    lut_tbl,
+    dg_ovl_even,
+    dg_ovl_odd,
+    ovl_inside,
+    base_s5,
+    over_s5,
+    blend_s8
 );
 
   `include "ajg_defs.vh"
+
+  parameter OVERLAY = 1;
 
   localparam int LANES = 2;
   localparam int COMPS = 3;
@@ -62,6 +70,12 @@ module ajg_clr_chk (
   input logic [CURVES-1:0] rg_tbl_even;
   input logic [CURVES-1:0] rg_tbl_odd;
   input logic [LANES*SUBTABLES-1:0] lut_tbl;
+  input logic [CURVES-1:0] dg_ovl_even;  // the overlay's degamma copies
+  input logic [CURVES-1:0] dg_ovl_odd;
+  input logic [LANES-1:0] ovl_inside;  // cycle 0
+  input logic [CURVES*AJG_LIN_W-1:0] base_s5;
+  input logic [CURVES*AJG_LIN_W-1:0] over_s5;
+  input logic [CURVES*AJG_LIN_W-1:0] blend_s8;
 
   // FIXED DEPTH
   logic [4:0] settle_q;
@@ -128,6 +142,9 @@ module ajg_clr_chk (
   a_lut_ram_shared :
   assert property (@(posedge clk) disable iff (!rst_n) lut_read |-> !(|lut_tbl))
   else $error("3D LUT RAM read for a pixel and a table access in one cycle");
+  a_dg_ovl_ram_shared :
+  assert property (@(posedge clk) disable iff (!rst_n) dg_read |-> !(|{dg_ovl_even, dg_ovl_odd}))
+  else $error("overlay degamma RAM read for a pixel and a table access in one cycle");
 
   // TABLE PORT
   wire sel_dg = cfg_tbl_sel <= AJG_TBL_DG_B;
@@ -202,6 +219,14 @@ module ajg_clr_chk (
   })
   else $error("table access enables the wrong RAMs");
 
+  // The overlay's degamma copies take the writes of both lanes and no read.
+  wire [CURVES-1:0] write_mask = (OVERLAY != 0 && cfg_tbl_write) ? '1 : '0;
+
+  a_tbl_ovl_enables :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      {dg_ovl_even, dg_ovl_odd} == {dg_even_exp & write_mask, dg_odd_exp & write_mask})
+  else $error("table access enables the wrong overlay degamma RAMs");
+
   // READ BACK
   // Every entry written is kept here, and a read of it must return it in
   // the next cycle. The tables are not reset, and neither is this copy.
@@ -230,5 +255,48 @@ module ajg_clr_chk (
   a_read_data :
   assert property (@(posedge clk) disable iff (!rst_n) read_check_q |-> clr_tbl_rdata == read_expect_q)
   else $error("table read returned %h, last written %h", clr_tbl_rdata, read_expect_q);
+
+  // BLEND
+  // Cycle 8 holds the blend of the pair whose degamma values left cycle 4.
+  // Outside the rectangle it is the base value, and inside it lies between
+  // the two layers' values.
+  localparam int BLEND_OUT = AJG_CLR_BLEND + AJG_CLR_BLEND_LAT;
+
+  logic [LANES-1:0] inside_q[BLEND_OUT];  // entry n: the flags of the pair in cycle n + 1
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int n = 0; n < BLEND_OUT; n++) inside_q[n] <= '0;
+    end else begin
+      inside_q[0] <= ovl_inside;
+      for (int n = 1; n < BLEND_OUT; n++) inside_q[n] <= inside_q[n-1];
+    end
+  end
+
+  function automatic logic between(input logic [AJG_LIN_W-1:0] value, input logic [AJG_LIN_W-1:0] one,
+                                   input logic [AJG_LIN_W-1:0] other);
+    return (one <= other) ? (value >= one && value <= other) : (value >= other && value <= one);
+  endfunction
+
+  wire blend_valid = valid_q[BLEND_OUT-1];
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_blend
+    for (genvar comp = 0; comp < COMPS; comp++) begin : g_comp
+      localparam int LSB = (lane * COMPS + comp) * AJG_LIN_W;
+
+      a_blend_outside :
+      assert property (@(posedge clk) disable iff (!rst_n) blend_valid && !inside_q[BLEND_OUT-1][lane] |->
+          blend_s8[LSB+:AJG_LIN_W] == $past(base_s5[LSB+:AJG_LIN_W], AJG_CLR_BLEND_LAT))
+      else $error("blend changed a pixel outside the overlay");
+      a_blend_between :
+      assert property (@(posedge clk) disable iff (!rst_n) blend_valid && inside_q[BLEND_OUT-1][lane] |->
+          between(blend_s8[LSB+:AJG_LIN_W], $past(base_s5[LSB+:AJG_LIN_W], AJG_CLR_BLEND_LAT),
+                  $past(over_s5[LSB+:AJG_LIN_W], AJG_CLR_BLEND_LAT)))
+      else $error("blend outside the range of its two layers");
+    end
+  end
+
+  c_blend_inside :
+  cover property (@(posedge clk) disable iff (!rst_n) blend_valid && (&inside_q[BLEND_OUT-1]));
 
 endmodule

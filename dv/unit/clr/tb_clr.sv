@@ -4,8 +4,11 @@ module tb_clr;
   `include "ajg_defs.vh"
   `include "ajg_regmap.vh"
 
+  parameter OVERLAY = 1;
+
   localparam int LATENCY = AJG_CLR_LAT;  // cvt_pix_valid to clr_pix_valid
-  localparam int GAP = LATENCY + 4;  // idle cycles around a settings change
+  localparam int OVL_DELAY = AJG_TRD_LAT + AJG_CVT_LAT;  // tgen_de_ovl to cvt_pix_valid
+  localparam int GAP = OVL_DELAY + LATENCY + 4;  // idle cycles around a settings change
   localparam int STAGES = 3;
   localparam int TABLES = 7;
   localparam int SETS = 2;
@@ -27,6 +30,13 @@ module tb_clr;
   localparam int NODE_STEP = 256;  // 12-bit codes between 3D LUT nodes
   localparam int FRACTION_MASK = NODE_STEP - 1;
   localparam int LUT_MAX_NODE = AJG_LUT_NODES - 1;
+
+  // BLEND
+  localparam int ALPHA_MAX = 1023;
+  localparam int PLANE_MAX = 255;
+  localparam longint COVER_MAX = ALPHA_MAX * PLANE_MAX;
+  localparam longint WEIGHT_FULL = 65536;
+  localparam longint BLEND_K = 1079006293;
 
   // TABLE STYLES
   localparam int STYLE_RANDOM = 0;
@@ -76,6 +86,12 @@ module tb_clr;
     int ctrl,
     int pixel
   );
+  import "DPI-C" function int ajg_color_blend(
+    int ctrl,
+    int base,
+    int overlay,
+    int n
+  );
 
   // DUT PORTS
   logic                       clk = 1'b0;
@@ -84,6 +100,8 @@ module tb_clr;
   logic                       cfg_rg_en = 1'b0;
   logic                       cfg_lut_en = 1'b0;
   logic                       cfg_color_set = 1'b0;
+  logic                       cfg_ovl_en = 1'b0;
+  logic [              7:0]   cfg_ovl_alpha = '0;
   logic                       cfg_tbl_req = 1'b0;
   logic                       cfg_tbl_write = 1'b0;
   logic [  AJG_TBL_SEL_W-1:0] cfg_tbl_sel = '0;
@@ -96,6 +114,11 @@ module tb_clr;
   logic                       cvt_pix_empty = 1'b0;
   logic [    AJG_COLOR_W-1:0] cvt_pix0 = '0;
   logic [    AJG_COLOR_W-1:0] cvt_pix1 = '0;
+  logic [                1:0] tgen_de_ovl = '0;
+  logic [    AJG_COLOR_W-1:0] cvt_ovl_pix0 = '0;
+  logic [    AJG_COLOR_W-1:0] cvt_ovl_pix1 = '0;
+  logic [    AJG_ALPHA_W-1:0] cvt_ovl_alpha0 = '0;
+  logic [    AJG_ALPHA_W-1:0] cvt_ovl_alpha1 = '0;
   logic                       clr_pix_valid;
   logic                       clr_pix_empty;
   logic [    AJG_COLOR_W-1:0] clr_pix0;
@@ -103,13 +126,17 @@ module tb_clr;
 
   always #5 clk = ~clk;
 
-  ajg_clr u_dut (
+  ajg_clr #(
+      .OVERLAY(OVERLAY)
+  ) u_dut (
       .clk          (clk),
       .rst_n        (rst_n),
       .cfg_dg_en    (cfg_dg_en),
       .cfg_rg_en    (cfg_rg_en),
       .cfg_lut_en   (cfg_lut_en),
       .cfg_color_set(cfg_color_set),
+      .cfg_ovl_en   (cfg_ovl_en),
+      .cfg_ovl_alpha(cfg_ovl_alpha),
       .cfg_tbl_req  (cfg_tbl_req),
       .cfg_tbl_write(cfg_tbl_write),
       .cfg_tbl_sel  (cfg_tbl_sel),
@@ -122,6 +149,11 @@ module tb_clr;
       .cvt_pix_empty(cvt_pix_empty),
       .cvt_pix0     (cvt_pix0),
       .cvt_pix1     (cvt_pix1),
+      .tgen_de_ovl  (tgen_de_ovl),
+      .cvt_ovl_pix0 (cvt_ovl_pix0),
+      .cvt_ovl_pix1 (cvt_ovl_pix1),
+      .cvt_ovl_alpha0(cvt_ovl_alpha0),
+      .cvt_ovl_alpha1(cvt_ovl_alpha1),
       .clr_pix_valid(clr_pix_valid),
       .clr_pix_empty(clr_pix_empty),
       .clr_pix0     (clr_pix0),
@@ -443,6 +475,80 @@ module tb_clr;
 
   string component_name[3] = '{"R", "G", "B"};
 
+  // BLEND REFERENCE, from the interface specification (Blend)
+  // The weight of a coverage n = a10 * PLANE_ALPHA on 0 to 65,536.
+  function automatic longint weight_of(longint n);
+    return (n * BLEND_K + (longint'(1) << 31)) >>> 32;
+  endfunction
+
+  // Every component of both layers through degamma, the blend in linear
+  // light in the specification's own form, regamma and the 3D LUT, with the
+  // model's curves and 3D LUT. The blend itself is checked against its exact
+  // cases and against a double-precision blend.
+  function automatic logic [AJG_COLOR_W-1:0] blend_pixel(int ctrl, logic [AJG_COLOR_W-1:0] base,
+                                                        logic [AJG_COLOR_W-1:0] over, int alpha, int plane,
+                                                        bit covered);
+    int set;
+    longint n;
+    longint w;
+    longint base_lin;
+    longint over_lin;
+    longint blended;
+    real exact;
+    int gamma[3];
+    logic [AJG_COLOR_W-1:0] result;
+    set = set_of(ctrl);
+    n = covered ? longint'(alpha) * plane : 0;
+    w = weight_of(n);
+    for (int comp = 0; comp < 3; comp++) begin
+      if (stage_on(ctrl, STAGE_DG)) begin
+        base_lin = ajg_color_degamma(set, comp, component(base, comp));
+        over_lin = ajg_color_degamma(set, comp, component(over, comp));
+      end else begin
+        base_lin = component(base, comp) << 6;
+        over_lin = component(over, comp) << 6;
+      end
+      blended = (over_lin * w + base_lin * (WEIGHT_FULL - w) + WEIGHT_FULL / 2) >>> 16;
+      if (w == 0 && blended != base_lin) fail($sformatf("reference: zero weight gives %0d, not the base %0d", blended, base_lin));
+      if (w == WEIGHT_FULL && blended != over_lin)
+        fail($sformatf("reference: full weight gives %0d, not the overlay %0d", blended, over_lin));
+      if (covered) begin
+        exact = real'(base_lin) + real'(over_lin - base_lin) * (real'(alpha) / ALPHA_MAX) * (real'(plane) / PLANE_MAX);
+        if (exact - real'(blended) >= 1.0 || real'(blended) - exact >= 1.0)
+          fail($sformatf("reference: blend %0d of %0d and %0d at alpha %0d, plane %0d is 1 LSB or more from %f",
+                         blended, base_lin, over_lin, alpha, plane, exact));
+      end
+      gamma[comp] = stage_on(ctrl, STAGE_RG) ? ajg_color_regamma(set, comp, int'(blended)) : int'(blended >>> 4);
+    end
+    if (stage_on(ctrl, STAGE_LUT)) return AJG_COLOR_W'(ajg_color_lut3d(set, gamma[0], gamma[1], gamma[2]));
+    for (int comp = 0; comp < 3; comp++) result[20-10*comp+:10] = 10'(clamp((gamma[comp] + 2) >> 2, 0, CODE_MAX));
+    return result;
+  endfunction
+
+  // The weights of every coverage that a10 and PLANE_ALPHA can make: 65536 n
+  // / (1023 * 255) rounded to nearest, halves up, 0 at n = 0 and 65,536 at
+  // full alpha.
+  task automatic check_weights();
+    longint n;
+    longint w;
+    longint rounded;
+    int wrong;
+    wrong = 0;
+    for (int alpha = 0; alpha <= ALPHA_MAX; alpha++)
+      for (int plane = 0; plane <= PLANE_MAX; plane++) begin
+        n = longint'(alpha) * plane;
+        w = weight_of(n);
+        rounded = (2 * WEIGHT_FULL * n + COVER_MAX) / (2 * COVER_MAX);
+        if (w != rounded) begin
+          wrong++;
+          fail($sformatf("weight of alpha %0d, plane %0d: %0d, rounded %0d", alpha, plane, w, rounded));
+        end
+      end
+    if (weight_of(0) != 0 || weight_of(COVER_MAX) != WEIGHT_FULL) fail("weights at no and full coverage are not exact");
+    weights_checked = (ALPHA_MAX + 1) * (PLANE_MAX + 1);
+    $display("weights: %0d coverages checked, %0d wrong", weights_checked, wrong);
+  endtask
+
   function automatic string stage_trace(int ctrl, logic [AJG_COLOR_W-1:0] pixel);
     string text;
     int linear;
@@ -467,11 +573,27 @@ module tb_clr;
     bit                     valid;
     bit                     empty;
     logic [AJG_COLOR_W-1:0] pixel[2];
+    logic [AJG_COLOR_W-1:0] over[2];
+    int                     alpha[2];
+    bit                     covered[2];    // as the unit takes it in cycle 0
+    int                     plane;
+    longint                 weight[2];
     logic [AJG_COLOR_W-1:0] expected[2];
     int                     ctrl;
     bit                     identity;
-    longint                 cycle;        // edge at which the DUT took the input
+    longint                 cycle;         // edge at which the DUT took the input
   } pair_t;
+
+  // One slot of the display, drawn OVL_DELAY cycles before its pair reaches
+  // the unit, because the rectangle flags come with the DE.
+  typedef struct {
+    bit                     valid;
+    bit                     empty;
+    logic [AJG_COLOR_W-1:0] pixel[2];
+    logic [AJG_COLOR_W-1:0] over[2];
+    logic [AJG_ALPHA_W-1:0] alpha[2];
+    logic [1:0]             de_ovl;
+  } slot_t;
 
   typedef struct {
     bit                         write;
@@ -505,6 +627,17 @@ module tb_clr;
   int two_ties = 0;  // two equal fractions, LUT on
   int three_ties = 0;  // three equal fractions, LUT on
   int segment_edges = 0;  // codes on a degamma segment start, degamma on
+
+  // BLEND STATE
+  slot_t ahead[$];  // slots whose DE has passed, oldest first
+  logic [1:0] de_ovl_q[OVL_DELAY];  // the unit's view of the flags, entry 0 newest
+  int weights_checked = 0;
+  int model_failures = 0;
+  int outside_pixels = 0;  // flag low, or OVL_EN clear
+  int ignored_flags = 0;  // flag high with OVL_EN clear, or without the overlay
+  int zero_inside = 0;  // inside with a zero weight
+  int full_inside = 0;  // weight 65,536
+  int partial_inside[2];  // 0 < weight < 65,536, by degamma off and on
 
   // TABLE PORT STATE
   access_t queue[$];
@@ -541,13 +674,14 @@ module tb_clr;
   int unsigned p_access = 30;
   int max_line = 32;
   int max_gap = 8;
+  int unsigned p_inside = 50;
   int line_left = 0;
   int line_gap = 0;
 
-  task automatic fail(input string text);
+  function automatic void fail(input string text);
     failures++;
     if (failures <= REPORT_LIMIT) $error("cycle %0d: %s", cycle, text);
-  endtask
+  endfunction
 
   // TABLE ACCESSES
   // A random access that cfg would present under the current settings: any
@@ -648,18 +782,33 @@ module tb_clr;
         text = $sformatf("seed %0d, %s: output cycle %0d, lane %0d, input 0x%08h, expected 0x%08h, seen 0x%08h; %s",
                          seed, ctrl_name(due.ctrl), cycle, lane, due.pixel[lane], due.expected[lane], seen[lane],
                          stage_trace(due.ctrl, due.pixel[lane]));
+        if (due.weight[lane] != 0)
+          text = {
+            text,
+            $sformatf("; overlay 0x%08h, alpha %0d, plane alpha %0d, weight %0d", due.over[lane], due.alpha[lane],
+                      due.plane, due.weight[lane])
+          };
         if (first_case[setting] == "") first_case[setting] = text;
         fail(text);
       end
-      if (due.identity && seen[lane] !== due.pixel[lane])
+      // Identity tables pass every pixel that the overlay leaves alone.
+      if (due.identity && due.weight[lane] == 0 && seen[lane] !== due.pixel[lane])
         fail($sformatf("seed %0d, identity tables, %s: lane %0d, input 0x%08h, seen 0x%08h", seed, ctrl_name(due.ctrl),
                        lane, due.pixel[lane], seen[lane]));
-      count_corners(due.ctrl, due.pixel[lane]);
+      if (due.weight[lane] == 0) count_corners(due.ctrl, due.pixel[lane]);
+      count_blend(due, lane);
       checked[setting]++;
       if (due.identity) identity_checked[due.ctrl%COMBINATIONS]++;
       pixels++;
     end
   endtask
+
+  function automatic void count_blend(pair_t due, int lane);
+    if (!due.covered[lane]) outside_pixels++;
+    else if (due.weight[lane] == 0) zero_inside++;
+    else if (due.weight[lane] == WEIGHT_FULL) full_inside++;
+    else partial_inside[stage_on(due.ctrl, STAGE_DG)]++;
+  endfunction
 
   function automatic void count_corners(int ctrl, logic [AJG_COLOR_W-1:0] pixel);
     int gamma[3];
@@ -769,8 +918,31 @@ module tb_clr;
   endfunction
 
   // DRIVERS
+  // Alphas as the formats widen them, and the extremes.
+  function automatic logic [AJG_ALPHA_W-1:0] random_alpha();
+    logic [7:0] alpha8;
+    logic [1:0] alpha2;
+    case (pick(0, 11))
+      0: return '0;
+      1: return '1;
+      2: return AJG_ALPHA_W'(pick(1, 3));
+      3: return AJG_ALPHA_W'(ALPHA_MAX - pick(1, 3));
+      4, 5: begin
+        alpha8 = 8'(rnd());
+        return {alpha8, alpha8[7:6]};
+      end
+      6: begin
+        alpha2 = 2'(rnd());
+        return {5{alpha2}};
+      end
+      default: return AJG_ALPHA_W'(rnd());
+    endcase
+  endfunction
+
   task automatic drive_pixels();
     bit valid;
+    slot_t slot;
+    slot_t due;
     valid = 1'b0;
     if (traffic) begin
       if (line_left > 0) begin
@@ -784,10 +956,33 @@ module tb_clr;
         line_left--;
       end
     end
-    cvt_pix_valid <= valid;
-    cvt_pix_empty <= valid && chance(p_empty);
-    cvt_pix0 <= random_pixel();
-    cvt_pix1 <= random_pixel();
+    slot.valid = valid;
+    slot.empty = valid && chance(p_empty);
+    slot.de_ovl = '0;
+    for (int lane = 0; lane < 2; lane++) begin
+      slot.pixel[lane] = random_pixel();
+      slot.over[lane] = random_pixel();
+      slot.alpha[lane] = random_alpha();
+      if (valid) slot.de_ovl[lane] = chance(p_inside);
+    end
+    tgen_de_ovl <= slot.de_ovl;
+    ahead.push_back(slot);
+    due.valid = 1'b0;
+    due.empty = 1'b0;
+    for (int lane = 0; lane < 2; lane++) begin
+      due.pixel[lane] = random_pixel();
+      due.over[lane] = random_pixel();
+      due.alpha[lane] = random_alpha();
+    end
+    if (ahead.size() > OVL_DELAY) due = ahead.pop_front();
+    cvt_pix_valid <= due.valid;
+    cvt_pix_empty <= due.empty;
+    cvt_pix0 <= due.pixel[0];
+    cvt_pix1 <= due.pixel[1];
+    cvt_ovl_pix0 <= due.over[0];
+    cvt_ovl_pix1 <= due.over[1];
+    cvt_ovl_alpha0 <= due.alpha[0];
+    cvt_ovl_alpha1 <= due.alpha[1];
   endtask
 
   // The request drops in the cycle after its grant. Between accesses the
@@ -842,12 +1037,41 @@ module tb_clr;
     now.empty = cvt_pix_empty;
     now.pixel[0] = cvt_pix0;
     now.pixel[1] = cvt_pix1;
+    now.over[0] = cvt_ovl_pix0;
+    now.over[1] = cvt_ovl_pix1;
+    now.alpha[0] = int'(cvt_ovl_alpha0);
+    now.alpha[1] = int'(cvt_ovl_alpha1);
+    now.plane = int'(cfg_ovl_alpha);
     now.ctrl = ctrl;
     now.identity = segment_identity;
     now.cycle = cycle;
+    for (int lane = 0; lane < 2; lane++) begin
+      now.covered[lane] = OVERLAY != 0 && cfg_ovl_en && de_ovl_q[OVL_DELAY-1][lane];
+      now.weight[lane] = 0;
+    end
     if (now.valid && !now.empty)
-      for (int lane = 0; lane < 2; lane++)
-        now.expected[lane] = AJG_COLOR_W'(ajg_color_pixel(ctrl, int'(now.pixel[lane])));
+      for (int lane = 0; lane < 2; lane++) begin
+        int model;
+        longint n;
+        n = now.covered[lane] ? longint'(now.alpha[lane]) * now.plane : 0;
+        now.weight[lane] = weight_of(n);
+        now.expected[lane] = blend_pixel(ctrl, now.pixel[lane], now.over[lane], now.alpha[lane], now.plane,
+                                         now.covered[lane]);
+        if (de_ovl_q[OVL_DELAY-1][lane] && !now.covered[lane]) ignored_flags++;
+        model = ajg_color_blend(ctrl, int'(now.pixel[lane]), int'(now.over[lane]), int'(n));
+        if (AJG_COLOR_W'(model) !== now.expected[lane]) begin
+          model_failures++;
+          fail($sformatf("seed %0d, %s: the model blends 0x%08h over 0x%08h at coverage %0d to 0x%08h, the reference to 0x%08h",
+                         seed, ctrl_name(ctrl), now.over[lane], now.pixel[lane], n, model, now.expected[lane]));
+        end
+        if (n == 0 && now.expected[lane] !== AJG_COLOR_W'(ajg_color_pixel(ctrl, int'(now.pixel[lane]))))
+          fail($sformatf("seed %0d, %s: a transparent overlay changes 0x%08h", seed, ctrl_name(ctrl), now.pixel[lane]));
+      end
+
+    // The rectangle flags wait OVL_DELAY cycles in the unit, and a reset
+    // clears the ones in flight.
+    for (int i = OVL_DELAY - 1; i > 0; i--) de_ovl_q[i] = reset_low ? 2'b00 : de_ovl_q[i-1];
+    de_ovl_q[0] = reset_low ? 2'b00 : tgen_de_ovl;
 
     // Reset empties the pipeline, so every pair in flight is lost.
     if (reset_low)
@@ -909,6 +1133,18 @@ module tb_clr;
     cfg_rg_en = stage_on(ctrl, STAGE_RG);
     cfg_lut_en = stage_on(ctrl, STAGE_LUT);
     cfg_color_set = set_of(ctrl) != 0;
+    cfg_ovl_en = chance(85);
+    case (pick(0, 5))
+      0: cfg_ovl_alpha = '0;
+      1, 2: cfg_ovl_alpha = '1;
+      3: cfg_ovl_alpha = 8'(chance(50) ? 1 : PLANE_MAX - 1);
+      default: cfg_ovl_alpha = 8'(rnd());
+    endcase
+    case (pick(0, 4))
+      0: p_inside = 0;
+      1: p_inside = 100;
+      default: p_inside = pick(20, 80);
+    endcase
     segment_identity = identity;
     p_valid = chance(30) ? 100 : pick(40, 100);
     p_empty = pick(0, 10);
@@ -964,7 +1200,10 @@ module tb_clr;
              writes_in_use, requests_in_reset, after_reset_accesses);
     $display("corners: %0d segment starts, %0d node edges, %0d inputs of 4095, %0d two-way and %0d three-way ties",
              segment_edges, node_edges, top_codes, two_ties, three_ties);
-    $display("mismatches: %0d pixels, %0d grants, %0d reads", pixel_failures, grant_failures, read_failures);
+    $display("blend: %0d pixels outside, %0d flags ignored, %0d inside at weight 0, %0d at full weight, %0d/%0d blended with degamma off/on",
+             outside_pixels, ignored_flags, zero_inside, full_inside, partial_inside[0], partial_inside[1]);
+    $display("mismatches: %0d pixels, %0d grants, %0d reads, %0d model blends", pixel_failures, grant_failures,
+             read_failures, model_failures);
     if (failures == 0) $display("PASS");
     else $display("FAIL: %0d errors", failures);
   endtask
@@ -992,6 +1231,10 @@ module tb_clr;
       reads_checked[stage] = 0;
     end
     for (int sel = 0; sel < TABLES; sel++) identity_style[sel] = STYLE_IDENTITY;
+    for (int i = 0; i < OVL_DELAY; i++) de_ovl_q[i] = 2'b00;
+    partial_inside[0] = 0;
+    partial_inside[1] = 0;
+    check_weights();
 
     #2 rst_n = 1'b0;
     reset_left = 4;
@@ -1054,6 +1297,14 @@ module tb_clr;
     if (two_ties == 0 || three_ties == 0) fail("no tie of 3D LUT fractions was checked");
     if (empty_pairs == 0) fail("no empty pair was checked");
     if (dropped == 0) fail("the reset found no pair in flight");
+    if (outside_pixels == 0) fail("no pixel outside the overlay was checked");
+    if (ignored_flags == 0) fail("no rectangle flag was checked with OVL_EN clear or without the overlay");
+    if (OVERLAY != 0) begin
+      if (zero_inside == 0) fail("no pixel inside the overlay at weight 0 was checked");
+      if (full_inside == 0) fail("no pixel at full weight was checked");
+      if (partial_inside[0] == 0 || partial_inside[1] == 0)
+        fail("no blended pixel was checked with degamma off and with degamma on");
+    end
 
     report();
     $finish;
