@@ -586,6 +586,10 @@ sets share each RAM, with the set in the top address bit.
      - 128 x 17 (set in bit 6, 57 or 56 points a set)
      - 12
      - fakeram7_128x64
+   * - overlay degamma even or odd points, one component, one lane
+     - 128 x 17, as the base layer's
+     - 12 (none with OVERLAY = 0)
+     - fakeram7_128x64
    * - regamma even or odd points, one component, one lane
      - 256 x 13 (set in bit 7, 105 or 104 points a set)
      - 12
@@ -595,9 +599,10 @@ sets share each RAM, with the set in the top address bit.
      - 16
      - fakeram7_2048x39
 
-A table access from cfg writes the entry into both lanes' RAMs, or reads it
-from lane 0, in a cycle that cfg presents it (``cfg_tbl_req``) and that the
-stage's RAMs are not read for a pixel, and never in reset or in the first
+A table access from cfg writes the entry into both lanes' RAMs, and a
+degamma write also into the overlay's copies, or reads it from lane 0 of
+the base layer, in a cycle that cfg presents it (``cfg_tbl_req``) and that
+the stage's RAMs are not read for a pixel, and never in reset or in the first
 cycle after it (cfg presents an access no earlier than the second). clr raises
 ``clr_tbl_grant`` in that cycle and returns read data on ``clr_tbl_rdata``
 in the next, muxed from lane 0's RAM outputs without a register. A pixel
@@ -774,16 +779,33 @@ too late.
   the overlay's format and layout and the base layer's geometry. It takes
   banks in band order through ``tbuf_ovl_bank_full``, pops on every
   ``tgen_de_win`` while ``cfg_ovl_en`` is high and never otherwise, and is
-  flushed with the base reader.
-* The overlay cvt is a second instance of ajg_cvt. It widens the alpha,
-  un-premultiplies in its matrix stages when ``cfg_ovl_premult`` is set
-  (the 256-entry reciprocal table is a constant ROM of
-  ``ceil(255 * 2^19 / a)``), and has the same depth ``AJG_CVT_LAT``.
-* clr delays ``tgen_de_ovl`` by ``AJG_TRD_LAT + AJG_CVT_LAT`` to its cycle
-  0, forms ``n`` and the weight in cycles 0 to 4 beside degamma, runs the
-  overlay's degamma copy on the same RAM read cycle as the base layer's,
-  and blends in cycles 5 to 7. Regamma and the 3D LUT follow three cycles
-  later than before.
+  flushed with the base reader. Its ``cfg_layer_en`` input takes
+  ``cfg_ovl_en``, and the base instance has it tied high. With it low the
+  reader takes no bank, issues no read and raises no ``trd_pix_valid``, so
+  it reports no empty pop either. The overlay's words pop in the same cycle
+  as the base layer's and leave ``AJG_TRD_LAT`` cycles after the DE.
+* The overlay cvt is a second instance of ajg_cvt, with ``cfg_ovl_premult``
+  on its ``cfg_premult`` input. The base instance ties that input low and
+  leaves ``cvt_pix_alpha0`` and ``cvt_pix_alpha1`` open. Stage 2 widens the
+  alpha beside the components (1023 for formats without alpha), and the
+  alpha travels with the pixel to stage 8. RGB pixels pass stages 3 to 5 of
+  the matrix through ``ajg_cvt_unpremult``, one per pixel, which looks up
+  the reciprocal of ``a10[9:2]`` in stage 3, multiplies each 10-bit
+  component by the 27-bit reciprocal in stage 4 and rounds, shifts and
+  limits to 1023 in stage 5. It passes the components unchanged when
+  ``cfg_premult`` is clear. The reciprocal ROM (``ajg_cvt_recip``) holds
+  ``ceil(255 * 2^19 / a)`` and 0 at ``a = 0`` as a case statement, which
+  ``scripts/recip_rom.py`` generates. The depth stays ``AJG_CVT_LAT``.
+* clr delays ``tgen_de_ovl`` by ``AJG_TRD_LAT + AJG_CVT_LAT`` in a reset
+  register to its cycle 0, where it is ANDed with ``cfg_ovl_en``. Each lane
+  has its own ``ajg_clr_blend``, which forms the weight in cycles 0 to 2
+  beside degamma and blends in cycles 5 to 7. The overlay's degamma copies
+  are read with the base layer's read flag, so the grant rule is unchanged.
+  Regamma and the 3D LUT follow three cycles later than before, and their
+  read flags still come from the valid bits before ``AJG_CLR_RG_READ`` and
+  ``AJG_CLR_LUT_READ``. With OVERLAY = 0 the overlay copies, the delay of
+  ``tgen_de_ovl`` and ``ajg_clr_blend`` are not built, and cycles 5 to 7
+  are three registers on the base value.
 * mon counts an empty pop of either reader as an underflow.
 * The top level builds the overlay trd and cvt only with OVERLAY = 1.
   Otherwise their outputs are tied to zero, which clr and mon see as a
@@ -795,22 +817,35 @@ too late.
    * - cycle of clr
      - blend work
    * - 0
-     - ``n = a10 * PLANE_ALPHA``, zero outside the rectangle
+     - ``n = a10 * PLANE_ALPHA`` (10 x 8 bits), zero outside the rectangle
    * - 1
-     - ``n`` times ``AJG_BLEND_K`` in two halves
+     - ``n`` times the low 16 and the high 15 bits of ``AJG_BLEND_K`` (18 x
+       16 and 18 x 15 bits)
    * - 2
-     - sum of the halves, rounded and shifted: the weight ``w``
+     - sum of the halves and ``2^31``, shifted by 32: the weight ``w``
+   * - 3, 4
+     - ``w`` waits for degamma
    * - 5
-     - ``yo - yb`` for each component
+     - ``yo - yb`` for each component (17 bits signed), zero outside the
+       rectangle
    * - 6
-     - ``(yo - yb) * w``
+     - ``(yo - yb) * w[15:0]`` (17 x 17 bits signed), or ``(yo - yb) << 16``
+       when ``w`` is 65,536
    * - 7
-     - ``+ yb * 65536 + 32768``, shifted by 16, to regamma
+     - ``+ yb * 65536 + 32768``, bits 31:16 of the sum to regamma
 
 The first form of the blend in the interface specification equals
 ``yb + (((yo - yb) * w + 32768) >> 16)`` with an arithmetic shift, because
 ``yb * 65536`` is a multiple of 65,536, so clr takes one signed multiply a
-component.
+component. The result lies between ``yb`` and ``yo``, so the sum of cycle
+7 lies in 0 to ``2^32 - 1`` and needs no clip. A weight of 65,536 is the
+only one with bit 16 set, so the multiply takes the low 16 bits of ``w``
+and a full weight selects the shifted difference instead.
+
+The overlay lanes carry whatever the overlay reader and converter hold
+outside the rectangle, unknown values in simulation included. The
+difference is therefore forced to zero there in cycle 5, and the blend
+never relies on a zero weight alone to return the base value.
 
 Monitor
 -------
