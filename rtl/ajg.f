@@ -8,6 +8,7 @@ ajg_cfg.v
 ajg_cfg_check.v
 ajg_cfg_status.v
 ajg_cfg_shift.v
+ajg_cfg_ovl.v
 ajg_tgen.v
 ajg_walk_shift.v
 ajg_walk.v
@@ -20,9 +21,12 @@ ajg_trd_seq.v
 ajg_trd_plan.v
 ajg_trd_asm.v
 ajg_cvt_csc.v
+ajg_cvt_recip.v
+ajg_cvt_unpremult.v
 ajg_cvt.v
 ajg_clr_curve.v
 ajg_clr_lut.v
+ajg_clr_blend.v
 ajg_clr.v
 ajg_out_crc.v
 ajg_out.v

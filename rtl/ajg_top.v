@@ -1,6 +1,7 @@
 // Ajuga-DPU rotating scanout engine top level
 module ajg_top #(
-    parameter MAX_LINE = 2160
+    parameter MAX_LINE = 2160,
+    parameter OVERLAY  = 1
 ) (
     input wire clk,
     input wire rst_n,
@@ -107,6 +108,28 @@ module ajg_top #(
   wire [               AJG_WM_W-1:0] cfg_qos_wm1;
   wire [               AJG_WM_W-1:0] cfg_qos_wm2;
 
+  // OVERLAY CONFIGURATION
+  wire                               cfg_ovl_en;
+  // Read only by the overlay converter, which OVERLAY = 0 leaves out
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                               cfg_ovl_premult;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [      AJG_PLANE_ALPHA_W-1:0] cfg_ovl_alpha;
+  wire [             AJG_ADDR_W-1:0] cfg_ovl_base;
+  wire [            AJG_PITCH_W-1:0] cfg_ovl_pitch;
+  wire [                        2:0] cfg_ovl_fmt;
+  wire                               cfg_ovl_layout;
+  wire [            AJG_COORD_W-1:0] cfg_ovl_x;
+  wire [            AJG_COORD_W-1:0] cfg_ovl_y;
+  wire [            AJG_COORD_W-1:0] cfg_ovl_w;
+  wire [            AJG_COORD_W-1:0] cfg_ovl_h;
+  wire [            AJG_COORD_W-1:0] cfg_ovl_crop_x;
+  wire [            AJG_COORD_W-1:0] cfg_ovl_crop_y;
+  wire [            AJG_COORD_W-1:0] cfg_ovl_crop_w;
+  wire [            AJG_COORD_W-1:0] cfg_ovl_crop_h;
+  wire [        AJG_OVL_SHIFT_W-1:0] cfg_ovl_dx;
+  wire [        AJG_OVL_SHIFT_W-1:0] cfg_ovl_dy;
+
   // TIMING EVENTS
   wire                               tgen_running;
   wire                               tgen_locked;
@@ -129,6 +152,7 @@ module ajg_top #(
   wire                               tgen_de_frame_last;
   wire                               tgen_de_band_first;
   wire [             AJG_BAND_W-1:0] tgen_de_band;
+  wire [                        1:0] tgen_de_ovl;
 
   // FETCH REQUESTS
   wire                               walk_req_valid;
@@ -142,6 +166,7 @@ module ajg_top #(
   wire [            AJG_GROUP_W-1:0] walk_req_group;
   wire [             AJG_BAND_W-1:0] walk_req_band;
   wire                               walk_req_last;
+  wire                               walk_req_layer;
   wire                               walk_band_start;
   wire                               walk_band_bank;
   wire [             AJG_BAND_W-1:0] walk_band_band;
@@ -162,15 +187,18 @@ module ajg_top #(
   wire [            AJG_COORD_W-1:0] axr_beat_x;
   wire [            AJG_COORD_W-1:0] axr_beat_y;
   wire [            AJG_GROUP_W-1:0] axr_beat_group;
+  wire                               axr_beat_layer;
   wire                               axr_err_valid;
   wire [             AJG_ADDR_W-1:0] axr_err_addr;
   wire [                        1:0] axr_err_resp;
   wire [             AJG_BAND_W-1:0] axr_err_band;
   wire                               axr_err_old;
+  wire                               axr_err_layer;
   wire                               axr_idle;
 
   // TRANSPOSE BUFFER WRITE
   wire                               tbw_wr_bank;
+  wire                               tbw_wr_layer;
   wire [           AJG_SUBBANKS-1:0] tbw_wr_en;
   wire [     AJG_SUBBANKS*SB_AW-1:0] tbw_wr_addr;
   wire [AJG_SUBBANKS*AJG_WORD_W-1:0] tbw_wr_data;
@@ -189,6 +217,19 @@ module ajg_top #(
   wire [                        1:0] tbuf_bank_full;
   wire                               tbuf_band_done;
   wire [             AJG_BAND_W-1:0] tbuf_band_done_band;
+
+  // OVERLAY READ AND OWNERSHIP
+  wire                               trd_ovl_rd_bank;
+  wire [           AJG_SUBBANKS-1:0] trd_ovl_rd_en;
+  wire [     AJG_SUBBANKS*SB_AW-1:0] trd_ovl_rd_addr;
+  wire                               trd_ovl_bank_take;
+  wire                               trd_ovl_bank_release;
+  wire                               trd_ovl_bank;
+  // Read only by the overlay reader, which OVERLAY = 0 leaves out
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [AJG_SUBBANKS*AJG_WORD_W-1:0] tbuf_ovl_rd_data;
+  wire [                        1:0] tbuf_ovl_bank_full;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // PIXEL PATH
   wire                               trd_pix_valid;
@@ -221,6 +262,19 @@ module ajg_top #(
   wire                               cvt_pix_empty;
   wire [            AJG_COLOR_W-1:0] cvt_pix0;
   wire [            AJG_COLOR_W-1:0] cvt_pix1;
+  // The base converter widens an alpha that the base layer drops
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [            AJG_ALPHA_W-1:0] cvt_pix_alpha0;
+  wire [            AJG_ALPHA_W-1:0] cvt_pix_alpha1;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // OVERLAY PIXEL PATH
+  wire                               trd_ovl_pix_valid;
+  wire                               trd_ovl_pix_empty;
+  wire [            AJG_COLOR_W-1:0] cvt_ovl_pix0;
+  wire [            AJG_COLOR_W-1:0] cvt_ovl_pix1;
+  wire [            AJG_ALPHA_W-1:0] cvt_ovl_alpha0;
+  wire [            AJG_ALPHA_W-1:0] cvt_ovl_alpha1;
   wire                               out_crc_valid;
   wire [                       31:0] out_crc;
 
@@ -242,7 +296,8 @@ module ajg_top #(
   );
 
   ajg_cfg #(
-      .MAX_LINE(MAX_LINE)
+      .MAX_LINE(MAX_LINE),
+      .OVERLAY (OVERLAY)
   ) u_cfg (
       .clk               (clk),
       .rst_n             (rst_sync_n),
@@ -268,6 +323,7 @@ module ajg_top #(
       .axr_err_resp      (axr_err_resp),
       .axr_err_band      (axr_err_band),
       .axr_err_old       (axr_err_old),
+      .axr_err_layer     (axr_err_layer),
       .out_crc_valid     (out_crc_valid),
       .out_crc           (out_crc),
       .mon_frame_done    (mon_frame_done),
@@ -324,6 +380,23 @@ module ajg_top #(
       .cfg_shift_max     (cfg_shift_max),
       .cfg_shift_dx      (cfg_shift_dx),
       .cfg_shift_dy      (cfg_shift_dy),
+      .cfg_ovl_en        (cfg_ovl_en),
+      .cfg_ovl_premult   (cfg_ovl_premult),
+      .cfg_ovl_alpha     (cfg_ovl_alpha),
+      .cfg_ovl_base      (cfg_ovl_base),
+      .cfg_ovl_pitch     (cfg_ovl_pitch),
+      .cfg_ovl_fmt       (cfg_ovl_fmt),
+      .cfg_ovl_layout    (cfg_ovl_layout),
+      .cfg_ovl_x         (cfg_ovl_x),
+      .cfg_ovl_y         (cfg_ovl_y),
+      .cfg_ovl_w         (cfg_ovl_w),
+      .cfg_ovl_h         (cfg_ovl_h),
+      .cfg_ovl_crop_x    (cfg_ovl_crop_x),
+      .cfg_ovl_crop_y    (cfg_ovl_crop_y),
+      .cfg_ovl_crop_w    (cfg_ovl_crop_w),
+      .cfg_ovl_crop_h    (cfg_ovl_crop_h),
+      .cfg_ovl_dx        (cfg_ovl_dx),
+      .cfg_ovl_dy        (cfg_ovl_dy),
       .cfg_tbl_req       (cfg_tbl_req),
       .cfg_tbl_write     (cfg_tbl_write),
       .cfg_tbl_sel       (cfg_tbl_sel),
@@ -357,6 +430,11 @@ module ajg_top #(
       .cfg_out_h          (cfg_out_h),
       .cfg_band_skip      (cfg_band_skip),
       .cfg_band_last      (cfg_band_last),
+      .cfg_ovl_en         (cfg_ovl_en),
+      .cfg_ovl_x          (cfg_ovl_x),
+      .cfg_ovl_y          (cfg_ovl_y),
+      .cfg_ovl_w          (cfg_ovl_w),
+      .cfg_ovl_h          (cfg_ovl_h),
       .frame_lock_in      (frame_lock_in),
       .frame_lock_out     (frame_lock_out),
       .tgen_running       (tgen_running),
@@ -379,55 +457,70 @@ module ajg_top #(
       .tgen_de_frame_first(tgen_de_frame_first),
       .tgen_de_frame_last (tgen_de_frame_last),
       .tgen_de_band_first (tgen_de_band_first),
-      .tgen_de_band       (tgen_de_band)
+      .tgen_de_band       (tgen_de_band),
+      .tgen_de_ovl        (tgen_de_ovl)
   );
 
-  ajg_walk u_walk (
-      .clk              (clk),
-      .rst_n            (rst_sync_n),
-      .cfg_base         (cfg_base),
-      .cfg_plane1_offset(cfg_plane1_offset),
-      .cfg_pitch        (cfg_pitch),
-      .cfg_fmt          (cfg_fmt),
-      .cfg_layout       (cfg_layout),
-      .cfg_rot          (cfg_rot),
-      .cfg_mirror       (cfg_mirror),
-      .cfg_transposed   (cfg_transposed),
-      .cfg_src_x        (cfg_src_x),
-      .cfg_src_y        (cfg_src_y),
-      .cfg_src_w        (cfg_src_w),
-      .cfg_src_h        (cfg_src_h),
-      .cfg_band_last    (cfg_band_last),
-      .cfg_shift_en     (cfg_shift_en),
-      .cfg_shift_max    (cfg_shift_max),
-      .cfg_shift_dx     (cfg_shift_dx),
-      .cfg_shift_dy     (cfg_shift_dy),
-      .tgen_frame_start (tgen_frame_start),
-      .tgen_prefetch    (tgen_prefetch),
-      .tgen_shift_latch (tgen_shift_latch),
-      .tgen_shift_pair  (tgen_shift_pair),
-      .tgen_shift_band  (tgen_shift_band),
-      .mon_abort        (mon_abort),
-      .tbuf_bank_free   (tbuf_bank_free),
-      .walk_req_valid   (walk_req_valid),
-      .axr_req_ready    (axr_req_ready),
-      .walk_req_addr    (walk_req_addr),
-      .walk_req_len     (walk_req_len),
-      .walk_req_bank    (walk_req_bank),
-      .walk_req_plane   (walk_req_plane),
-      .walk_req_x       (walk_req_x),
-      .walk_req_y       (walk_req_y),
-      .walk_req_group   (walk_req_group),
-      .walk_req_band    (walk_req_band),
-      .walk_req_last    (walk_req_last),
-      .walk_band_start  (walk_band_start),
-      .walk_band_bank   (walk_band_bank),
-      .walk_band_band   (walk_band_band),
-      .walk_idle        (walk_idle),
+  ajg_walk #(
+      .OVERLAY(OVERLAY)
+  ) u_walk (
+      .clk               (clk),
+      .rst_n             (rst_sync_n),
+      .cfg_base          (cfg_base),
+      .cfg_plane1_offset (cfg_plane1_offset),
+      .cfg_pitch         (cfg_pitch),
+      .cfg_fmt           (cfg_fmt),
+      .cfg_layout        (cfg_layout),
+      .cfg_rot           (cfg_rot),
+      .cfg_mirror        (cfg_mirror),
+      .cfg_transposed    (cfg_transposed),
+      .cfg_src_x         (cfg_src_x),
+      .cfg_src_y         (cfg_src_y),
+      .cfg_src_w         (cfg_src_w),
+      .cfg_src_h         (cfg_src_h),
+      .cfg_band_last     (cfg_band_last),
+      .cfg_shift_en      (cfg_shift_en),
+      .cfg_shift_max     (cfg_shift_max),
+      .cfg_shift_dx      (cfg_shift_dx),
+      .cfg_shift_dy      (cfg_shift_dy),
+      .cfg_ovl_en        (cfg_ovl_en),
+      .cfg_ovl_base      (cfg_ovl_base),
+      .cfg_ovl_pitch     (cfg_ovl_pitch),
+      .cfg_ovl_fmt       (cfg_ovl_fmt),
+      .cfg_ovl_layout    (cfg_ovl_layout),
+      .cfg_ovl_crop_x    (cfg_ovl_crop_x),
+      .cfg_ovl_crop_y    (cfg_ovl_crop_y),
+      .cfg_ovl_crop_w    (cfg_ovl_crop_w),
+      .cfg_ovl_crop_h    (cfg_ovl_crop_h),
+      .cfg_ovl_dx        (cfg_ovl_dx),
+      .cfg_ovl_dy        (cfg_ovl_dy),
+      .tgen_frame_start  (tgen_frame_start),
+      .tgen_prefetch     (tgen_prefetch),
+      .tgen_shift_latch  (tgen_shift_latch),
+      .tgen_shift_pair   (tgen_shift_pair),
+      .tgen_shift_band   (tgen_shift_band),
+      .mon_abort         (mon_abort),
+      .tbuf_bank_free    (tbuf_bank_free),
+      .walk_req_valid    (walk_req_valid),
+      .axr_req_ready     (axr_req_ready),
+      .walk_req_addr     (walk_req_addr),
+      .walk_req_len      (walk_req_len),
+      .walk_req_bank     (walk_req_bank),
+      .walk_req_plane    (walk_req_plane),
+      .walk_req_x        (walk_req_x),
+      .walk_req_y        (walk_req_y),
+      .walk_req_group    (walk_req_group),
+      .walk_req_band     (walk_req_band),
+      .walk_req_last     (walk_req_last),
+      .walk_req_layer    (walk_req_layer),
+      .walk_band_start   (walk_band_start),
+      .walk_band_bank    (walk_band_bank),
+      .walk_band_band    (walk_band_band),
+      .walk_idle         (walk_idle),
       .walk_shift_last_dx(walk_shift_last_dx),
       .walk_shift_last_dy(walk_shift_last_dy),
-      .walk_bank_dx     (walk_bank_dx),
-      .walk_bank_dy     (walk_bank_dy)
+      .walk_bank_dx      (walk_bank_dx),
+      .walk_bank_dy      (walk_bank_dy)
   );
 
   ajg_axr u_axr (
@@ -443,6 +536,7 @@ module ajg_top #(
       .walk_req_y      (walk_req_y),
       .walk_req_group  (walk_req_group),
       .walk_req_band   (walk_req_band),
+      .walk_req_layer  (walk_req_layer),
       .tgen_frame_start(tgen_frame_start),
       .mon_qos         (mon_qos),
       .axi_arvalid     (axi_arvalid),
@@ -472,16 +566,19 @@ module ajg_top #(
       .axr_beat_x      (axr_beat_x),
       .axr_beat_y      (axr_beat_y),
       .axr_beat_group  (axr_beat_group),
+      .axr_beat_layer  (axr_beat_layer),
       .axr_err_valid   (axr_err_valid),
       .axr_err_addr    (axr_err_addr),
       .axr_err_resp    (axr_err_resp),
       .axr_err_band    (axr_err_band),
       .axr_err_old     (axr_err_old),
+      .axr_err_layer   (axr_err_layer),
       .axr_idle        (axr_idle)
   );
 
   ajg_tbw #(
-      .MAX_LINE(MAX_LINE)
+      .MAX_LINE(MAX_LINE),
+      .OVERLAY (OVERLAY)
   ) u_tbw (
       .clk           (clk),
       .rst_n         (rst_sync_n),
@@ -494,6 +591,15 @@ module ajg_top #(
       .cfg_src_y     (cfg_src_y),
       .cfg_src_w     (cfg_src_w),
       .cfg_src_h     (cfg_src_h),
+      .cfg_ovl_en    (cfg_ovl_en),
+      .cfg_ovl_fmt   (cfg_ovl_fmt),
+      .cfg_ovl_layout(cfg_ovl_layout),
+      .cfg_ovl_crop_x(cfg_ovl_crop_x),
+      .cfg_ovl_crop_y(cfg_ovl_crop_y),
+      .cfg_ovl_crop_w(cfg_ovl_crop_w),
+      .cfg_ovl_crop_h(cfg_ovl_crop_h),
+      .cfg_ovl_dx    (cfg_ovl_dx),
+      .cfg_ovl_dy    (cfg_ovl_dy),
       .axr_beat_valid(axr_beat_valid),
       .tbw_beat_ready(tbw_beat_ready),
       .axr_beat_data (axr_beat_data),
@@ -504,9 +610,11 @@ module ajg_top #(
       .axr_beat_x    (axr_beat_x),
       .axr_beat_y    (axr_beat_y),
       .axr_beat_group(axr_beat_group),
+      .axr_beat_layer(axr_beat_layer),
       .walk_bank_dx  (walk_bank_dx),
       .walk_bank_dy  (walk_bank_dy),
       .tbw_wr_bank   (tbw_wr_bank),
+      .tbw_wr_layer  (tbw_wr_layer),
       .tbw_wr_en     (tbw_wr_en),
       .tbw_wr_addr   (tbw_wr_addr),
       .tbw_wr_data   (tbw_wr_data),
@@ -515,37 +623,48 @@ module ajg_top #(
   );
 
   ajg_tbuf #(
-      .MAX_LINE(MAX_LINE)
+      .MAX_LINE(MAX_LINE),
+      .OVERLAY (OVERLAY)
   ) u_tbuf (
-      .clk                (clk),
-      .rst_n              (rst_sync_n),
-      .walk_band_start    (walk_band_start),
-      .walk_band_bank     (walk_band_bank),
-      .walk_band_band     (walk_band_band),
-      .walk_req_valid     (walk_req_valid),
-      .axr_req_ready      (axr_req_ready),
-      .walk_req_bank      (walk_req_bank),
-      .walk_req_len       (walk_req_len),
-      .walk_req_last      (walk_req_last),
-      .mon_abort          (mon_abort),
-      .mon_flush          (mon_flush),
-      .tbw_wr_bank        (tbw_wr_bank),
-      .tbw_wr_en          (tbw_wr_en),
-      .tbw_wr_addr        (tbw_wr_addr),
-      .tbw_wr_data        (tbw_wr_data),
-      .tbw_beat_done      (tbw_beat_done),
-      .tbw_beat_bank      (tbw_beat_bank),
-      .trd_rd_bank        (trd_rd_bank),
-      .trd_rd_en          (trd_rd_en),
-      .trd_rd_addr        (trd_rd_addr),
-      .tbuf_rd_data       (tbuf_rd_data),
-      .trd_bank_take      (trd_bank_take),
-      .trd_bank_release   (trd_bank_release),
-      .trd_bank           (trd_bank),
-      .tbuf_bank_free     (tbuf_bank_free),
-      .tbuf_bank_full     (tbuf_bank_full),
-      .tbuf_band_done     (tbuf_band_done),
-      .tbuf_band_done_band(tbuf_band_done_band)
+      .clk                 (clk),
+      .rst_n               (rst_sync_n),
+      .walk_band_start     (walk_band_start),
+      .walk_band_bank      (walk_band_bank),
+      .walk_band_band      (walk_band_band),
+      .walk_req_valid      (walk_req_valid),
+      .axr_req_ready       (axr_req_ready),
+      .walk_req_bank       (walk_req_bank),
+      .walk_req_len        (walk_req_len),
+      .walk_req_last       (walk_req_last),
+      .mon_abort           (mon_abort),
+      .mon_flush           (mon_flush),
+      .cfg_ovl_en          (cfg_ovl_en),
+      .tbw_wr_bank         (tbw_wr_bank),
+      .tbw_wr_layer        (tbw_wr_layer),
+      .tbw_wr_en           (tbw_wr_en),
+      .tbw_wr_addr         (tbw_wr_addr),
+      .tbw_wr_data         (tbw_wr_data),
+      .tbw_beat_done       (tbw_beat_done),
+      .tbw_beat_bank       (tbw_beat_bank),
+      .trd_rd_bank         (trd_rd_bank),
+      .trd_rd_en           (trd_rd_en),
+      .trd_rd_addr         (trd_rd_addr),
+      .tbuf_rd_data        (tbuf_rd_data),
+      .trd_bank_take       (trd_bank_take),
+      .trd_bank_release    (trd_bank_release),
+      .trd_bank            (trd_bank),
+      .trd_ovl_rd_bank     (trd_ovl_rd_bank),
+      .trd_ovl_rd_en       (trd_ovl_rd_en),
+      .trd_ovl_rd_addr     (trd_ovl_rd_addr),
+      .tbuf_ovl_rd_data    (tbuf_ovl_rd_data),
+      .trd_ovl_bank_take   (trd_ovl_bank_take),
+      .trd_ovl_bank_release(trd_ovl_bank_release),
+      .trd_ovl_bank        (trd_ovl_bank),
+      .tbuf_bank_free      (tbuf_bank_free),
+      .tbuf_bank_full      (tbuf_bank_full),
+      .tbuf_ovl_bank_full  (tbuf_ovl_bank_full),
+      .tbuf_band_done      (tbuf_band_done),
+      .tbuf_band_done_band (tbuf_band_done_band)
   );
 
   ajg_trd #(
@@ -566,6 +685,7 @@ module ajg_top #(
       .cfg_out_h       (cfg_out_h),
       .cfg_band_skip   (cfg_band_skip),
       .cfg_band_last   (cfg_band_last),
+      .cfg_layer_en    (1'b1),
       .tgen_frame_start(tgen_frame_start),
       .tgen_de_win     (tgen_de_win),
       .mon_flush       (mon_flush),
@@ -590,6 +710,7 @@ module ajg_top #(
       .rst_n          (rst_sync_n),
       .cfg_fmt        (cfg_fmt),
       .cfg_csc_mode   (cfg_csc_mode),
+      .cfg_premult    (1'b0),
       .trd_pix_valid  (trd_pix_valid),
       .trd_pix_empty  (trd_pix_empty),
       .trd_pix_word0  (trd_pix_word0),
@@ -599,32 +720,132 @@ module ajg_top #(
       .cvt_pix_valid  (cvt_pix_valid),
       .cvt_pix_empty  (cvt_pix_empty),
       .cvt_pix0       (cvt_pix0),
-      .cvt_pix1       (cvt_pix1)
+      .cvt_pix1       (cvt_pix1),
+      .cvt_pix_alpha0 (cvt_pix_alpha0),
+      .cvt_pix_alpha1 (cvt_pix_alpha1)
   );
 
-  ajg_clr u_clr (
-      .clk          (clk),
-      .rst_n        (rst_sync_n),
-      .cfg_dg_en    (cfg_dg_en),
-      .cfg_rg_en    (cfg_rg_en),
-      .cfg_lut_en   (cfg_lut_en),
-      .cfg_color_set(cfg_color_set),
-      .cfg_tbl_req  (cfg_tbl_req),
-      .cfg_tbl_write(cfg_tbl_write),
-      .cfg_tbl_sel  (cfg_tbl_sel),
-      .cfg_tbl_set  (cfg_tbl_set),
-      .cfg_tbl_index(cfg_tbl_index),
-      .cfg_tbl_wdata(cfg_tbl_wdata),
-      .clr_tbl_grant(clr_tbl_grant),
-      .clr_tbl_rdata(clr_tbl_rdata),
-      .cvt_pix_valid(cvt_pix_valid),
-      .cvt_pix_empty(cvt_pix_empty),
-      .cvt_pix0     (cvt_pix0),
-      .cvt_pix1     (cvt_pix1),
-      .clr_pix_valid(clr_pix_valid),
-      .clr_pix_empty(clr_pix_empty),
-      .clr_pix0     (clr_pix0),
-      .clr_pix1     (clr_pix1)
+  // OVERLAY READER AND CONVERTER
+  // The overlay reader takes the overlay's format and layout with the base layer's geometry.
+  // Without the overlay, clr and mon see a transparent overlay that is never empty.
+  generate
+    if (OVERLAY != 0) begin : g_overlay
+      wire [  AJG_WORD_W-1:0] trd_ovl_pix_word0;
+      wire [  AJG_WORD_W-1:0] trd_ovl_pix_word1;
+      wire [4*AJG_WORD_W-1:0] trd_ovl_pix_chroma0;
+      wire [4*AJG_WORD_W-1:0] trd_ovl_pix_chroma1;
+      // The overlay pair travels with the base pair, so clr takes valid and empty from the base
+      // converter alone.
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire                    cvt_ovl_pix_valid;
+      wire                    cvt_ovl_pix_empty;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      ajg_trd #(
+          .MAX_LINE(MAX_LINE)
+      ) u_trd_ovl (
+          .clk             (clk),
+          .rst_n           (rst_sync_n),
+          .cfg_fmt         (cfg_ovl_fmt),
+          .cfg_layout      (cfg_ovl_layout),
+          .cfg_rot         (cfg_rot),
+          .cfg_mirror      (cfg_mirror),
+          .cfg_transposed  (cfg_transposed),
+          .cfg_src_x       (cfg_src_x),
+          .cfg_src_y       (cfg_src_y),
+          .cfg_src_w       (cfg_src_w),
+          .cfg_src_h       (cfg_src_h),
+          .cfg_out_w       (cfg_out_w),
+          .cfg_out_h       (cfg_out_h),
+          .cfg_band_skip   (cfg_band_skip),
+          .cfg_band_last   (cfg_band_last),
+          .cfg_layer_en    (cfg_ovl_en),
+          .tgen_frame_start(tgen_frame_start),
+          .tgen_de_win     (tgen_de_win),
+          .mon_flush       (mon_flush),
+          .tbuf_bank_full  (tbuf_ovl_bank_full),
+          .trd_bank_take   (trd_ovl_bank_take),
+          .trd_bank_release(trd_ovl_bank_release),
+          .trd_bank        (trd_ovl_bank),
+          .trd_rd_bank     (trd_ovl_rd_bank),
+          .trd_rd_en       (trd_ovl_rd_en),
+          .trd_rd_addr     (trd_ovl_rd_addr),
+          .tbuf_rd_data    (tbuf_ovl_rd_data),
+          .trd_pix_valid   (trd_ovl_pix_valid),
+          .trd_pix_empty   (trd_ovl_pix_empty),
+          .trd_pix_word0   (trd_ovl_pix_word0),
+          .trd_pix_word1   (trd_ovl_pix_word1),
+          .trd_pix_chroma0 (trd_ovl_pix_chroma0),
+          .trd_pix_chroma1 (trd_ovl_pix_chroma1)
+      );
+
+      ajg_cvt u_cvt_ovl (
+          .clk            (clk),
+          .rst_n          (rst_sync_n),
+          .cfg_fmt        (cfg_ovl_fmt),
+          .cfg_csc_mode   (AJG_CSC_709_LIMITED),
+          .cfg_premult    (cfg_ovl_premult),
+          .trd_pix_valid  (trd_ovl_pix_valid),
+          .trd_pix_empty  (trd_ovl_pix_empty),
+          .trd_pix_word0  (trd_ovl_pix_word0),
+          .trd_pix_word1  (trd_ovl_pix_word1),
+          .trd_pix_chroma0(trd_ovl_pix_chroma0),
+          .trd_pix_chroma1(trd_ovl_pix_chroma1),
+          .cvt_pix_valid  (cvt_ovl_pix_valid),
+          .cvt_pix_empty  (cvt_ovl_pix_empty),
+          .cvt_pix0       (cvt_ovl_pix0),
+          .cvt_pix1       (cvt_ovl_pix1),
+          .cvt_pix_alpha0 (cvt_ovl_alpha0),
+          .cvt_pix_alpha1 (cvt_ovl_alpha1)
+      );
+    end else begin : g_no_overlay
+      assign trd_ovl_rd_bank = 1'b0;
+      assign trd_ovl_rd_en = {AJG_SUBBANKS{1'b0}};
+      assign trd_ovl_rd_addr = {(AJG_SUBBANKS * SB_AW) {1'b0}};
+      assign trd_ovl_bank_take = 1'b0;
+      assign trd_ovl_bank_release = 1'b0;
+      assign trd_ovl_bank = 1'b0;
+      assign trd_ovl_pix_valid = 1'b0;
+      assign trd_ovl_pix_empty = 1'b0;
+      assign cvt_ovl_pix0 = {AJG_COLOR_W{1'b0}};
+      assign cvt_ovl_pix1 = {AJG_COLOR_W{1'b0}};
+      assign cvt_ovl_alpha0 = {AJG_ALPHA_W{1'b0}};
+      assign cvt_ovl_alpha1 = {AJG_ALPHA_W{1'b0}};
+    end
+  endgenerate
+
+  ajg_clr #(
+      .OVERLAY(OVERLAY)
+  ) u_clr (
+      .clk           (clk),
+      .rst_n         (rst_sync_n),
+      .cfg_dg_en     (cfg_dg_en),
+      .cfg_rg_en     (cfg_rg_en),
+      .cfg_lut_en    (cfg_lut_en),
+      .cfg_color_set (cfg_color_set),
+      .cfg_ovl_en    (cfg_ovl_en),
+      .cfg_ovl_alpha (cfg_ovl_alpha),
+      .cfg_tbl_req   (cfg_tbl_req),
+      .cfg_tbl_write (cfg_tbl_write),
+      .cfg_tbl_sel   (cfg_tbl_sel),
+      .cfg_tbl_set   (cfg_tbl_set),
+      .cfg_tbl_index (cfg_tbl_index),
+      .cfg_tbl_wdata (cfg_tbl_wdata),
+      .clr_tbl_grant (clr_tbl_grant),
+      .clr_tbl_rdata (clr_tbl_rdata),
+      .cvt_pix_valid (cvt_pix_valid),
+      .cvt_pix_empty (cvt_pix_empty),
+      .cvt_pix0      (cvt_pix0),
+      .cvt_pix1      (cvt_pix1),
+      .tgen_de_ovl   (tgen_de_ovl),
+      .cvt_ovl_pix0  (cvt_ovl_pix0),
+      .cvt_ovl_pix1  (cvt_ovl_pix1),
+      .cvt_ovl_alpha0(cvt_ovl_alpha0),
+      .cvt_ovl_alpha1(cvt_ovl_alpha1),
+      .clr_pix_valid (clr_pix_valid),
+      .clr_pix_empty (clr_pix_empty),
+      .clr_pix0      (clr_pix0),
+      .clr_pix1      (clr_pix1)
   );
 
   ajg_out u_out (
@@ -678,6 +899,8 @@ module ajg_top #(
       .tbuf_band_done_band(tbuf_band_done_band),
       .trd_pix_valid      (trd_pix_valid),
       .trd_pix_empty      (trd_pix_empty),
+      .trd_ovl_pix_valid  (trd_ovl_pix_valid),
+      .trd_ovl_pix_empty  (trd_ovl_pix_empty),
       .axr_err_valid      (axr_err_valid),
       .axr_err_band       (axr_err_band),
       .axr_err_old        (axr_err_old),
