@@ -29,6 +29,17 @@ module ajg_cfg_check (
     cfg_shadow_latch_line,
     cfg_shadow_shift_en,
     cfg_shadow_shift_max,
+    cfg_shadow_ovl_en,
+    cfg_shadow_ovl_fmt,
+    cfg_shadow_ovl_layout,
+    cfg_shadow_ovl_base_low,
+    cfg_shadow_ovl_pitch_low,
+    cfg_shadow_ovl_src_x,
+    cfg_shadow_ovl_src_y,
+    cfg_shadow_ovl_x,
+    cfg_shadow_ovl_y,
+    cfg_shadow_ovl_w,
+    cfg_shadow_ovl_h,
     cfg_check_cause
 );
 
@@ -39,6 +50,7 @@ module ajg_cfg_check (
   /* verilator lint_on UNUSEDPARAM */
 
   parameter MAX_LINE = 2160;
+  parameter OVERLAY = 1;
 
   localparam TILE_ALIGN_W = 12;  // TILE32 bases on 4 KB
   localparam TILE_PITCH_W = 7;  // TILE32 pitch on 128 bytes
@@ -72,6 +84,17 @@ module ajg_cfg_check (
   input [AJG_COORD_W-1:0] cfg_shadow_latch_line;
   input cfg_shadow_shift_en;
   input [AJG_COORD_W-1:0] cfg_shadow_shift_max;
+  input cfg_shadow_ovl_en;
+  input [2:0] cfg_shadow_ovl_fmt;
+  input cfg_shadow_ovl_layout;
+  input [TILE_ALIGN_W-1:0] cfg_shadow_ovl_base_low;
+  input [TILE_PITCH_W-1:0] cfg_shadow_ovl_pitch_low;
+  input [AJG_COORD_W-1:0] cfg_shadow_ovl_src_x;
+  input [AJG_COORD_W-1:0] cfg_shadow_ovl_src_y;
+  input [AJG_COORD_W-1:0] cfg_shadow_ovl_x;
+  input [AJG_COORD_W-1:0] cfg_shadow_ovl_y;
+  input [AJG_COORD_W-1:0] cfg_shadow_ovl_w;
+  input [AJG_COORD_W-1:0] cfg_shadow_ovl_h;
   output [AJG_CHECKS-1:0] cfg_check_cause;
 
   // The verdict of every commit is left to the solver, which covers the

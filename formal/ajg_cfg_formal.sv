@@ -1,4 +1,4 @@
-// Proof harness for the color and shift settings and the table port of ajg_cfg
+// Proof harness for the color, shift and overlay settings and the table port of ajg_cfg
 module ajg_cfg_formal (
     input logic clk,
     input logic rst_n,
@@ -45,6 +45,9 @@ module ajg_cfg_formal (
   logic [AJG_COORD_W-1:0] cfg_shift_max;
   logic [AJG_SHIFT_W-1:0] cfg_shift_dx;
   logic [AJG_SHIFT_W-1:0] cfg_shift_dy;
+  logic cfg_ovl_en;
+  logic cfg_ovl_premult;
+  logic [AJG_PLANE_ALPHA_W-1:0] cfg_ovl_alpha;
 
   // UNIT
   // Frame results and AXI errors are held quiet, because nothing proved here depends on them.
@@ -75,6 +78,7 @@ module ajg_cfg_formal (
       .axr_err_resp      (2'b00),
       .axr_err_band      ('0),
       .axr_err_old       (1'b0),
+      .axr_err_layer     (1'b0),
       .out_crc_valid     (1'b0),
       .out_crc           ('0),
       .mon_frame_done    (1'b0),
@@ -131,6 +135,23 @@ module ajg_cfg_formal (
       .cfg_shift_max     (cfg_shift_max),
       .cfg_shift_dx      (cfg_shift_dx),
       .cfg_shift_dy      (cfg_shift_dy),
+      .cfg_ovl_en        (cfg_ovl_en),
+      .cfg_ovl_premult   (cfg_ovl_premult),
+      .cfg_ovl_alpha     (cfg_ovl_alpha),
+      .cfg_ovl_base      (),
+      .cfg_ovl_pitch     (),
+      .cfg_ovl_fmt       (),
+      .cfg_ovl_layout    (),
+      .cfg_ovl_x         (),
+      .cfg_ovl_y         (),
+      .cfg_ovl_w         (),
+      .cfg_ovl_h         (),
+      .cfg_ovl_crop_x    (),
+      .cfg_ovl_crop_y    (),
+      .cfg_ovl_crop_w    (),
+      .cfg_ovl_crop_h    (),
+      .cfg_ovl_dx        (),
+      .cfg_ovl_dy        (),
       .cfg_tbl_req       (cfg_tbl_req),
       .cfg_tbl_write     (cfg_tbl_write),
       .cfg_tbl_sel       (cfg_tbl_sel),
@@ -171,6 +192,8 @@ module ajg_cfg_formal (
   logic [AJG_LUT_ENTRY_W-1:0] wdata_p;
   logic [13:0] shift_active_p;
   logic [13:0] shift_shadow_p;
+  logic [9:0] ovl_active_p;
+  logic [9:0] ovl_shadow_p;
 
   wire [3:0] active = {cfg_color_set, cfg_lut_en, cfg_rg_en, cfg_dg_en};
   wire [AJG_TBL_INDEX_W+AJG_TBL_SEL_W+2:0] fields = {
@@ -179,6 +202,8 @@ module ajg_cfg_formal (
   logic [3:0] shadow_q;
   logic [13:0] shift_shadow_q;  // {SHIFT_MAX, SHIFT_EN}
   wire [13:0] shift_active = {cfg_shift_max, cfg_shift_en};
+  logic [9:0] ovl_shadow_q;  // {PLANE_ALPHA, PREMULT, OVL_EN}
+  wire [9:0] ovl_active = {cfg_ovl_alpha, cfg_ovl_premult, cfg_ovl_en};
 
   always_ff @(posedge clk) begin
     past_valid_q <= 1'b1;
@@ -201,6 +226,8 @@ module ajg_cfg_formal (
     wdata_p <= cfg_tbl_wdata;
     shift_active_p <= shift_active;
     shift_shadow_p <= shift_shadow_q;
+    ovl_active_p <= ovl_active;
+    ovl_shadow_p <= ovl_shadow_q;
   end
 
   // APB MASTER RULES
@@ -292,6 +319,7 @@ module ajg_cfg_formal (
       data_b_q <= 13'd0;
       shift_q <= 32'd0;
       shift_shadow_q <= 14'd0;
+      ovl_shadow_q <= 10'd0;
       port_wait_q <= 1'b0;
       port_read_q <= 1'b0;
       out_of_reset_q <= 1'b0;
@@ -303,6 +331,10 @@ module ajg_cfg_formal (
         if (apb_pstrb[0]) shift_shadow_q[0] <= apb_pwdata[AJG_SHIFT_CTRL_EN];
         if (apb_pstrb[2]) shift_shadow_q[8:1] <= apb_pwdata[23:16];
         if (apb_pstrb[3]) shift_shadow_q[13:9] <= apb_pwdata[28:24];
+      end
+      if (write_done && word_addr == AJG_REG_OVL_CTRL) begin
+        if (apb_pstrb[0]) ovl_shadow_q[1:0] <= apb_pwdata[1:0];
+        if (apb_pstrb[1]) ovl_shadow_q[9:2] <= apb_pwdata[15:8];
       end
       if (write_done && word_addr == AJG_REG_COLOR_TABLE) begin
         if (apb_pstrb[0]) table_q <= apb_pwdata[2:0];
@@ -353,6 +385,7 @@ module ajg_cfg_formal (
       AJG_REG_SHIFT: register_read = shift_q;
       AJG_REG_SHIFT_CTRL: register_read = {3'd0, shift_shadow_q[13:1], 15'd0, shift_shadow_q[0]};
       AJG_REG_SHIFT_STATUS: register_read = {walk_shift_last_dy, walk_shift_last_dx};
+      AJG_REG_OVL_CTRL: register_read = {16'd0, ovl_shadow_q[9:2], 6'd0, ovl_shadow_q[1:0]};
       default: register_read = apb_prdata;
     endcase
   end
@@ -386,7 +419,21 @@ module ajg_cfg_formal (
     end
     if (rst_n && done && word_addr >= AJG_REG_SHIFT && word_addr <= AJG_REG_SHIFT_STATUS)
       a_shift_mapped : assert (!apb_pslverr);
-    if (rst_n && done && word_addr > AJG_REG_SHIFT_STATUS) a_past_map : assert (apb_pslverr);
+    if (rst_n && done && word_addr >= AJG_REG_OVL_CTRL && word_addr <= AJG_REG_OVL_H)
+      a_ovl_mapped : assert (!apb_pslverr);
+    if (rst_n && done && word_addr > AJG_REG_SHIFT_STATUS && word_addr < AJG_REG_OVL_CTRL)
+      a_gap_unmapped : assert (apb_pslverr);
+    if (rst_n && done && word_addr > AJG_REG_OVL_H) a_past_map : assert (apb_pslverr);
+  end
+
+  // OVERLAY CONTROL
+  // OVL_CTRL reaches the unit only through an apply, like the color settings, so a frame keeps
+  // one overlay enable, mode and plane alpha.
+  always_comb begin
+    if (check_now) begin
+      if (ovl_active != ovl_active_p) a_ovl_changes_at_apply : assert (apply_p);
+      if (apply_p) a_ovl_takes_shadow : assert (ovl_active == ovl_shadow_p);
+    end
   end
 
   // TABLE PORT
@@ -434,6 +481,7 @@ module ajg_cfg_formal (
       c_held_refused : cover (port_decide && port_held_q);
       c_shift_partial : cover (write_done && word_addr == AJG_REG_SHIFT && apb_pstrb == 4'b0110);
       c_shift_en_in_frame : cover (shift_active[0] && !shift_active_p[0] && running_p);
+      c_ovl_en_in_frame : cover (ovl_active[0] && !ovl_active_p[0] && running_p);
     end
   end
 

@@ -13,7 +13,7 @@ prove: abc pdr
 cover: smtbmc bitwuzla
 
 [script]
-read_slang -I . ajg_cfg_color.v ajg_cfg_check_free.sv ajg_cfg_status.v ajg_cfg_shift.v ajg_cfg.v ajg_cfg_formal.sv --top ajg_cfg_formal
+read_slang -I . ajg_cfg_color.v ajg_cfg_check_free.sv ajg_cfg_status.v ajg_cfg_shift.v ajg_cfg_ovl.v ajg_cfg.v ajg_cfg_formal.sv --top ajg_cfg_formal
 prep -top ajg_cfg_formal
 
 [files]
@@ -23,5 +23,6 @@ prep -top ajg_cfg_formal
 ajg_cfg_check_free.sv
 ../rtl/ajg_cfg_status.v
 ../rtl/ajg_cfg_shift.v
+../rtl/ajg_cfg_ovl.v
 ../rtl/ajg_cfg.v
 ajg_cfg_formal.sv
