@@ -23,7 +23,8 @@ LIST_MAX_LINE := $(shell awk -v t=$(TEST) '$$1 == t {print $$3; exit}' $(REGRESS
 MAX_LINE ?= $(if $(LIST_MAX_LINE),$(LIST_MAX_LINE),512)
 PLUSARGS ?=
 
-LINT_SIZES := 2160 512
+# Shipped builds, as MAX_LINE:OVERLAY
+LINT_BUILDS := 2160:1 512:1 512:0
 
 .PHONY: all check tool-check lint elab test unit regress model model-check clean
 
@@ -37,20 +38,21 @@ tool-check:
 
 # LINT
 lint:
-	@set -e; for n in $(LINT_SIZES); do \
-	  echo "lint: verilator MAX_LINE=$$n"; \
-	  verilator --lint-only -Wall -F $(RTL_F) --top-module ajg_top -GMAX_LINE=$$n; \
-	  echo "lint: slang MAX_LINE=$$n"; \
-	  slang -q -F $(RTL_F) --top ajg_top -G MAX_LINE=$$n; \
+	@set -e; for b in $(LINT_BUILDS); do n=$${b%:*}; o=$${b#*:}; \
+	  echo "lint: verilator MAX_LINE=$$n OVERLAY=$$o"; \
+	  verilator --lint-only -Wall -F $(RTL_F) --top-module ajg_top -GMAX_LINE=$$n -GOVERLAY=$$o; \
+	  echo "lint: slang MAX_LINE=$$n OVERLAY=$$o"; \
+	  slang -q -F $(RTL_F) --top ajg_top -G MAX_LINE=$$n -G OVERLAY=$$o; \
 	done
 
 # ELABORATION
 elab:
-	@set -e; mkdir -p $(BUILD)/elab; for n in $(LINT_SIZES); do \
-	  echo "elab: MAX_LINE=$$n"; \
-	  $(call elab_run,$(RTL_F),ajg_top,MAX_LINE=$$n) > $(BUILD)/elab/elab_$$n.log 2>&1 \
-	    || { cat $(BUILD)/elab/elab_$$n.log; exit 1; }; \
-	  if grep -E '^(Warning|Error)' $(BUILD)/elab/elab_$$n.log; then exit 1; fi; \
+	@set -e; mkdir -p $(BUILD)/elab; for b in $(LINT_BUILDS); do n=$${b%:*}; o=$${b#*:}; \
+	  log=$(BUILD)/elab/elab_$${n}_$$o.log; \
+	  echo "elab: MAX_LINE=$$n OVERLAY=$$o"; \
+	  $(call elab_run,$(RTL_F),ajg_top,MAX_LINE=$$n OVERLAY=$$o) > $$log 2>&1 \
+	    || { cat $$log; exit 1; }; \
+	  if grep -E '^(Warning|Error)' $$log; then exit 1; fi; \
 	done
 
 # SIMULATION
