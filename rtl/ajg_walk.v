@@ -19,6 +19,17 @@ module ajg_walk (
     cfg_shift_max,
     cfg_shift_dx,
     cfg_shift_dy,
+    cfg_ovl_en,
+    cfg_ovl_base,
+    cfg_ovl_pitch,
+    cfg_ovl_fmt,
+    cfg_ovl_layout,
+    cfg_ovl_crop_x,
+    cfg_ovl_crop_y,
+    cfg_ovl_crop_w,
+    cfg_ovl_crop_h,
+    cfg_ovl_dx,
+    cfg_ovl_dy,
     tgen_frame_start,
     tgen_prefetch,
     tgen_shift_latch,
@@ -37,6 +48,7 @@ module ajg_walk (
     walk_req_group,
     walk_req_band,
     walk_req_last,
+    walk_req_layer,
     walk_band_start,
     walk_band_bank,
     walk_band_band,
@@ -61,6 +73,8 @@ module ajg_walk (
   localparam PLANE_CHROMA = 1'b1;
   localparam BANK_W = AJG_BANK_SHIFT_W;
   localparam PAGE_ROOM_W = 7;  // beats to the next 4 KB boundary, minus one
+
+  parameter OVERLAY = 1;  // 0: no overlay fetch
 
   // CONTROL STATES
   localparam [2:0] ST_IDLE = 3'd0;
@@ -94,6 +108,17 @@ module ajg_walk (
   input [AJG_COORD_W-1:0] cfg_shift_max;
   input [AJG_SHIFT_W-1:0] cfg_shift_dx;  // live, signed
   input [AJG_SHIFT_W-1:0] cfg_shift_dy;
+  input cfg_ovl_en;
+  input [AJG_ADDR_W-1:0] cfg_ovl_base;
+  input [AJG_PITCH_W-1:0] cfg_ovl_pitch;
+  input [2:0] cfg_ovl_fmt;
+  input cfg_ovl_layout;
+  input [AJG_COORD_W-1:0] cfg_ovl_crop_x;  // footprint in the base layer's source
+  input [AJG_COORD_W-1:0] cfg_ovl_crop_y;
+  input [AJG_COORD_W-1:0] cfg_ovl_crop_w;
+  input [AJG_COORD_W-1:0] cfg_ovl_crop_h;
+  input [AJG_OVL_SHIFT_W-1:0] cfg_ovl_dx;  // overlay source minus footprint, signed
+  input [AJG_OVL_SHIFT_W-1:0] cfg_ovl_dy;
   input tgen_frame_start;
   input tgen_prefetch;
   input tgen_shift_latch;
@@ -115,6 +140,7 @@ module ajg_walk (
   output [AJG_GROUP_W-1:0] walk_req_group;
   output [AJG_BAND_W-1:0] walk_req_band;
   output walk_req_last;
+  output walk_req_layer;
   output walk_band_start;
   output walk_band_bank;
   output [AJG_BAND_W-1:0] walk_band_band;
@@ -290,10 +316,110 @@ module ajg_walk (
       .walk_run_last        (walk_chroma_last)
   );
 
+  // OVERLAY PLANE
+  // The overlay iterator takes the base band's range, clamps it to the
+  // footprint and moves it by the offset. The offset enters modulo 2^13 like
+  // the band shift. That is exact, because commit check 14 keeps every
+  // fetched overlay position below 8,192, so bits 14:13 are not used.
+  wire walk_ovl_ready;
+  wire walk_ovl_valid;
+  wire [OFFSET_W-1:0] walk_ovl_offset;
+  wire [AJG_COORD_W-1:0] walk_ovl_beats_m1;
+  wire [AJG_COORD_W-1:0] walk_ovl_x;
+  wire [AJG_COORD_W-1:0] walk_ovl_y;
+  wire walk_ovl_last;
+  wire [1:0] walk_ovl_bpp_log2;
+  wire walk_ovl_tiled;
+
+  generate
+    if (OVERLAY != 0) begin : g_overlay
+      reg [1:0] walk_ovl_bpp_f1;
+      reg [AJG_COORD_W-1:0] walk_ovl_left_f1;  // footprint edges, inclusive
+      reg [AJG_COORD_W-1:0] walk_ovl_right_f1;
+      reg [AJG_COORD_W-1:0] walk_ovl_top_f1;
+      reg [AJG_COORD_W-1:0] walk_ovl_bottom_f1;
+      wire [2*(AJG_OVL_SHIFT_W-AJG_COORD_W)-1:0] walk_ovl_unused = {
+        cfg_ovl_dx[AJG_OVL_SHIFT_W-1:AJG_COORD_W], cfg_ovl_dy[AJG_OVL_SHIFT_W-1:AJG_COORD_W]
+      };
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          walk_ovl_bpp_f1    <= 2'd0;
+          walk_ovl_left_f1   <= {AJG_COORD_W{1'b0}};
+          walk_ovl_right_f1  <= {AJG_COORD_W{1'b0}};
+          walk_ovl_top_f1    <= {AJG_COORD_W{1'b0}};
+          walk_ovl_bottom_f1 <= {AJG_COORD_W{1'b0}};
+        end else begin
+          walk_ovl_bpp_f1    <= cfg_ovl_fmt == AJG_FMT_RGB565 ? 2'd1 : 2'd2;
+          walk_ovl_left_f1   <= cfg_ovl_crop_x;
+          walk_ovl_right_f1  <= cfg_ovl_crop_x + cfg_ovl_crop_w - 1'b1;
+          walk_ovl_top_f1    <= cfg_ovl_crop_y;
+          walk_ovl_bottom_f1 <= cfg_ovl_crop_y + cfg_ovl_crop_h - 1'b1;
+        end
+      end
+
+      ajg_walk_plane u_overlay (
+          .clk                  (clk),
+          .rst_n                (rst_n),
+          .walk_plane_base_low  (cfg_ovl_base[BASE_LOW_W-1:0]),
+          .walk_plane_pitch     (cfg_ovl_pitch),
+          .walk_plane_bpp_log2  (walk_ovl_bpp_f1),
+          .walk_plane_tiled     (cfg_ovl_layout),
+          .walk_plane_transposed(cfg_transposed),
+          .walk_plane_left      (walk_ovl_left_f1),
+          .walk_plane_right     (walk_ovl_right_f1),
+          .walk_plane_top       (walk_ovl_top_f1),
+          .walk_plane_bottom    (walk_ovl_bottom_f1),
+          .walk_band_shift_x    (cfg_ovl_dx[AJG_COORD_W-1:0]),
+          .walk_band_shift_y    (cfg_ovl_dy[AJG_COORD_W-1:0]),
+          .walk_band_first      (walk_luma_first_q),
+          .walk_band_last       (walk_luma_last_q),
+          .walk_band_load       (walk_band_load && cfg_ovl_en),
+          .walk_plane_flush     (mon_abort),
+          .walk_run_ready       (walk_ovl_ready),
+          .walk_run_valid       (walk_ovl_valid),
+          .walk_run_offset      (walk_ovl_offset),
+          .walk_run_beats_m1    (walk_ovl_beats_m1),
+          .walk_run_x           (walk_ovl_x),
+          .walk_run_y           (walk_ovl_y),
+          .walk_run_last        (walk_ovl_last)
+      );
+
+      assign walk_ovl_bpp_log2 = walk_ovl_bpp_f1;
+      assign walk_ovl_tiled    = cfg_ovl_layout;
+    end else begin : g_no_overlay
+      wire walk_ovl_unused = ^{
+        cfg_ovl_en,
+        cfg_ovl_base,
+        cfg_ovl_pitch,
+        cfg_ovl_fmt,
+        cfg_ovl_layout,
+        cfg_ovl_crop_x,
+        cfg_ovl_crop_y,
+        cfg_ovl_crop_w,
+        cfg_ovl_crop_h,
+        cfg_ovl_dx,
+        cfg_ovl_dy,
+        walk_ovl_ready
+      };
+
+      assign walk_ovl_valid    = 1'b0;
+      assign walk_ovl_offset   = {OFFSET_W{1'b0}};
+      assign walk_ovl_beats_m1 = {AJG_COORD_W{1'b0}};
+      assign walk_ovl_x        = {AJG_COORD_W{1'b0}};
+      assign walk_ovl_y        = {AJG_COORD_W{1'b0}};
+      assign walk_ovl_last     = 1'b0;
+      assign walk_ovl_bpp_log2 = 2'd0;
+      assign walk_ovl_tiled    = AJG_LAYOUT_LINEAR;
+    end
+  endgenerate
+
   // RUN ARBITER
-  // Runs alternate between the planes while both have some left. The band's
-  // last run is the one taken when the other plane has none left.
+  // Runs alternate between the planes while both have some left, and between
+  // the layers in the same way. The band's last run is the one taken when no
+  // other iterator has any left.
   reg walk_turn_q;  // plane whose run goes first when both are waiting
+  reg walk_layer_turn_q;  // the same between the layers
   reg walk_sp_valid_q;
   reg walk_out_valid_q;
   wire walk_sp_final;
@@ -301,23 +427,39 @@ module ajg_walk (
   wire walk_adv = !walk_out_valid_q || axr_req_ready;
   wire walk_run_take = walk_state_q == ST_RUN && walk_adv && (!walk_sp_valid_q || walk_sp_final);
   wire walk_pick_chroma = walk_chroma_valid && (!walk_luma_valid || walk_turn_q == PLANE_CHROMA);
-  wire walk_run_valid = walk_luma_valid || walk_chroma_valid;
+  wire walk_base_valid = walk_luma_valid || walk_chroma_valid;
+  wire walk_pick_ovl = walk_ovl_valid &&
+      (!walk_base_valid || walk_layer_turn_q == AJG_LAYER_OVERLAY);
+  wire walk_run_valid = walk_base_valid || walk_ovl_valid;
   wire walk_run_fire = walk_run_take && walk_run_valid;
-  wire walk_run_last = walk_pick_chroma ? walk_chroma_last && !walk_luma_valid :
+  wire walk_base_last = walk_pick_chroma ? walk_chroma_last && !walk_luma_valid :
       walk_luma_last && !walk_chroma_valid;
-  wire [OFFSET_W-1:0] walk_run_offset = walk_pick_chroma ? walk_chroma_offset : walk_luma_offset;
-  wire [AJG_COORD_W-1:0] walk_run_beats_m1 = walk_pick_chroma ? walk_chroma_beats_m1 :
+  wire walk_run_last = walk_pick_ovl ? walk_ovl_last && !walk_base_valid :
+      walk_base_last && !walk_ovl_valid;
+  wire [OFFSET_W-1:0] walk_base_offset = walk_pick_chroma ? walk_chroma_offset : walk_luma_offset;
+  wire [AJG_COORD_W-1:0] walk_base_beats_m1 = walk_pick_chroma ? walk_chroma_beats_m1 :
       walk_luma_beats_m1;
-  wire [AJG_COORD_W-1:0] walk_run_x = walk_pick_chroma ? walk_chroma_x : walk_luma_x;
-  wire [AJG_COORD_W-1:0] walk_run_y = walk_pick_chroma ? walk_chroma_y : walk_luma_y;
+  wire [AJG_COORD_W-1:0] walk_base_x = walk_pick_chroma ? walk_chroma_x : walk_luma_x;
+  wire [AJG_COORD_W-1:0] walk_base_y = walk_pick_chroma ? walk_chroma_y : walk_luma_y;
+  wire [OFFSET_W-1:0] walk_run_offset = walk_pick_ovl ? walk_ovl_offset : walk_base_offset;
+  wire [AJG_COORD_W-1:0] walk_run_beats_m1 = walk_pick_ovl ? walk_ovl_beats_m1 : walk_base_beats_m1;
+  wire [AJG_COORD_W-1:0] walk_run_x = walk_pick_ovl ? walk_ovl_x : walk_base_x;
+  wire [AJG_COORD_W-1:0] walk_run_y = walk_pick_ovl ? walk_ovl_y : walk_base_y;
 
-  assign walk_luma_ready   = walk_run_take && !walk_pick_chroma;
-  assign walk_chroma_ready = walk_run_take && walk_pick_chroma;
+  assign walk_luma_ready   = walk_run_take && !walk_pick_ovl && !walk_pick_chroma;
+  assign walk_chroma_ready = walk_run_take && !walk_pick_ovl && walk_pick_chroma;
+  assign walk_ovl_ready    = walk_run_take && walk_pick_ovl;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) walk_turn_q <= PLANE_LUMA;
     else if (walk_band_load) walk_turn_q <= PLANE_LUMA;
-    else if (walk_run_fire) walk_turn_q <= !walk_pick_chroma;
+    else if (walk_run_fire && !walk_pick_ovl) walk_turn_q <= !walk_pick_chroma;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) walk_layer_turn_q <= AJG_LAYER_BASE;
+    else if (walk_band_load) walk_layer_turn_q <= AJG_LAYER_BASE;
+    else if (walk_run_fire) walk_layer_turn_q <= walk_pick_ovl ? AJG_LAYER_BASE : AJG_LAYER_OVERLAY;
   end
 
   // FRAME AND BAND CONTROL
@@ -464,20 +606,27 @@ module ajg_walk (
   reg [AJG_GROUP_W-1:0] walk_sp_group_q;
   reg [AJG_BAND_W-1:0] walk_sp_band_q;
   reg walk_sp_plane_q;
+  reg walk_sp_layer_q;
+  reg walk_sp_whole_q;
   reg walk_sp_run_last_q;
 
-  // Pieces end on 256-byte boundaries, so a piece never crosses 4 KB. With
-  // SHIFT_EN a transposed LINEAR run, which holds at most 3 beats, is cut
-  // only at 4 KB, because a row moved off the 64-byte grid would often take
-  // two reads.
-  wire walk_sp_whole = cfg_shift_en && cfg_layout == AJG_LAYOUT_LINEAR && cfg_transposed;
+  // Pieces end on 256-byte boundaries, so a piece never crosses 4 KB. A
+  // transposed LINEAR run of the overlay, or of a base layer with SHIFT_EN,
+  // holds at most 3 beats and is cut only at 4 KB, because a row moved off
+  // the 64-byte grid would often take two reads. The choice is registered
+  // with the run to keep the layer select off the run take path.
+  wire walk_run_whole = cfg_transposed && (walk_pick_ovl ? walk_ovl_tiled == AJG_LAYOUT_LINEAR :
+      cfg_shift_en && cfg_layout == AJG_LAYOUT_LINEAR);
+  wire walk_sp_whole = walk_sp_whole_q;
+  wire walk_sp_tiled = walk_sp_layer_q == AJG_LAYER_OVERLAY ? walk_ovl_tiled : cfg_layout;
   wire [PAGE_ROOM_W-1:0] walk_sp_room_m1 = walk_sp_whole ? ~walk_sp_off_q[11:5] :
       {{(PAGE_ROOM_W - 3) {1'b0}}, ~walk_sp_off_q[7:5]};
   assign walk_sp_final = walk_sp_left_q <= {{(AJG_COORD_W - PAGE_ROOM_W) {1'b0}}, walk_sp_room_m1};
   wire [AJG_LEN_W-1:0] walk_sp_len = walk_sp_final ? walk_sp_left_q[2:0] : walk_sp_room_m1[2:0];
   wire [3:0] walk_sp_room = {1'b0, walk_sp_room_m1[2:0]} + 4'd1;
-  wire [1:0] walk_sp_bpp_log2 = walk_sp_plane_q ? walk_chroma_bpp_f1 : walk_luma_bpp_f1;
-  wire [2:0] walk_sp_x_shift = cfg_layout == AJG_LAYOUT_TILE32 ?
+  wire [1:0] walk_sp_bpp_log2 = walk_sp_layer_q == AJG_LAYER_OVERLAY ? walk_ovl_bpp_log2 :
+      walk_sp_plane_q ? walk_chroma_bpp_f1 : walk_luma_bpp_f1;
+  wire [2:0] walk_sp_x_shift = walk_sp_tiled == AJG_LAYOUT_TILE32 ?
       3'd3 - {1'b0, walk_sp_bpp_log2} : 3'd5 - {1'b0, walk_sp_bpp_log2};
   wire [AJG_COORD_W-1:0] walk_sp_x_step = {{(AJG_COORD_W - 4) {1'b0}}, walk_sp_room} <<
       walk_sp_x_shift;
@@ -494,6 +643,8 @@ module ajg_walk (
       walk_sp_group_q    <= {AJG_GROUP_W{1'b0}};
       walk_sp_band_q     <= {AJG_BAND_W{1'b0}};
       walk_sp_plane_q    <= PLANE_LUMA;
+      walk_sp_layer_q    <= AJG_LAYER_BASE;
+      walk_sp_whole_q    <= 1'b0;
       walk_sp_run_last_q <= 1'b0;
     end else if (mon_abort) begin
       walk_sp_valid_q <= 1'b0;
@@ -506,7 +657,9 @@ module ajg_walk (
         walk_sp_y_q        <= walk_run_y;
         walk_sp_group_q    <= walk_group_q;
         walk_sp_band_q     <= walk_band_q;
-        walk_sp_plane_q    <= walk_pick_chroma;
+        walk_sp_plane_q    <= !walk_pick_ovl && walk_pick_chroma;
+        walk_sp_layer_q    <= walk_pick_ovl ? AJG_LAYER_OVERLAY : AJG_LAYER_BASE;
+        walk_sp_whole_q    <= walk_run_whole;
         walk_sp_run_last_q <= walk_run_last;
       end else begin
         walk_sp_off_q <= walk_sp_whole ? {walk_sp_page_next, 12'h000} : {walk_sp_block_next, 8'h00};
@@ -524,10 +677,12 @@ module ajg_walk (
   reg [AJG_GROUP_W-1:0] walk_out_group_q;
   reg [AJG_BAND_W-1:0] walk_out_band_q;
   reg walk_out_plane_q;
+  reg walk_out_layer_q;
   reg walk_out_last_q;
 
   // Offsets carry the plane start's bits 30:0 and their carry, so only the top bits add here.
-  wire [BASE_HIGH_W-1:0] walk_plane_high = walk_sp_plane_q ?
+  wire [BASE_HIGH_W-1:0] walk_plane_high = walk_sp_layer_q == AJG_LAYER_OVERLAY ?
+      cfg_ovl_base[AJG_ADDR_W-1:BASE_LOW_W] : walk_sp_plane_q ?
       walk_chroma_start_f2[AJG_ADDR_W-1:BASE_LOW_W] : cfg_base[AJG_ADDR_W-1:BASE_LOW_W];
   wire [BASE_HIGH_W-1:0] walk_out_addr_high = walk_plane_high +
       {{(BASE_HIGH_W - 1) {1'b0}}, walk_sp_off_q[OFFSET_W-1]};
@@ -542,6 +697,7 @@ module ajg_walk (
       walk_out_group_q <= {AJG_GROUP_W{1'b0}};
       walk_out_band_q  <= {AJG_BAND_W{1'b0}};
       walk_out_plane_q <= PLANE_LUMA;
+      walk_out_layer_q <= AJG_LAYER_BASE;
       walk_out_last_q  <= 1'b0;
     end else if (mon_abort) begin
       walk_out_valid_q <= 1'b0;
@@ -554,6 +710,7 @@ module ajg_walk (
       walk_out_group_q <= walk_sp_group_q;
       walk_out_band_q  <= walk_sp_band_q;
       walk_out_plane_q <= walk_sp_plane_q;
+      walk_out_layer_q <= walk_sp_layer_q;
       walk_out_last_q  <= walk_sp_final && walk_sp_run_last_q;
     end
   end
@@ -571,6 +728,7 @@ module ajg_walk (
   assign walk_req_group  = walk_out_group_q;
   assign walk_req_band   = walk_out_band_q;
   assign walk_req_last   = walk_out_last_q;
+  assign walk_req_layer  = walk_out_layer_q;
   assign walk_band_start = walk_band_start_q;
   assign walk_band_bank  = walk_band_q[0];
   assign walk_band_band  = walk_band_q;

@@ -119,6 +119,7 @@ module ajg_walk_plane (
   reg [AJG_COORD_W-1:0] walk_xb_s1;
   reg [AJG_COORD_W-1:0] walk_ya_s1;
   reg [AJG_COORD_W-1:0] walk_yb_s1;
+  reg walk_band_miss_s1;  // band range outside the crop, no run
 
   wire [AJG_COORD_W-1:0] walk_band_start_coord = walk_band_first < walk_band_lo_f1 ?
       walk_band_lo_f1 : walk_band_first;
@@ -141,6 +142,13 @@ module ajg_walk_plane (
       walk_yb_s1 <= (walk_plane_transposed ? walk_cross_hi_f1 : walk_band_end_coord) +
           walk_band_shift_y;
     end
+  end
+
+  // Only the overlay's footprint can miss a band. A base crop meets every
+  // band of its frame.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) walk_band_miss_s1 <= 1'b0;
+    else walk_band_miss_s1 <= walk_band_first > walk_band_hi_f1 || walk_band_last < walk_band_lo_f1;
   end
 
   // BEATS, TILES AND SLABS
@@ -417,7 +425,7 @@ module ajg_walk_plane (
     end else if (walk_plane_flush) begin
       walk_it_valid_q <= 1'b0;
     end else if (walk_band_load) begin
-      walk_it_valid_q <= 1'b1;
+      walk_it_valid_q <= !walk_band_miss_s1;
       walk_it_line_low_q <= walk_line_init_s6[HALF_W-1:0];
       walk_it_line_high_q <= walk_line_init_s6[OFFSET_W-1:HALF_W];
       walk_it_line_carry_q <= 1'b0;

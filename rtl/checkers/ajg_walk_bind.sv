@@ -1,5 +1,7 @@
 // Binds the walker checker into every ajg_walk
-bind ajg_walk ajg_walk_chk u_walk_chk (
+bind ajg_walk ajg_walk_chk #(
+    .OVERLAY(OVERLAY)
+) u_walk_chk (
     .clk               (clk),
     .rst_n             (rst_n),
     .cfg_base          (cfg_base),
@@ -19,6 +21,17 @@ bind ajg_walk ajg_walk_chk u_walk_chk (
     .cfg_shift_max     (cfg_shift_max),
     .cfg_shift_dx      (cfg_shift_dx),
     .cfg_shift_dy      (cfg_shift_dy),
+    .cfg_ovl_en        (cfg_ovl_en),
+    .cfg_ovl_base      (cfg_ovl_base),
+    .cfg_ovl_pitch     (cfg_ovl_pitch),
+    .cfg_ovl_fmt       (cfg_ovl_fmt),
+    .cfg_ovl_layout    (cfg_ovl_layout),
+    .cfg_ovl_crop_x    (cfg_ovl_crop_x),
+    .cfg_ovl_crop_y    (cfg_ovl_crop_y),
+    .cfg_ovl_crop_w    (cfg_ovl_crop_w),
+    .cfg_ovl_crop_h    (cfg_ovl_crop_h),
+    .cfg_ovl_dx        (cfg_ovl_dx),
+    .cfg_ovl_dy        (cfg_ovl_dy),
     .tgen_frame_start  (tgen_frame_start),
     .tgen_shift_latch  (tgen_shift_latch),
     .tgen_shift_pair   (tgen_shift_pair),
@@ -36,6 +49,7 @@ bind ajg_walk ajg_walk_chk u_walk_chk (
     .walk_req_group    (walk_req_group),
     .walk_req_band     (walk_req_band),
     .walk_req_last     (walk_req_last),
+    .walk_req_layer    (walk_req_layer),
     .walk_band_start   (walk_band_start),
     .walk_band_bank    (walk_band_bank),
     .walk_band_band    (walk_band_band),
@@ -53,6 +67,7 @@ bind ajg_walk ajg_walk_chk u_walk_chk (
     .walk_band_load    (walk_band_load),
     .walk_luma_valid   (walk_luma_valid),
     .walk_chroma_valid (walk_chroma_valid),
+    .walk_ovl_valid    (walk_ovl_valid),
     .walk_shift_take   (walk_shift_take),
     .walk_band_dx_q    (walk_band_dx_q),
     .walk_band_dy_q    (walk_band_dy_q),

@@ -19,6 +19,17 @@ module ajg_walk_chk (
     cfg_shift_max,
     cfg_shift_dx,
     cfg_shift_dy,
+    cfg_ovl_en,
+    cfg_ovl_base,
+    cfg_ovl_pitch,
+    cfg_ovl_fmt,
+    cfg_ovl_layout,
+    cfg_ovl_crop_x,
+    cfg_ovl_crop_y,
+    cfg_ovl_crop_w,
+    cfg_ovl_crop_h,
+    cfg_ovl_dx,
+    cfg_ovl_dy,
     tgen_frame_start,
     tgen_shift_latch,
     tgen_shift_pair,
@@ -36,6 +47,7 @@ module ajg_walk_chk (
     walk_req_group,
     walk_req_band,
     walk_req_last,
+    walk_req_layer,
     walk_band_start,
     walk_band_bank,
     walk_band_band,
@@ -53,6 +65,7 @@ module ajg_walk_chk (
     walk_band_load,
     walk_luma_valid,
     walk_chroma_valid,
+    walk_ovl_valid,
     walk_shift_take,
     walk_band_dx_q,
     walk_band_dy_q,
@@ -71,6 +84,8 @@ module ajg_walk_chk (
   localparam [AJG_COORD_W-1:0] RUN_BEATS_MAX = 13'd1024;  // widest LINEAR row in beats
   localparam int BAND_COUNT_W = AJG_BAND_W + 1;
   localparam int BANK_W = AJG_BANK_SHIFT_W;
+
+  parameter OVERLAY = 1;
 
   input clk;
   input rst_n;
@@ -91,6 +106,17 @@ module ajg_walk_chk (
   input [AJG_COORD_W-1:0] cfg_shift_max;
   input [AJG_SHIFT_W-1:0] cfg_shift_dx;
   input [AJG_SHIFT_W-1:0] cfg_shift_dy;
+  input cfg_ovl_en;
+  input [AJG_ADDR_W-1:0] cfg_ovl_base;
+  input [AJG_PITCH_W-1:0] cfg_ovl_pitch;
+  input [2:0] cfg_ovl_fmt;
+  input cfg_ovl_layout;
+  input [AJG_COORD_W-1:0] cfg_ovl_crop_x;
+  input [AJG_COORD_W-1:0] cfg_ovl_crop_y;
+  input [AJG_COORD_W-1:0] cfg_ovl_crop_w;
+  input [AJG_COORD_W-1:0] cfg_ovl_crop_h;
+  input [AJG_OVL_SHIFT_W-1:0] cfg_ovl_dx;
+  input [AJG_OVL_SHIFT_W-1:0] cfg_ovl_dy;
   input tgen_frame_start;
   input tgen_shift_latch;
   input tgen_shift_pair;
@@ -108,6 +134,7 @@ module ajg_walk_chk (
   input [AJG_GROUP_W-1:0] walk_req_group;
   input [AJG_BAND_W-1:0] walk_req_band;
   input walk_req_last;
+  input walk_req_layer;
   input walk_band_start;
   input walk_band_bank;
   input [AJG_BAND_W-1:0] walk_band_band;
@@ -125,6 +152,7 @@ module ajg_walk_chk (
   input walk_band_load;
   input walk_luma_valid;
   input walk_chroma_valid;
+  input walk_ovl_valid;
   input walk_shift_take;
   input [BANK_W-1:0] walk_band_dx_q;
   input [BANK_W-1:0] walk_band_dy_q;
@@ -142,6 +170,18 @@ module ajg_walk_chk (
   int chk_top;
   int chk_bottom;
   int chk_group_first;
+
+  int chk_ovl_left;  // overlay footprint in the base layer's source
+  int chk_ovl_right;
+  int chk_ovl_top;
+  int chk_ovl_bottom;
+
+  always_comb begin
+    chk_ovl_left = int'(cfg_ovl_crop_x);
+    chk_ovl_right = int'(cfg_ovl_crop_x) + int'(cfg_ovl_crop_w) - 1;
+    chk_ovl_top = int'(cfg_ovl_crop_y);
+    chk_ovl_bottom = int'(cfg_ovl_crop_y) + int'(cfg_ovl_crop_h) - 1;
+  end
 
   always_comb begin
     chk_left = int'(cfg_src_x);
@@ -215,7 +255,10 @@ module ajg_walk_chk (
   wire chk_req_parity = walk_req_band[0];
 
   // GEOMETRY OF THE REQUEST
+  // An overlay request is measured on the overlay's surface, its band range
+  // clamped to the footprint and moved by the overlay offset.
   int chk_elem_log2;  // element size of the request's plane
+  bit chk_tiled;  // layout of the request's surface
   longint chk_plane_start;
   longint chk_expect_addr;  // address of the element at walk_req_x, walk_req_y
   int chk_beat_span;  // elements of a row or micro-tile row covered by one beat
@@ -231,6 +274,11 @@ module ajg_walk_chk (
   int chk_last_beat_lo;
   longint chk_tile_first;  // TILE32 tile of the first and last byte
   longint chk_tile_last;
+  int chk_x_last;  // last element of the request along x
+  int chk_need_x_lo;  // elements the band needs, in source x and y
+  int chk_need_x_hi;
+  int chk_need_y_lo;
+  int chk_need_y_hi;
 
   always_comb begin
     int x;
@@ -248,15 +296,23 @@ module ajg_walk_chk (
     int shift_x;
     int shift_y;
     longint tile_bytes_log2;
+    longint pitch;
+    int micro_bytes;
+    int head_bytes;
     x = int'(walk_req_x);
     y = int'(walk_req_y);
     g = int'(walk_req_group);
     beats = int'(walk_req_len) + 1;
-    if (walk_req_plane) chk_elem_log2 = cfg_fmt == AJG_FMT_NV12 ? 1 : 2;
+    if (walk_req_layer) chk_elem_log2 = cfg_ovl_fmt == AJG_FMT_RGB565 ? 1 : 2;
+    else if (walk_req_plane) chk_elem_log2 = cfg_fmt == AJG_FMT_NV12 ? 1 : 2;
     else if (cfg_fmt == AJG_FMT_NV12) chk_elem_log2 = 0;
     else if (cfg_fmt == AJG_FMT_RGB565 || cfg_fmt == AJG_FMT_P010) chk_elem_log2 = 1;
     else chk_elem_log2 = 2;
-    chk_plane_start = longint'(cfg_base) + (walk_req_plane ? longint'(cfg_plane1_offset) : 0);
+    chk_tiled = walk_req_layer ? cfg_ovl_layout == AJG_LAYOUT_TILE32 :
+        cfg_layout == AJG_LAYOUT_TILE32;
+    pitch = longint'(walk_req_layer ? cfg_ovl_pitch : cfg_pitch);
+    if (walk_req_layer) chk_plane_start = longint'(cfg_ovl_base);
+    else chk_plane_start = longint'(cfg_base) + (walk_req_plane ? longint'(cfg_plane1_offset) : 0);
     tile_bytes_log2 = 10 + chk_elem_log2;
     chk_tile_first = (longint'(walk_req_addr) - chk_plane_start) >> tile_bytes_log2;
     chk_tile_last = (longint'(walk_req_addr) + 32 * beats - 1 - chk_plane_start) >> tile_bytes_log2;
@@ -268,27 +324,34 @@ module ajg_walk_chk (
       shift_x = shift_x >>> 1;
       shift_y = shift_y >>> 1;
     end
+    if (walk_req_layer) begin
+      shift_x = int'($signed(cfg_ovl_dx));
+      shift_y = int'($signed(cfg_ovl_dy));
+    end
 
     // element address by the memory layout formula
     x_wide = longint'(walk_req_x);
     y_wide = longint'(walk_req_y);
-    if (cfg_layout == AJG_LAYOUT_TILE32)
-      chk_expect_addr = chk_plane_start + y_wide / 32 * 32 * longint'(cfg_pitch) +
+    if (chk_tiled)
+      chk_expect_addr = chk_plane_start + y_wide / 32 * 32 * pitch +
           (x_wide / 32 << (10 + chk_elem_log2)) + (y_wide % 32 / 4 << (7 + chk_elem_log2)) +
           (x_wide % 32 / 4 << (4 + chk_elem_log2)) + (y_wide % 4 << (2 + chk_elem_log2)) +
           (x_wide % 4 << chk_elem_log2);
-    else
-      chk_expect_addr = chk_plane_start + y_wide * longint'(cfg_pitch) + (x_wide << chk_elem_log2);
+    else chk_expect_addr = chk_plane_start + y_wide * pitch + (x_wide << chk_elem_log2);
 
     // extent in elements: a LINEAR request is one row, a TILE32 request one micro-tile row
-    if (cfg_layout == AJG_LAYOUT_TILE32) begin
+    micro_bytes = 16 << chk_elem_log2;
+    head_bytes  = int'(longint'(walk_req_addr) - chk_expect_addr);
+    if (chk_tiled) begin
       chk_beat_span = chk_elem_log2 == 0 ? 8 : 4;
       cols = chk_elem_log2 == 2 ? 4 * ((beats + 1) / 2) : beats * chk_beat_span;
       rows = 4;
+      chk_x_last = x + 4 * ((head_bytes + 32 * beats + micro_bytes - 1) / micro_bytes) - 1;
     end else begin
       chk_beat_span = 32 >> chk_elem_log2;
       cols = beats * chk_beat_span;
       rows = 1;
+      chk_x_last = x + cols - 1;
     end
     if (cfg_transposed) begin
       chk_span_lo = x;
@@ -311,6 +374,12 @@ module ajg_walk_chk (
     hi = cfg_transposed ? chk_right : chk_bottom;
     cross_lo = cfg_transposed ? chk_top : chk_left;
     cross_hi = cfg_transposed ? chk_bottom : chk_right;
+    if (walk_req_layer) begin
+      lo = cfg_transposed ? chk_ovl_left : chk_ovl_top;
+      hi = cfg_transposed ? chk_ovl_right : chk_ovl_bottom;
+      cross_lo = cfg_transposed ? chk_ovl_top : chk_ovl_left;
+      cross_hi = cfg_transposed ? chk_ovl_bottom : chk_ovl_right;
+    end
     if (walk_req_plane) begin
       lo = lo / 2;
       hi = hi / 2;
@@ -332,6 +401,32 @@ module ajg_walk_chk (
     chk_band_hi += cfg_transposed ? shift_x : shift_y;
     chk_crop_lo += cfg_transposed ? shift_y : shift_x;
     chk_crop_hi += cfg_transposed ? shift_y : shift_x;
+    chk_need_x_lo = cfg_transposed ? chk_band_lo : chk_crop_lo;
+    chk_need_x_hi = cfg_transposed ? chk_band_hi : chk_crop_hi;
+    chk_need_y_lo = cfg_transposed ? chk_crop_lo : chk_band_lo;
+    chk_need_y_hi = cfg_transposed ? chk_crop_hi : chk_band_hi;
+  end
+
+  // Every read lies in the needed elements widened to whole 32-byte blocks
+  // of a row (LINEAR) or to whole micro-tiles (TILE32).
+  function automatic bit chk_inside(int first, int last, int need_lo, int need_hi, int unit);
+    return need_lo <= need_hi && first >= need_lo - need_lo % unit &&
+        last <= need_hi - need_hi % unit + unit - 1;
+  endfunction
+
+  bit chk_ovl_inside;
+
+  always_comb begin
+    int unit_x;
+    int unit_y;
+    bit inside_x;
+    bit inside_y;
+    unit_x = chk_tiled ? 4 : chk_beat_span;
+    unit_y = chk_tiled ? 4 : 1;
+    inside_x = chk_inside(int'(walk_req_x), chk_x_last, chk_need_x_lo, chk_need_x_hi, unit_x);
+    inside_y = chk_inside(int'(walk_req_y), int'(walk_req_y) + unit_y - 1, chk_need_y_lo,
+                          chk_need_y_hi, unit_y);
+    chk_ovl_inside = inside_x && inside_y;
   end
 
   // BAND AND REQUEST ORDER TRACKING
@@ -393,6 +488,8 @@ module ajg_walk_chk (
       walk_req_band
   ) && $stable(
       walk_req_last
+  ) && $stable(
+      walk_req_layer
   )));
 
   a_req_quiet_in_abort :
@@ -422,7 +519,7 @@ module ajg_walk_chk (
 
   a_req_no_tile_cross :
   assert property (@(posedge clk) disable iff (!rst_n)
-      walk_req_valid && cfg_layout == AJG_LAYOUT_TILE32 |-> chk_tile_first == chk_tile_last);
+      walk_req_valid && chk_tiled |-> chk_tile_first == chk_tile_last);
 
   a_req_bank :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -442,8 +539,7 @@ module ajg_walk_chk (
   a_req_position :
   assert property (@(posedge clk) disable iff (!rst_n)
       walk_req_valid |-> longint'(walk_req_addr) == chk_expect_addr ||
-      (cfg_layout == AJG_LAYOUT_TILE32 && chk_elem_log2 == 2 &&
-       longint'(walk_req_addr) == chk_expect_addr + 32));
+      (chk_tiled && chk_elem_log2 == 2 && longint'(walk_req_addr) == chk_expect_addr + 32));
 
   // ONE BAND PER REQUEST
   a_req_group :
@@ -487,11 +583,11 @@ module ajg_walk_chk (
 
   a_runs_drained_at_load :
   assert property (@(posedge clk) disable iff (!rst_n)
-      walk_band_load |-> !walk_luma_valid && !walk_chroma_valid);
+      walk_band_load |-> !walk_luma_valid && !walk_chroma_valid && !walk_ovl_valid);
 
   a_runs_drained_at_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
-      walk_idle |-> !walk_luma_valid && !walk_chroma_valid);
+      walk_idle |-> !walk_luma_valid && !walk_chroma_valid && !walk_ovl_valid);
 
   a_chroma_two_plane :
   assert property (@(posedge clk) disable iff (!rst_n) walk_chroma_valid |-> chk_two_plane);
@@ -626,6 +722,23 @@ module ajg_walk_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       walk_sp_valid_q && walk_sp_whole |-> walk_sp_left_q <= 13'd2);
 
+  // OVERLAY
+  a_ovl_built :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      OVERLAY == 0 |-> !walk_req_layer && !walk_ovl_valid);
+
+  a_ovl_enabled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      walk_req_valid && walk_req_layer |-> cfg_ovl_en);
+
+  a_ovl_plane :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      walk_req_valid && walk_req_layer |-> !walk_req_plane);
+
+  a_ovl_inside :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      walk_req_valid && walk_req_layer |-> chk_ovl_inside);
+
   // COVERAGE
   c_req_stall :
   cover property (@(posedge clk) disable iff (!rst_n) walk_req_valid && !axr_req_ready);
@@ -662,6 +775,26 @@ module ajg_walk_chk (
   c_shift_whole_split :
   cover property (@(posedge clk) disable iff (!rst_n)
       walk_sp_valid_q && walk_sp_whole && !walk_sp_final);
+
+  c_ovl_req :
+  cover property (@(posedge clk) disable iff (!rst_n) chk_req_fire && walk_req_layer);
+
+  c_ovl_last :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      chk_req_fire && walk_req_layer && walk_req_last);
+
+  c_ovl_stall :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      walk_req_valid && walk_req_layer && !axr_req_ready);
+
+  // A band that the overlay's footprint misses
+  c_ovl_band_miss :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      walk_band_start && cfg_ovl_en && !walk_ovl_valid);
+
+  c_ovl_chroma :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      chk_req_fire && walk_req_layer && chk_two_plane);
 
   c_luma_last_two_plane :
   cover property (@(posedge clk) disable iff (!rst_n)
