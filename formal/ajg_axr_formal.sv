@@ -4,6 +4,7 @@ module ajg_axr_formal (
     input logic rst_n,
     input logic walk_req_valid,
     input logic [2:0] walk_req_len,
+    input logic walk_req_layer,
     input logic watch_request,
     input logic [5:0] tag_pick,
     input logic tgen_frame_start,
@@ -27,12 +28,15 @@ module ajg_axr_formal (
   logic axr_beat_valid;
   logic [2:0] axr_beat_index;
   logic axr_beat_bank;
+  logic axr_beat_layer;
   logic axr_err_valid;
   logic axr_err_old;
+  logic axr_err_layer;
 
-  // Every descriptor field except the bank is held at zero, and the bank
-  // marks the one watched read. The unit moves descriptors without looking
-  // at them, so one marked read stands for any read.
+  // The layer is free and every other descriptor field except the bank is
+  // held at zero. The bank marks the one watched read. The unit moves
+  // descriptors without looking at them, so one marked read stands for any
+  // read.
   wire walk_req_bank;
 
   // UNIT
@@ -49,6 +53,7 @@ module ajg_axr_formal (
       .walk_req_y      (13'd0),
       .walk_req_group  (9'd0),
       .walk_req_band   (8'd0),
+      .walk_req_layer  (walk_req_layer),
       .tgen_frame_start(tgen_frame_start),
       .mon_qos         (4'd0),
       .axi_arvalid     (axi_arvalid),
@@ -78,11 +83,13 @@ module ajg_axr_formal (
       .axr_beat_x      (),
       .axr_beat_y      (),
       .axr_beat_group  (),
+      .axr_beat_layer  (axr_beat_layer),
       .axr_err_valid   (axr_err_valid),
       .axr_err_addr    (),
       .axr_err_resp    (),
       .axr_err_band    (),
       .axr_err_old     (axr_err_old),
+      .axr_err_layer   (axr_err_layer),
       .axr_idle        ()
   );
 
@@ -137,6 +144,7 @@ module ajg_axr_formal (
   logic [1:0] watch_state;
   logic watch_new;  // cycle after the acceptance
   logic [2:0] watch_len;
+  logic watch_layer;
   logic [5:0] watch_tag;
   logic [2:0] watch_id;
   logic [3:0] watch_ar_ahead;  // accepted requests still to go on AR before it
@@ -156,6 +164,7 @@ module ajg_axr_formal (
       watch_state <= WATCH_IDLE;
       watch_new <= 1'b0;
       watch_len <= '0;
+      watch_layer <= 1'b0;
       watch_tag <= '0;
       watch_id <= '0;
       watch_ar_ahead <= '0;
@@ -166,6 +175,7 @@ module ajg_axr_formal (
       if (watch_take) begin
         watch_state <= WATCH_QUEUED;
         watch_len <= walk_req_len;
+        watch_layer <= walk_req_layer;
         watch_ar_ahead <= requests_waiting - 4'(ar_fire);
         watch_beats <= '0;
       end
@@ -296,6 +306,8 @@ module ajg_axr_formal (
       if (beat_take) a_beat_returned : assert (queue_count != 0);
       if (beat_take) a_beat_descriptor : assert (axr_beat_bank == queue_head[3]);
       if (beat_take) a_beat_index : assert (axr_beat_index == queue_head[2:0]);
+      if (beat_take && queue_head[3]) a_watch_beat_layer : assert (axr_beat_layer == watch_layer);
+      if (watch_err_d[2]) a_watch_err_layer : assert (axr_err_layer == watch_layer);
       if (watch_err_d[2])
         a_watch_err_old : assert (axr_err_valid && axr_err_old == watch_err_old_d[2]);
       if (!axr_err_valid) a_old_pulse : assert (!axr_err_old);
@@ -311,6 +323,8 @@ module ajg_axr_formal (
       cover (watch_state == WATCH_ISSUED && r_fire && axi_rid != watch_id && watch_beats != 0);
       c_watch_err_old : cover (watch_err_d[2] && watch_err_old_d[2]);
       c_watch_err_new : cover (watch_err_d[2] && !watch_err_old_d[2] && watch_old);
+      c_watch_overlay : cover (beat_take && queue_head[3] && axr_beat_layer);
+      c_watch_err_overlay : cover (watch_err_d[2] && axr_err_layer);
     end
   end
 
@@ -324,8 +338,10 @@ module ajg_axr_formal (
   // These tie the unit's rings, queues and tag storage to the models above,
   // so that the checks become inductive. They are proved like the checks.
   localparam AR_ID_LSB = 43;  // AR queue entry {id, address, length}
-  localparam DESC_BANK_BIT = 36;  // descriptor {length, bank, plane, x, y, group}
+  localparam DESC_BANK_BIT = 36;  // descriptor {length, layer, bank, plane, x, y, group}
+  localparam DESC_LAYER_BIT = 37;
   localparam OUT_BANK_BIT = 297;  // beat queue entry {position, index, response, data}
+  localparam OUT_LAYER_BIT = 298;
   localparam OUT_INDEX_LSB = 258;
 
   wire [1:0] ar_read_ptr = u_axr.axr_ar_rd_ptr_q;
@@ -339,6 +355,7 @@ module ajg_axr_formal (
   wire [2:0] s1_index = u_axr.axr_index_s1;
   wire s2_valid = u_axr.axr_valid_s2;
   wire s2_bank = u_axr.axr_desc_s2[DESC_BANK_BIT];
+  wire s2_layer = u_axr.axr_desc_s2[DESC_LAYER_BIT];
   wire [2:0] s2_index = u_axr.axr_index_s2;
   wire [3:0] out_count = u_axr.axr_out_count_q;
   wire [2:0] out_read = u_axr.axr_out_rd_ptr_q;
@@ -468,6 +485,7 @@ module ajg_axr_formal (
         h_watch_window :
         assert (in_window(watch_tag, head_now[watch_tag[5:3]], count_q[watch_tag[5:3]]));
       if (acc_valid) h_acc_marker : assert (u_axr.axr_acc_desc_s1[DESC_BANK_BIT] == watch_new);
+      if (watch_new) h_acc_layer : assert (u_axr.axr_acc_desc_s1[DESC_LAYER_BIT] == watch_layer);
 
       // Old marks
       h_mark_pipe : assert (u_axr.axr_mark_q == start_d);
@@ -497,6 +515,10 @@ module ajg_axr_formal (
       h_out_count : assert (out_count <= 8);
       if (s2_valid)
         h_s2_beat : assert ({s2_bank, s2_index} == queue_beat[4'(queue_read+out_count)]);
+      if (s2_valid && s2_bank) begin
+        h_s2_watched : assert (watch_state == WATCH_ISSUED || watch_state == WATCH_RETURNED);
+        h_s2_layer : assert (s2_layer == watch_layer);
+      end
       if (lookup_valid)
         h_s1_beat :
         assert (
@@ -546,11 +568,15 @@ module ajg_axr_formal (
   end
 
   for (genvar k = 0; k < 8; k++) begin : g_out_entry
-    wire [297:0] entry = u_axr.axr_out_mem[3'(out_read+k)];
+    wire [298:0] entry = u_axr.axr_out_mem[3'(out_read+k)];
     always_comb begin
       if (rst_n && k < out_count) begin
         h_out_beat :
         assert ({entry[OUT_BANK_BIT], entry[OUT_INDEX_LSB+:3]} == queue_beat[4'(queue_read+k)]);
+        if (entry[OUT_BANK_BIT]) begin
+          h_out_watched : assert (watch_state == WATCH_ISSUED || watch_state == WATCH_RETURNED);
+          h_out_layer : assert (entry[OUT_LAYER_BIT] == watch_layer);
+        end
       end
     end
   end
@@ -562,6 +588,8 @@ module ajg_axr_formal (
           ) && !(acc_valid && acc_tag == t)) begin
         h_desc_marker :
         assert (u_axr.axr_desc_mem[t][DESC_BANK_BIT] == (watch_owned && watch_tag == t));
+        if (watch_owned && watch_tag == t)
+          h_desc_layer : assert (u_axr.axr_desc_mem[t][DESC_LAYER_BIT] == watch_layer);
       end
     end
   end

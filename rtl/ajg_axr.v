@@ -12,6 +12,7 @@ module ajg_axr (
     walk_req_y,
     walk_req_group,
     walk_req_band,
+    walk_req_layer,
     tgen_frame_start,
     mon_qos,
     axi_arvalid,
@@ -41,11 +42,13 @@ module ajg_axr (
     axr_beat_x,
     axr_beat_y,
     axr_beat_group,
+    axr_beat_layer,
     axr_err_valid,
     axr_err_addr,
     axr_err_resp,
     axr_err_band,
     axr_err_old,
+    axr_err_layer,
     axr_idle
 );
 
@@ -66,6 +69,7 @@ module ajg_axr (
   input [AJG_COORD_W-1:0] walk_req_y;
   input [AJG_GROUP_W-1:0] walk_req_group;
   input [AJG_BAND_W-1:0] walk_req_band;
+  input walk_req_layer;
   input tgen_frame_start;
   input [AJG_QOS_W-1:0] mon_qos;
   output axi_arvalid;
@@ -95,11 +99,13 @@ module ajg_axr (
   output [AJG_COORD_W-1:0] axr_beat_x;
   output [AJG_COORD_W-1:0] axr_beat_y;
   output [AJG_GROUP_W-1:0] axr_beat_group;
+  output axr_beat_layer;
   output axr_err_valid;
   output [AJG_ADDR_W-1:0] axr_err_addr;
   output [1:0] axr_err_resp;
   output [AJG_BAND_W-1:0] axr_err_band;
   output axr_err_old;
+  output axr_err_layer;
   output axr_idle;
 
   // TAGS
@@ -111,7 +117,7 @@ module ajg_axr (
   localparam AXR_PAIRS = AXR_IDS * (AXR_IDS - 1) / 2;
 
   // DESCRIPTOR FIELDS
-  localparam AXR_POS_W = 2 + 2 * AJG_COORD_W + AJG_GROUP_W;  // bank, plane, x, y, group
+  localparam AXR_POS_W = 3 + 2 * AJG_COORD_W + AJG_GROUP_W;  // layer, bank, plane, x, y, group
   localparam AXR_DESC_W = AJG_LEN_W + AXR_POS_W;
   localparam AXR_INFO_W = AJG_ADDR_W + AJG_BAND_W;  // burst address and band
   localparam AXR_POS_GROUP_LSB = 0;
@@ -119,6 +125,7 @@ module ajg_axr (
   localparam AXR_POS_X_LSB = AXR_POS_Y_LSB + AJG_COORD_W;
   localparam AXR_POS_PLANE_BIT = AXR_POS_X_LSB + AJG_COORD_W;
   localparam AXR_POS_BANK_BIT = AXR_POS_PLANE_BIT + 1;
+  localparam AXR_POS_LAYER_BIT = AXR_POS_BANK_BIT + 1;
 
   // AR QUEUE
   localparam AXR_AR_DEPTH = 4;
@@ -331,7 +338,13 @@ module ajg_axr (
       axr_acc_tag_s1 <= {axr_pick_id, axr_tail[axr_pick_id*AXR_SLOT_W+:AXR_SLOT_W]};
       axr_acc_addr_s1 <= walk_req_addr;
       axr_acc_desc_s1 <= {
-        walk_req_len, walk_req_bank, walk_req_plane, walk_req_x, walk_req_y, walk_req_group
+        walk_req_len,
+        walk_req_layer,
+        walk_req_bank,
+        walk_req_plane,
+        walk_req_x,
+        walk_req_y,
+        walk_req_group
       };
       axr_acc_band_s1 <= walk_req_band;
     end
@@ -549,6 +562,7 @@ module ajg_axr (
   assign axr_err_resp  = axr_resp_s2;
   assign axr_err_band  = axr_info_s2[AJG_BAND_W-1:0];
   assign axr_err_old   = axr_err_old_s2;
+  assign axr_err_layer = axr_desc_s2[AXR_POS_LAYER_BIT];
 
   // BEAT QUEUE
   always @(posedge clk) begin
@@ -593,6 +607,7 @@ module ajg_axr (
   assign axr_beat_x = axr_out_pos[AXR_POS_X_LSB+:AJG_COORD_W];
   assign axr_beat_y = axr_out_pos[AXR_POS_Y_LSB+:AJG_COORD_W];
   assign axr_beat_group = axr_out_pos[AXR_POS_GROUP_LSB+:AJG_GROUP_W];
+  assign axr_beat_layer = axr_out_pos[AXR_POS_LAYER_BIT];
 
   // IDLE
   assign axr_idle = ~(|axr_count) & (axr_ar_pending_q == {AXR_AR_CNT_W{1'b0}}) &

@@ -4,6 +4,7 @@ module ajg_axr_chk (
     input logic         rst_n,
     input logic         walk_req_valid,
     input logic         axr_req_ready,
+    input logic         walk_req_layer,
     input logic         axi_arvalid,
     input logic         axi_arready,
     input logic [ 39:0] axi_araddr,
@@ -31,9 +32,11 @@ module ajg_axr_chk (
     input logic [ 12:0] axr_beat_x,
     input logic [ 12:0] axr_beat_y,
     input logic [  8:0] axr_beat_group,
+    input logic         axr_beat_layer,
     input logic         axr_err_valid,
     input logic [  1:0] axr_err_resp,
     input logic         axr_err_old,
+    input logic         axr_err_layer,
     input logic         axr_idle,
     input logic [  7:0] pick,
     input logic [  7:0] free,
@@ -60,6 +63,7 @@ module ajg_axr_chk (
   localparam int AR_CAP = 5;
   localparam int OUT_DEPTH = 8;
   localparam int ERR_LAT = 3;  // R handshake to axr_err_valid
+  localparam int BEATS = 16;  // beats between the R handshake and tbw, with room to spare
 
   logic               ar_fire;
   logic               r_fire;
@@ -79,6 +83,13 @@ module ajg_axr_chk (
   logic               beat_old;
   logic [ERR_LAT-1:0] err_pipe;
   logic [ERR_LAT-1:0] err_old_pipe;
+
+  logic [  SLOTS-1:0] read_layer      [IDS];  // per ID, in acceptance order
+  logic               r_layer;
+  logic [  BEATS-1:0] beat_layer;
+  logic [        3:0] beat_write;
+  logic [        3:0] beat_read;
+  logic [ERR_LAT-1:0] err_layer_pipe;
 
   assign ar_fire = axi_arvalid && axi_arready;
   assign r_fire  = axi_rvalid && axi_rready;
@@ -114,6 +125,32 @@ module ajg_axr_chk (
   end
 
   assign beat_old = read_old[axi_rid][old_head[axi_rid]] || tgen_frame_start;
+
+  // LAYERS
+  // The ring above names the read of every R beat (r_layer is its layer),
+  // and the beats keep their R order up to tbw, so a queue of their layers
+  // in that order is what the beat port must show.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int id = 0; id < IDS; id++) read_layer[id] <= '0;
+      beat_write <= '0;
+      beat_read <= '0;
+      err_layer_pipe <= '0;
+    end else begin
+      for (int id = 0; id < IDS; id++) begin
+        if (walk_req_valid && axr_req_ready && pick[id])
+          read_layer[id][old_tail[id]] <= walk_req_layer;
+      end
+      if (r_fire) begin
+        beat_layer[beat_write] <= r_layer;
+        beat_write <= beat_write + 4'd1;
+      end
+      if (axr_beat_valid && tbw_beat_ready) beat_read <= beat_read + 4'd1;
+      err_layer_pipe <= {err_layer_pipe[ERR_LAT-2:0], r_layer};
+    end
+  end
+
+  assign r_layer = read_layer[axi_rid][old_head[axi_rid]];
 
   // SHADOW BOOKKEEPING
   always_ff @(posedge clk or negedge rst_n) begin
@@ -257,7 +294,7 @@ module ajg_axr_chk (
     axr_beat_valid && !tbw_beat_ready |=> axr_beat_valid &&
       $stable(
       {axr_beat_data, axr_beat_resp, axr_beat_index, axr_beat_bank, axr_beat_plane,
-               axr_beat_x, axr_beat_y, axr_beat_group}
+               axr_beat_x, axr_beat_y, axr_beat_group, axr_beat_layer}
   ))
   else $error("beat changed while waiting for tbw_beat_ready");
 
@@ -282,6 +319,19 @@ module ajg_axr_chk (
   a_err_old :
   assert property (@(posedge clk) disable iff (!rst_n) axr_err_old == err_old_pipe[ERR_LAT-1])
   else $error("axr_err_old %b, expected %b", axr_err_old, err_old_pipe[ERR_LAT-1]);
+
+  a_beat_layer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    axr_beat_valid |-> beat_read != beat_write && axr_beat_layer == beat_layer[beat_read])
+  else
+    $error(
+        "beat of layer %b, its read was taken with layer %b", axr_beat_layer, beat_layer[beat_read]
+    );
+
+  a_err_layer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    axr_err_valid |-> axr_err_layer == err_layer_pipe[ERR_LAT-1])
+  else $error("error beat of layer %b, expected %b", axr_err_layer, err_layer_pipe[ERR_LAT-1]);
 
   // IDLE
   a_idle :
@@ -313,5 +363,10 @@ module ajg_axr_chk (
   cover property (@(posedge clk) disable iff (!rst_n) tgen_frame_start && reads_open != 0);
   c_err_at_frame_start :
   cover property (@(posedge clk) disable iff (!rst_n) tgen_frame_start && r_fire && axi_rresp[1]);
+  c_beat_overlay :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    axr_beat_valid && tbw_beat_ready && axr_beat_layer);
+  c_err_overlay :
+  cover property (@(posedge clk) disable iff (!rst_n) axr_err_valid && axr_err_layer);
 
 endmodule

@@ -10,6 +10,7 @@ bind ajg_axr ajg_axr_formal_chk u_axr_formal_chk (
     .walk_req_x    (walk_req_x),
     .walk_req_y    (walk_req_y),
     .walk_req_group(walk_req_group),
+    .walk_req_layer(walk_req_layer),
     .axi_arvalid   (axi_arvalid),
     .axi_arready   (axi_arready),
     .axi_arid      (axi_arid),
@@ -25,5 +26,6 @@ bind ajg_axr ajg_axr_formal_chk u_axr_formal_chk (
     .axr_beat_plane(axr_beat_plane),
     .axr_beat_x    (axr_beat_x),
     .axr_beat_y    (axr_beat_y),
-    .axr_beat_group(axr_beat_group)
+    .axr_beat_group(axr_beat_group),
+    .axr_beat_layer(axr_beat_layer)
 );

@@ -10,6 +10,7 @@ module ajg_axr_formal_chk (
     input logic [12:0] walk_req_x,
     input logic [12:0] walk_req_y,
     input logic [8:0] walk_req_group,
+    input logic walk_req_layer,
     input logic axi_arvalid,
     input logic axi_arready,
     input logic [2:0] axi_arid,
@@ -25,13 +26,15 @@ module ajg_axr_formal_chk (
     input logic axr_beat_plane,
     input logic [12:0] axr_beat_x,
     input logic [12:0] axr_beat_y,
-    input logic [8:0] axr_beat_group
+    input logic [8:0] axr_beat_group,
+    input logic axr_beat_layer
 );
 
   localparam IDS = 8;
 
   typedef struct packed {
     logic [2:0]  len;
+    logic        layer;
     logic        bank;
     logic        plane;
     logic [12:0] x;
@@ -82,8 +85,8 @@ module ajg_axr_formal_chk (
       if (ar_fire && accepted.size() != 0) open_read[axi_arid].push_back(accepted.pop_front());
 
       if (req_fire) begin
-        accepted.push_back('{walk_req_len, walk_req_bank, walk_req_plane, walk_req_x, walk_req_y,
-                           walk_req_group});
+        accepted.push_back('{walk_req_len, walk_req_layer, walk_req_bank, walk_req_plane,
+                           walk_req_x, walk_req_y, walk_req_group});
       end
     end
   end
@@ -112,8 +115,9 @@ module ajg_axr_formal_chk (
 
   a_beat_descriptor :
   assert property (@(posedge clk) disable iff (!rst_n) beat_take && returned_any |->
-      {axr_beat_bank, axr_beat_plane, axr_beat_x, axr_beat_y, axr_beat_group, axr_beat_index} ==
-      {head_beat.read.bank, head_beat.read.plane, head_beat.read.x, head_beat.read.y,
-       head_beat.read.group, head_beat.index});
+      {axr_beat_layer, axr_beat_bank, axr_beat_plane, axr_beat_x, axr_beat_y, axr_beat_group,
+       axr_beat_index} ==
+      {head_beat.read.layer, head_beat.read.bank, head_beat.read.plane, head_beat.read.x,
+       head_beat.read.y, head_beat.read.group, head_beat.index});
 
 endmodule

@@ -19,6 +19,7 @@ module tb_axr;
   logic [ 12:0] walk_req_y = '0;
   logic [  8:0] walk_req_group = '0;
   logic [  7:0] walk_req_band = '0;
+  logic         walk_req_layer = 1'b0;
   logic         tgen_frame_start = 1'b0;
   logic [  3:0] mon_qos = '0;
   logic         axi_arvalid;
@@ -48,11 +49,13 @@ module tb_axr;
   logic [ 12:0] axr_beat_x;
   logic [ 12:0] axr_beat_y;
   logic [  8:0] axr_beat_group;
+  logic         axr_beat_layer;
   logic         axr_err_valid;
   logic [ 39:0] axr_err_addr;
   logic [  1:0] axr_err_resp;
   logic [  7:0] axr_err_band;
   logic         axr_err_old;
+  logic         axr_err_layer;
   logic         axr_idle;
 
   always #5 clk = ~clk;
@@ -70,6 +73,7 @@ module tb_axr;
       .walk_req_y      (walk_req_y),
       .walk_req_group  (walk_req_group),
       .walk_req_band   (walk_req_band),
+      .walk_req_layer  (walk_req_layer),
       .tgen_frame_start(tgen_frame_start),
       .mon_qos         (mon_qos),
       .axi_arvalid     (axi_arvalid),
@@ -99,11 +103,13 @@ module tb_axr;
       .axr_beat_x      (axr_beat_x),
       .axr_beat_y      (axr_beat_y),
       .axr_beat_group  (axr_beat_group),
+      .axr_beat_layer  (axr_beat_layer),
       .axr_err_valid   (axr_err_valid),
       .axr_err_addr    (axr_err_addr),
       .axr_err_resp    (axr_err_resp),
       .axr_err_band    (axr_err_band),
       .axr_err_old     (axr_err_old),
+      .axr_err_layer   (axr_err_layer),
       .axr_idle        (axr_idle)
   );
 
@@ -137,6 +143,7 @@ module tb_axr;
     logic [12:0] y;
     logic [8:0]  group;
     logic [7:0]  band;
+    logic        layer;
     longint      accept_cycle;
   } req_t;
 
@@ -151,6 +158,7 @@ module tb_axr;
     logic [39:0] addr;
     logic [1:0]  resp;
     logic [7:0]  band;
+    logic        layer;
     bit          old;
   } err_t;
 
@@ -192,6 +200,8 @@ module tb_axr;
   longint next_start = 0;
   longint start_cycles[$];
   int count_err_edge_accept = 0;  // error beats of reads taken within two cycles of a frame start
+  int count_beat_overlay = 0;
+  int count_err_overlay = 0;
   int failures = 0;
   bit draining = 1'b0;
   bit reset_check = 1'b0;
@@ -250,6 +260,7 @@ module tb_axr;
     current.y = 13'(rnd());
     current.group = 9'(rnd());
     current.band = 8'(rnd());
+    current.layer = 1'(rnd());
     walk_req_valid <= 1'b1;
     walk_req_addr <= current.addr;
     walk_req_len <= current.len;
@@ -259,6 +270,7 @@ module tb_axr;
     walk_req_y <= current.y;
     walk_req_group <= current.group;
     walk_req_band <= current.band;
+    walk_req_layer <= current.layer;
   endtask
 
   task automatic new_phase();
@@ -419,10 +431,11 @@ module tb_axr;
         beat_expect[key] = axi_rresp[1] ? axi_rresp : 2'b00;
         if (axi_rresp[1]) begin
           err_t error;
-          error.addr = req_table[burst.serial].addr;
-          error.resp = axi_rresp;
-          error.band = req_table[burst.serial].band;
-          error.old  = old_read[burst.serial];
+          error.addr  = req_table[burst.serial].addr;
+          error.resp  = axi_rresp;
+          error.band  = req_table[burst.serial].band;
+          error.layer = req_table[burst.serial].layer;
+          error.old   = old_read[burst.serial];
           err_q.push_back(error);
           if (error.old) count_err_old++;
           else if (last_start_cycle >= 0) count_err_new++;
@@ -450,6 +463,7 @@ module tb_axr;
         beat = axr_beat_data[63:32];
         key = longint'(serial) * 8 + longint'(beat);
         count_beat++;
+        if (axr_beat_layer) count_beat_overlay++;
         beat_run++;
         if (beat_run > peak_beat_run) peak_beat_run = beat_run;
         if (!beat_expect.exists(key)) begin
@@ -464,7 +478,7 @@ module tb_axr;
           end
           if (axr_beat_bank !== expected.bank || axr_beat_plane !== expected.plane ||
               axr_beat_x !== expected.x || axr_beat_y !== expected.y ||
-              axr_beat_group !== expected.group) begin
+              axr_beat_group !== expected.group || axr_beat_layer !== expected.layer) begin
             fail($sformatf("descriptor of read %0d wrong on beat %0d", serial, beat));
           end
           beat_expect.delete(key);
@@ -483,19 +497,23 @@ module tb_axr;
           err_t expected;
           expected = err_q.pop_front();
           if (axr_err_addr !== expected.addr || axr_err_resp !== expected.resp ||
-              axr_err_band !== expected.band || axr_err_old !== expected.old) begin
+              axr_err_band !== expected.band || axr_err_layer !== expected.layer ||
+              axr_err_old !== expected.old) begin
             fail($sformatf(
-                 "error %h %0d %0d old %b, expected %h %0d %0d old %b",
+                 "error %h %0d %0d layer %b old %b, expected %h %0d %0d layer %b old %b",
                  axr_err_addr,
                  axr_err_resp,
                  axr_err_band,
+                 axr_err_layer,
                  axr_err_old,
                  expected.addr,
                  expected.resp,
                  expected.band,
+                 expected.layer,
                  expected.old
                  ));
           end
+          if (axr_err_layer) count_err_overlay++;
         end
       end else if (axr_err_old !== 1'b0) begin
         fail("axr_err_old without an error pulse");
@@ -577,6 +595,12 @@ module tb_axr;
     if (count_err_at_start == 0) fail("no error beat came in a frame start cycle");
     if (count_err_before_start == 0) fail("no error beat came just before a frame start");
     if (count_err_edge_accept == 0) fail("no error beat of a read taken next to a frame start");
+    if (count_beat_overlay == 0 || count_beat_overlay == count_beat) begin
+      fail("beats of only one layer were seen");
+    end
+    if (count_err_overlay == 0 || count_err_overlay == count_err) begin
+      fail("error beats of only one layer were seen");
+    end
 
     $display("seed %0d: %0d requests, %0d beats, %0d error beats, %0d resets", seed, count_req,
              count_beat, count_err, count_reset);
@@ -588,6 +612,7 @@ module tb_axr;
              count_err_old, count_err_new, count_err_at_start, count_err_before_start);
     $display("%0d error beats of reads taken within two cycles of a frame start",
              count_err_edge_accept);
+    $display("overlay layer: %0d beats, %0d error beats", count_beat_overlay, count_err_overlay);
     if (failures == 0) $display("PASS");
     else $display("FAIL: %0d errors", failures);
     $finish;
