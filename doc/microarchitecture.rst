@@ -753,16 +753,75 @@ too late.
   < ceil(B / 2)`` and pixel 1 for ``floor(A / 2) <= s < floor(B / 2)``.
 * walk runs a third plane iterator (``ajg_walk_plane``) for the overlay with
   the overlay's surface, the footprint as its crop and the offset as its
-  shift, after the band range has been clamped to the footprint. A band
-  whose lines miss the footprint has no overlay run. The overlay's runs
-  take their turns with the base layer's runs, and ``walk_req_last`` marks
-  the band's last request of any plane or layer. A transposed LINEAR
-  overlay row is one run split only at 4 KB, as a shifted base row is.
-  SHIFT never moves the overlay, and with SHIFT_EN the band waits for its
-  latch event as before, whatever its layers.
-* axr keeps the layer in the descriptor and hands it back with every beat.
-  An error beat reports its layer with ``axr_err_layer``, and cfg stores it
-  in ERR_INFO.LAYER.
+  shift. It takes the luma band range ``16g`` to ``16g + 15``, clamps it to
+  the footprint and adds the offset in its first band stage, where a base
+  plane adds the band shift. The offset enters modulo 2^13 as the band
+  shift does. That is exact because check 14 keeps every fetched overlay
+  position below 8,192, so no adder is widened and the base planes are
+  unchanged. The footprint edges and the overlay's element size are
+  registered with the frame constants, within the frame settle time, and
+  the iterator is loaded at the band load only while ``cfg_ovl_en`` is
+  high.
+* Every plane iterator registers in its first band stage whether the band
+  range misses its crop, and then stays empty at the band load. A base crop
+  meets every band of its frame, so only the overlay can miss. A band whose
+  lines miss the footprint has no overlay run and ends with its last base
+  run.
+* Runs alternate between the layers while both have some left, with the
+  base layer first after every band load, and the base layer's turns
+  alternate between luma and chroma as before. Over a two-plane base the
+  order is luma, overlay, chroma, overlay. The next run is taken in the
+  cycle the splitter issues the last piece of the previous one, so the
+  rate stays one request a cycle. ``walk_req_last`` marks the band's last
+  request of any plane or layer, the last piece of the run taken when no
+  other iterator has a run left.
+* Overlay runs are cut as base runs of the same layout are. TILE32 runs
+  and non-transposed LINEAR rows end at 256-byte boundaries. A transposed
+  LINEAR overlay row, at most 3 beats, is one request unless it crosses
+  4 KB, whatever SHIFT_EN is. The splitter registers this choice with each
+  run, so the layer select stays off the path from the splitter to the
+  iterators' take.
+* SHIFT never moves the overlay, and with SHIFT_EN the band still waits in
+  ``ST_SHIFT`` for its latch event before any read of either layer. An
+  overlay request carries overlay source positions on ``walk_req_x`` and
+  ``walk_req_y``, 0 on ``walk_req_plane`` and the base band's group on
+  ``walk_req_group``.
+* With ``cfg_ovl_en`` low the overlay iterator is never loaded, so the
+  request stream is that of a walker without the overlay, cycle for cycle.
+  With OVERLAY = 0 the iterator and its frame registers are not built and
+  ``walk_req_layer`` is 0.
+
+  The overlay's reads and size, counted at the request port for an
+  ARGB8888 overlay over a whole 2,160-row band at ROT 90 and from the
+  walker synthesized alone at the slow corner with the block's
+  constraints:
+
+  .. list-table::
+     :header-rows: 1
+
+     * - case
+       - result
+     * - TILE32 overlay, aligned
+       - 540 reads, 4,320 beats a band
+     * - TILE32 overlay, offset 5 columns off the grid
+       - 1,080 reads, 5,400 beats a band
+     * - LINEAR overlay, aligned and offset 5 columns
+       - 2,160 reads a band, 4,320 and 6,480 beats
+     * - walker with OVERLAY = 1
+       - 10,291 cells, 2,574 registers, 1,784 um2, setup slack +134 ps
+         with an ideal clock
+     * - walker with OVERLAY = 0
+       - 7,392 cells, 1,848 registers, 1,274 um2, setup slack +135 ps
+         with an ideal clock
+
+* axr keeps the layer as the top bit of the descriptor position, above the
+  bank, in its 64-entry descriptor array (41 bits an entry, 2,624 bits in
+  all, still under the limit for inferred storage), and hands it back with
+  every beat on ``axr_beat_layer``. An error beat reports its layer on
+  ``axr_err_layer`` in the cycle of ``axr_err_valid``, from the descriptor
+  that stage 2 already holds, and cfg stores it in ERR_INFO.LAYER. Nothing
+  else in axr looks at the layer, so tags, IDs, order and timing are the
+  same for both layers.
 * tbw picks the format, layout, skew, crop and shifted bases of a beat by
   ``axr_beat_layer`` in stage 1. An overlay beat is always RGB, so it uses
   the RGB mapping with the overlay's skew factor. One beat is written a
