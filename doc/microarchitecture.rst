@@ -744,13 +744,15 @@ too late.
   no deeper than checks 2 and 9, so STATUS keeps its timing after a COMMIT.
   With OVERLAY = 0 only OVL_EN is stored, for check 12, and checks 11 and 13
   to 15 are not made, so such a commit is rejected with cause 12 alone.
-* tgen forms ``tgen_de_ovl`` on its early timeline beside the window flags
-  and carries it down the DE delay line. The rectangle's rows give a line
-  flag from two registered line limits. Its columns give a slot flag for
-  each pixel, set and cleared by equality with registered slot limits as
-  the window's flag is. With ``A = H_ACTIVE_START + WIN_X + OVL_X`` and
-  ``B = A + OVL_W``, pixel 0 of slot ``s`` is inside for ``ceil(A / 2) <= s
-  < ceil(B / 2)`` and pixel 1 for ``floor(A / 2) <= s < floor(B / 2)``.
+* tgen forms ``tgen_de_ovl`` a cycle after the slot and carries it down
+  the rest of the DE delay line, which keeps it off the cadence path. It is
+  the window flag of the delay line's first stage with a column flag of the
+  slot for each pixel and a row flag of the slot's line. The column flags
+  are set and cleared by equality with registered slot limits, as the
+  window's flag is, and the row flag compares the line with two registered
+  limits. With ``A = H_ACTIVE_START + WIN_X + OVL_X`` and ``B = A +
+  OVL_W``, pixel 0 of slot ``s`` is inside for ``ceil(A / 2) <= s <
+  ceil(B / 2)`` and pixel 1 for ``floor(A / 2) <= s < floor(B / 2)``.
 * walk runs a third plane iterator (``ajg_walk_plane``) for the overlay with
   the overlay's surface, the footprint as its crop and the offset as its
   shift. It takes the luma band range ``16g`` to ``16g + 15``, clamps it to

@@ -128,18 +128,17 @@ module ajg_tgen (
   localparam [TGEN_DRAIN_W-1:0] TGEN_DRAIN_LAST = AJG_L + AJG_D - 1;
 
   // DE PIPELINE FIELDS
-  localparam TGEN_DE_W = 8;
+  localparam TGEN_DE_W = 6;
   localparam TGEN_DE_BIT = 0;
   localparam TGEN_WIN_BIT = 1;
   localparam TGEN_LINE_FIRST_BIT = 2;
   localparam TGEN_FRAME_FIRST_BIT = 3;
   localparam TGEN_FRAME_LAST_BIT = 4;
   localparam TGEN_BAND_FIRST_BIT = 5;
-  localparam TGEN_OVL0_BIT = 6;
-  localparam TGEN_OVL1_BIT = 7;
   localparam TGEN_PIPE_W = TGEN_DE_W * AJG_L;
   localparam TGEN_OUT_LSB = TGEN_DE_W * (AJG_L - 1);
   localparam TGEN_PRE_LSB = TGEN_DE_W * (AJG_L - 2);
+  localparam TGEN_OVL_PIPE_W = 2 * (AJG_L - 1);  // overlay flags, from the second stage on
 
   // SEQUENCER AND LOCK
   reg [TGEN_ST_W-1:0] tgen_state_q;
@@ -178,7 +177,6 @@ module ajg_tgen (
   reg tgen_v_win_q;
   reg tgen_v_band_first_q;
   reg tgen_v_last_q;
-  reg tgen_v_ovl_q;
   reg [TGEN_VPOS_W-1:0] tgen_vpos_q;
 
   // FLAGS OF THE NEXT LINE
@@ -190,7 +188,6 @@ module ajg_tgen (
   reg tgen_n_last_q;
   reg tgen_n_latch_q;
   reg tgen_n_prefetch_q;
-  reg tgen_n_ovl_q;
   reg [TGEN_VPOS_W-1:0] tgen_n_vpos_q;
 
   // FRAME EVENTS
@@ -316,10 +313,6 @@ module ajg_tgen (
   assign tgen_early_de[TGEN_FRAME_FIRST_BIT] = tgen_slot && tgen_h_first_q && tgen_v_first_q;
   assign tgen_early_de[TGEN_FRAME_LAST_BIT] = tgen_slot && tgen_h_final_q && tgen_v_final_q;
   assign tgen_early_de[TGEN_BAND_FIRST_BIT] = tgen_slot && tgen_h_u0_q && tgen_v_band_first_q;
-  assign tgen_early_de[TGEN_OVL0_BIT] = tgen_slot && tgen_h_win_q && tgen_v_win_q && tgen_h_ovl0_q
-      && tgen_v_ovl_q;
-  assign tgen_early_de[TGEN_OVL1_BIT] = tgen_slot && tgen_h_win_q && tgen_v_win_q && tgen_h_ovl1_q
-      && tgen_v_ovl_q;
 
   // LIMIT ARITHMETIC
   wire [TGEN_SUM_W-1:0] tgen_h_total_ext = {2'b00, cfg_h_total};
@@ -416,7 +409,6 @@ module ajg_tgen (
       tgen_n_last_q <= 1'b0;
       tgen_n_latch_q <= 1'b0;
       tgen_n_prefetch_q <= 1'b0;
-      tgen_n_ovl_q <= 1'b0;
       tgen_n_vpos_q <= {TGEN_VPOS_W{1'b0}};
     end else begin
       tgen_n_act_q <= (tgen_line_next_q >= cfg_v_active_start)
@@ -428,8 +420,6 @@ module ajg_tgen (
       tgen_n_last_q <= (tgen_line_next_q >= tgen_vt_m1_q);
       tgen_n_latch_q <= (tgen_line_next_q == cfg_latch_line);
       tgen_n_prefetch_q <= (tgen_line_next_q >= cfg_prefetch_line);
-      tgen_n_ovl_q <= cfg_ovl_en && (tgen_line_next_ext >= tgen_ov0_q)
-          && (tgen_line_next_ext < tgen_ov1_q);
       tgen_n_vpos_q <= tgen_n_win_first_q ? {{(TGEN_VPOS_W - 4) {1'b0}}, cfg_band_skip}
           : tgen_vpos_q + {{(TGEN_VPOS_W - 1) {1'b0}}, 1'b1};
     end
@@ -617,7 +607,6 @@ module ajg_tgen (
       tgen_v_win_q <= 1'b0;
       tgen_v_band_first_q <= 1'b0;
       tgen_v_last_q <= 1'b0;
-      tgen_v_ovl_q <= 1'b0;
       tgen_vpos_q <= {TGEN_VPOS_W{1'b0}};
     end else begin
       if (!tgen_run && !tgen_begin) begin
@@ -638,7 +627,6 @@ module ajg_tgen (
         tgen_v_win_q <= tgen_n_win_q;
         tgen_v_band_first_q <= tgen_n_band_first;
         tgen_v_last_q <= tgen_n_last_q;
-        tgen_v_ovl_q <= tgen_n_ovl_q;
         if (tgen_n_win_q) begin
           tgen_vpos_q <= tgen_n_vpos_q;
         end
@@ -649,7 +637,6 @@ module ajg_tgen (
         tgen_v_win_q <= 1'b0;
         tgen_v_band_first_q <= 1'b0;
         tgen_v_last_q <= 1'b0;
-        tgen_v_ovl_q <= 1'b0;
       end
     end
   end
@@ -718,6 +705,28 @@ module ajg_tgen (
     end
   end
 
+  // OVERLAY FLAGS
+  // They join the DE timeline a stage late, from its window flag, the slot's column flags and
+  // a row flag of the slot's line, which keeps them off the cadence path.
+  reg [1:0] tgen_ovl_slot_q;
+  reg tgen_ovl_row_q;  // line of the slot in the rectangle's rows
+  reg [TGEN_OVL_PIPE_W-1:0] tgen_ovl_pipe_q;
+
+  wire [TGEN_SUM_W-1:0] tgen_line_ext = {2'b00, tgen_line_q};
+  wire [1:0] tgen_ovl_first = {2{tgen_de_pipe_q[TGEN_WIN_BIT] && tgen_ovl_row_q}} & tgen_ovl_slot_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tgen_ovl_slot_q <= 2'b00;
+      tgen_ovl_row_q  <= 1'b0;
+      tgen_ovl_pipe_q <= {TGEN_OVL_PIPE_W{1'b0}};
+    end else begin
+      tgen_ovl_slot_q <= {tgen_h_ovl1_q, tgen_h_ovl0_q};
+      tgen_ovl_row_q <= cfg_ovl_en && (tgen_line_ext >= tgen_ov0_q) && (tgen_line_ext < tgen_ov1_q);
+      tgen_ovl_pipe_q <= {tgen_ovl_pipe_q[TGEN_OVL_PIPE_W-3:0], tgen_ovl_first};
+    end
+  end
+
   // OUTPUTS
   assign frame_lock_out = tgen_lock_out_q;
   assign tgen_running = (tgen_state_q != TGEN_STOP);
@@ -738,9 +747,7 @@ module ajg_tgen (
   assign tgen_de_frame_last = tgen_de_pipe_q[TGEN_OUT_LSB+TGEN_FRAME_LAST_BIT];
   assign tgen_de_band_first = tgen_de_pipe_q[TGEN_OUT_LSB+TGEN_BAND_FIRST_BIT];
   assign tgen_de_band = tgen_de_band_q;
-  assign tgen_de_ovl = {
-    tgen_de_pipe_q[TGEN_OUT_LSB+TGEN_OVL1_BIT], tgen_de_pipe_q[TGEN_OUT_LSB+TGEN_OVL0_BIT]
-  };
+  assign tgen_de_ovl = tgen_ovl_pipe_q[TGEN_OVL_PIPE_W-1-:2];
 
   // SHIFT LATCH EVENTS
   // Decoded after the prefetch and deadline registers, which keeps the band compare off the

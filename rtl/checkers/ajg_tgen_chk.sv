@@ -32,7 +32,7 @@ module ajg_tgen_chk (
     input logic        tgen_frame_last,
     input logic [12:0] tgen_slot_idx_q,
     input logic [12:0] tgen_line_q,
-    input logic [ 7:0] tgen_early_de,
+    input logic [ 5:0] tgen_early_de,
     input logic        tgen_latched_q,
     input logic        tgen_hold_expired_q,
     input logic        tgen_seen_q,
@@ -113,9 +113,9 @@ module ajg_tgen_chk (
   // DE TIMELINE
   a_de_delay :
   assert property (@(posedge clk) disable iff (!rst_n)
-      warm |-> {tgen_de_ovl, tgen_de_band_first, tgen_de_frame_first, tgen_de_line_first,
-                tgen_de_win, tgen_de} == $past(
-      {tgen_early_de[7:5], tgen_early_de[3:0]}, AJG_L
+      warm |-> {tgen_de_band_first, tgen_de_frame_first, tgen_de_line_first, tgen_de_win, tgen_de}
+      == $past(
+      {tgen_early_de[5], tgen_early_de[3:0]}, AJG_L
   ));
 
   a_due_lead :
@@ -128,8 +128,8 @@ module ajg_tgen_chk (
   assert property (@(posedge clk) disable iff (!rst_n) tgen_de_win |-> tgen_de);
 
   // OVERLAY RECTANGLE
-  // The window position of the slot's pixels is rebuilt from the slot index and the line, and
-  // only window slots can be inside.
+  // The window position of the slot's pixels is rebuilt from the slot index and the line when
+  // the slot is made, and only window slots can be inside.
   int slot_u;
   int slot_v;
   logic [1:0] expect_ovl;
@@ -145,12 +145,11 @@ module ajg_tgen_chk (
     end
   end
 
-  a_ovl_early :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      tgen_slot |-> tgen_early_de[7:6] == expect_ovl);
-
-  a_ovl_only_slots :
-  assert property (@(posedge clk) disable iff (!rst_n) !tgen_slot |-> tgen_early_de[7:6] == 2'b00);
+  // Only slots carry a pair, and every other cycle expects none.
+  a_ovl_at_de :
+  assert property (@(posedge clk) disable iff (!rst_n) warm |-> tgen_de_ovl == $past(
+      tgen_slot ? expect_ovl : 2'b00, AJG_L
+  ));
 
   a_ovl_in_window :
   assert property (@(posedge clk) disable iff (!rst_n)
