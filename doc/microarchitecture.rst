@@ -852,14 +852,15 @@ too late.
   alpha travels with the pixel to stage 8. RGB pixels pass stages 3 to 5 of
   the matrix through ``ajg_cvt_unpremult``, one per pixel, which looks up
   the reciprocal of ``a10[9:2]`` in stage 3, multiplies each 10-bit
-  component by the 27-bit reciprocal in stage 4 and rounds, shifts and
-  limits to 1023 in stage 5. It passes the components unchanged when
-  ``cfg_premult`` is clear. The reciprocal ROM (``ajg_cvt_recip``) holds
-  ``ceil(255 * 2^19 / a)`` and 0 at ``a = 0`` as a case statement, which
-  ``scripts/recip_rom.py`` generates. The depth stays ``AJG_CVT_LAT``.
+  component by the three 9-bit parts of the 27-bit reciprocal in stage 4,
+  and adds the parts, rounds, shifts and limits to 1023 in stage 5. It
+  passes the components unchanged when ``cfg_premult`` is clear. The
+  reciprocal ROM (``ajg_cvt_recip``) holds ``ceil(255 * 2^19 / a)`` and 0
+  at ``a = 0`` as a case statement, which ``scripts/recip_rom.py``
+  generates. The depth stays ``AJG_CVT_LAT``.
 * clr delays ``tgen_de_ovl`` by ``AJG_TRD_LAT + AJG_CVT_LAT`` in a reset
   register to its cycle 0, where it is ANDed with ``cfg_ovl_en``. Each lane
-  has its own ``ajg_clr_blend``, which forms the weight in cycles 0 to 2
+  has its own ``ajg_clr_blend``, which forms the weight in cycles 0 to 3
   beside degamma and blends in cycles 5 to 7. The overlay's degamma copies
   are read with the base layer's read flag, so the grant rule is unchanged.
   Regamma and the 3D LUT follow three cycles later than before, and their
@@ -878,30 +879,42 @@ too late.
    * - cycle of clr
      - blend work
    * - 0
-     - ``n = a10 * PLANE_ALPHA`` (10 x 8 bits), zero outside the rectangle
+     - ``a10`` times each 4-bit half of PLANE_ALPHA (10 x 4 bits), zero
+       outside the rectangle
    * - 1
-     - ``n`` times the low 16 and the high 15 bits of ``AJG_BLEND_K`` (18 x
-       16 and 18 x 15 bits)
+     - the sum of the halves, ``n``
    * - 2
-     - sum of the halves and ``2^31``, shifted by 32: the weight ``w``
-   * - 3, 4
+     - ``n`` times each 8-bit part of ``AJG_BLEND_K`` (18 x 8 bits, four
+       parts)
+   * - 3
+     - the sum of the parts and ``2^31``, shifted by 32: the weight ``w``
+   * - 4
      - ``w`` waits for degamma
    * - 5
      - ``yo - yb`` for each component (17 bits signed), zero outside the
        rectangle
    * - 6
-     - ``(yo - yb) * w[15:0]`` (17 x 17 bits signed), or ``(yo - yb) << 16``
-       when ``w`` is 65,536
+     - ``yo - yb`` times each 6-bit part of ``w`` (17 x 7 bits signed, three
+       parts)
    * - 7
-     - ``+ yb * 65536 + 32768``, bits 31:16 of the sum to regamma
+     - the sum of the parts, ``yb * 65536`` and 32,768, bits 31:16 of the sum
+       to regamma
 
 The first form of the blend in the interface specification equals
 ``yb + (((yo - yb) * w + 32768) >> 16)`` with an arithmetic shift, because
 ``yb * 65536`` is a multiple of 65,536, so clr takes one signed multiply a
 component. The result lies between ``yb`` and ``yo``, so the sum of cycle
-7 lies in 0 to ``2^32 - 1`` and needs no clip. A weight of 65,536 is the
-only one with bit 16 set, so the multiply takes the low 16 bits of ``w``
-and a full weight selects the shifted difference instead.
+7 lies in 0 to ``2^32 - 1`` and needs no clip.
+
+Every multiply of the overlay path is split into parts with a product each,
+added in the next cycle. Synthesis builds a multiplier with a ripple carry
+final adder, and the whole 10 x 8, 17 x 17 and 10 x 27 bit products missed
+the 2,222 ps clock at the slow corner, while the 18 x 31 one kept about
+60 ps in two parts. With the parts, unit synthesis with inputs arriving
+100 ps after the clock leaves at least 340 ps of setup slack before layout
+on the new clr paths, and the worst path of clr is then an existing 3D LUT
+path at 276 ps. The worst path of cvt is the new reciprocal lookup, at
+155 ps.
 
 The overlay lanes carry whatever the overlay reader and converter hold
 outside the rectangle, unknown values in simulation included. The

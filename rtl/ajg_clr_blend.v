@@ -19,24 +19,32 @@ module ajg_clr_blend (
   localparam INSIDE_STAGES = AJG_CLR_BLEND;  // cycles 0 to 4
 
   // WEIGHT WIDTHS
+  // A whole 10 x 8 or 18 x 31 bit multiply misses the clock after synthesis,
+  // so both products of the weight are split into parts with a product
+  // each, and the next cycle adds the parts.
   localparam COVER_W = AJG_ALPHA_W + AJG_PLANE_ALPHA_W;  // n, up to 1023 * 255
-  localparam K_LO_W = 16;
-  localparam K_HI_W = 31 - K_LO_W;
-  localparam PROD_LO_W = COVER_W + K_LO_W;
-  localparam PROD_HI_W = COVER_W + K_HI_W;
-  localparam SCALED_W = PROD_HI_W + K_LO_W;
-  localparam [K_LO_W-1:0] K_LO = AJG_BLEND_K[K_LO_W-1:0];
-  localparam [K_HI_W-1:0] K_HI = AJG_BLEND_K[30:K_LO_W];
+  localparam PLANE_PART_W = AJG_PLANE_ALPHA_W / 2;
+  localparam COVER_PART_W = AJG_ALPHA_W + PLANE_PART_W;
+  localparam K_W = 31;
+  localparam K_PART_W = 8;
+  localparam K_PARTS = (K_W + K_PART_W - 1) / K_PART_W;
+  localparam K_PAD_W = K_PARTS * K_PART_W;
+  localparam SCALED_PART_W = COVER_W + K_PART_W;
+  localparam SCALED_W = COVER_W + K_PAD_W;
+  localparam [K_PAD_W-1:0] K_PAD = {{(K_PAD_W - K_W) {1'b0}}, AJG_BLEND_K};
   localparam [SCALED_W-1:0] K_ROUND = {{(SCALED_W - 1) {1'b0}}, 1'b1} << (AJG_BLEND_K_SHIFT - 1);
 
   // BLEND WIDTHS
-  // A weight of 65,536 is the only one with bit 16 set, so the multiply
-  // takes the low 16 bits and a full weight selects the shifted difference.
+  // The weight is multiplied in parts of W_PART_W bits for the same reason,
+  // and cycle 7 adds the parts. The sum lies in 0 to 2^32 - 1, so it is
+  // formed modulo 2^SUM_W.
   localparam LIN_W = AJG_LIN_W;
   localparam DIFF_W = LIN_W + 1;
-  localparam W_LO_W = AJG_WEIGHT_W - 1;
-  localparam PROD_W = DIFF_W + W_LO_W + 1;
-  localparam SUM_W = PROD_W;
+  localparam W_PART_W = 6;
+  localparam W_PARTS = (AJG_WEIGHT_W + W_PART_W - 1) / W_PART_W;
+  localparam W_PAD_W = W_PARTS * W_PART_W;
+  localparam PART_PROD_W = DIFF_W + W_PART_W + 1;
+  localparam SUM_W = 2 * LIN_W + 2;
   localparam [SUM_W-1:0] ROUND = 1 << (LIN_W - 1);
 
   input clk;
@@ -62,49 +70,72 @@ module ajg_clr_blend (
     end
   end
 
-  // CYCLE 0 COVERAGE
-  reg [COVER_W-1:0] clr_cover_s1;
+  // CYCLE 0 COVERAGE IN TWO PARTS
+  reg [COVER_PART_W-1:0] clr_cover_lo_s1;
+  reg [COVER_PART_W-1:0] clr_cover_hi_s1;
 
   always @(posedge clk) begin
-    clr_cover_s1 <= clr_inside ? clr_alpha * clr_plane_alpha : {COVER_W{1'b0}};
+    if (clr_inside) begin
+      clr_cover_lo_s1 <= clr_alpha * clr_plane_alpha[PLANE_PART_W-1:0];
+      clr_cover_hi_s1 <= clr_alpha * clr_plane_alpha[AJG_PLANE_ALPHA_W-1:PLANE_PART_W];
+    end else begin
+      clr_cover_lo_s1 <= {COVER_PART_W{1'b0}};
+      clr_cover_hi_s1 <= {COVER_PART_W{1'b0}};
+    end
   end
 
-  // CYCLE 1 COVERAGE TIMES K IN TWO HALVES
-  reg [PROD_LO_W-1:0] clr_scaled_lo_s2;
-  reg [PROD_HI_W-1:0] clr_scaled_hi_s2;
+  // CYCLE 1 COVERAGE
+  reg [COVER_W-1:0] clr_cover_s2;
 
   always @(posedge clk) begin
-    clr_scaled_lo_s2 <= clr_cover_s1 * K_LO;
-    clr_scaled_hi_s2 <= clr_cover_s1 * K_HI;
+    clr_cover_s2 <= {{(COVER_W - COVER_PART_W) {1'b0}}, clr_cover_lo_s1} +
+        {clr_cover_hi_s1, {PLANE_PART_W{1'b0}}};
   end
 
-  // CYCLE 2 WEIGHT
-  // The bits below the shift are dropped.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [SCALED_W-1:0] clr_scaled = {clr_scaled_hi_s2, {K_LO_W{1'b0}}} +
-      {{(SCALED_W - PROD_LO_W) {1'b0}}, clr_scaled_lo_s2} + K_ROUND;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // CYCLE 2 COVERAGE TIMES K IN PARTS
+  reg [K_PARTS*SCALED_PART_W-1:0] clr_scaled_s3;
+  integer j;
 
-  reg [AJG_WEIGHT_W-1:0] clr_weight_s3;
+  always @(posedge clk) begin
+    for (j = 0; j < K_PARTS; j = j + 1) begin
+      clr_scaled_s3[j*SCALED_PART_W+:SCALED_PART_W] <= clr_cover_s2 * K_PAD[j*K_PART_W+:K_PART_W];
+    end
+  end
+
+  // CYCLE 3 WEIGHT
+  function [AJG_WEIGHT_W-1:0] weight;
+    input [K_PARTS*SCALED_PART_W-1:0] parts;
+    // The bits below the shift and the top bits, which stay zero, are dropped.
+    /* verilator lint_off UNUSEDSIGNAL */
+    reg [SCALED_W-1:0] sum;
+    /* verilator lint_on UNUSEDSIGNAL */
+    integer p;
+    begin
+      sum = K_ROUND;
+      for (p = 0; p < K_PARTS; p = p + 1) begin
+        sum = sum + ({{(SCALED_W - SCALED_PART_W) {1'b0}}, parts[p*SCALED_PART_W+:SCALED_PART_W]} <<
+            (p * K_PART_W));
+      end
+      weight = sum[AJG_BLEND_K_SHIFT+:AJG_WEIGHT_W];
+    end
+  endfunction
+
   reg [AJG_WEIGHT_W-1:0] clr_weight_s4;
   reg [AJG_WEIGHT_W-1:0] clr_weight_s5;
 
   always @(posedge clk) begin
-    clr_weight_s3 <= clr_scaled[AJG_BLEND_K_SHIFT+:AJG_WEIGHT_W];
-    clr_weight_s4 <= clr_weight_s3;
+    clr_weight_s4 <= weight(clr_scaled_s3);
     clr_weight_s5 <= clr_weight_s4;
   end
 
   // CYCLE 5 DIFFERENCE
-  reg clr_full_s6;
-  reg [W_LO_W-1:0] clr_weight_s6;
+  reg [AJG_WEIGHT_W-1:0] clr_weight_s6;
   reg [COMPS*DIFF_W-1:0] clr_diff_s6;
   reg [COMPS*LIN_W-1:0] clr_base_s6;
   integer d;
 
   always @(posedge clk) begin
-    clr_full_s6   <= clr_weight_s5[AJG_WEIGHT_W-1];
-    clr_weight_s6 <= clr_weight_s5[W_LO_W-1:0];
+    clr_weight_s6 <= clr_weight_s5;
     clr_base_s6   <= clr_base_s5;
     for (d = 0; d < COMPS; d = d + 1) begin
       clr_diff_s6[d*DIFF_W+:DIFF_W] <= clr_inside_q[INSIDE_STAGES-1] ?
@@ -113,44 +144,43 @@ module ajg_clr_blend (
     end
   end
 
-  // CYCLE 6 MULTIPLY
-  function signed [PROD_W-1:0] product;
-    input signed [DIFF_W-1:0] diff;
-    input full;
-    input [W_LO_W-1:0] weight;
-    begin
-      if (full) begin
-        product = {{(PROD_W - DIFF_W - W_LO_W) {diff[DIFF_W-1]}}, diff, {W_LO_W{1'b0}}};
-      end else begin
-        product = diff * $signed({1'b0, weight});
-      end
-    end
-  endfunction
+  // CYCLE 6 MULTIPLY IN PARTS
+  localparam PARTS_W = W_PARTS * PART_PROD_W;
 
-  reg [COMPS*PROD_W-1:0] clr_prod_s7;
+  wire [W_PAD_W-1:0] clr_weight_pad = {{(W_PAD_W - AJG_WEIGHT_W) {1'b0}}, clr_weight_s6};
+  reg [COMPS*PARTS_W-1:0] clr_prod_s7;
   reg [COMPS*LIN_W-1:0] clr_base_s7;
   integer m;
+  integer k;
 
   always @(posedge clk) begin
     clr_base_s7 <= clr_base_s6;
     for (m = 0; m < COMPS; m = m + 1) begin
-      clr_prod_s7[m*PROD_W+:PROD_W] <=
-          product(clr_diff_s6[m*DIFF_W+:DIFF_W], clr_full_s6, clr_weight_s6);
+      for (k = 0; k < W_PARTS; k = k + 1) begin
+        clr_prod_s7[m*PARTS_W+k*PART_PROD_W+:PART_PROD_W] <= $signed(
+            clr_diff_s6[m*DIFF_W+:DIFF_W]) * $signed({1'b0, clr_weight_pad[k*W_PART_W+:W_PART_W]});
+      end
     end
   end
 
-  // CYCLE 7 ADD, ROUND AND SHIFT
-  // The sum lies in 0 to 2^32 - 1 because the result lies between the two
-  // layers' values, so its low 16 bits and its top bits are dropped.
+  // CYCLE 7 SUM, ROUND AND SHIFT
+  // The result lies between the two layers' values, so only bits 31:16 of
+  // the sum are kept.
   function [LIN_W-1:0] blend;
     input [LIN_W-1:0] base;
-    input [PROD_W-1:0] prod;
+    input [PARTS_W-1:0] parts;
+    reg [PART_PROD_W-1:0] part;
     // Only the whole part of the sum is kept.
     /* verilator lint_off UNUSEDSIGNAL */
     reg [SUM_W-1:0] sum;
     /* verilator lint_on UNUSEDSIGNAL */
+    integer p;
     begin
-      sum   = {{(SUM_W - 2 * LIN_W) {1'b0}}, base, {LIN_W{1'b0}}} + prod + ROUND;
+      sum = {{(SUM_W - 2 * LIN_W) {1'b0}}, base, {LIN_W{1'b0}}} + ROUND;
+      for (p = 0; p < W_PARTS; p = p + 1) begin
+        part = parts[p*PART_PROD_W+:PART_PROD_W];
+        sum  = sum + ({{(SUM_W - PART_PROD_W) {part[PART_PROD_W-1]}}, part} << (p * W_PART_W));
+      end
       blend = sum[LIN_W+:LIN_W];
     end
   endfunction
@@ -161,7 +191,7 @@ module ajg_clr_blend (
   always @(posedge clk) begin
     for (b = 0; b < COMPS; b = b + 1) begin
       clr_out_q[b*LIN_W+:LIN_W] <=
-          blend(clr_base_s7[b*LIN_W+:LIN_W], clr_prod_s7[b*PROD_W+:PROD_W]);
+          blend(clr_base_s7[b*LIN_W+:LIN_W], clr_prod_s7[b*PARTS_W+:PARTS_W]);
     end
   end
 

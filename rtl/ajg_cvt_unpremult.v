@@ -17,6 +17,10 @@ module ajg_cvt_unpremult (
   localparam ALPHA8_W = 8;  // table index, the top bits of the widened alpha
   localparam RECIP_W = 27;
   localparam PROD_W = COMP_W + RECIP_W;
+  localparam RECIP_PART_W = 9;  // the reciprocal is multiplied in parts
+  localparam RECIP_PARTS = RECIP_W / RECIP_PART_W;
+  localparam PART_W = COMP_W + RECIP_PART_W;
+  localparam PARTS_W = RECIP_PARTS * PART_W;
   localparam [PROD_W-1:0] ROUND = 1 << (AJG_UNPREMULT_SHIFT - 1);
   localparam [COMP_W-1:0] COMP_MAX = {COMP_W{1'b1}};
 
@@ -46,25 +50,35 @@ module ajg_cvt_unpremult (
   end
 
   // STAGE 4 MULTIPLY
+  // A whole 10 x 27 bit multiply misses the clock after synthesis, so each
+  // part of the reciprocal has its own product and stage 5 adds them.
   reg [AJG_COLOR_W-1:0] cvt_rgb_s4;
-  reg [COMPS*PROD_W-1:0] cvt_prod_s4;
-  integer p;
+  reg [COMPS*PARTS_W-1:0] cvt_part_s4;
+  integer m;
+  integer k;
 
   always @(posedge clk) begin
     cvt_rgb_s4 <= cvt_rgb_s3;
-    for (p = 0; p < COMPS; p = p + 1) begin
-      cvt_prod_s4[p*PROD_W+:PROD_W] <= {{RECIP_W{1'b0}}, cvt_rgb_s3[p*COMP_W+:COMP_W]} *
-          {{COMP_W{1'b0}}, cvt_recip_s3};
+    for (m = 0; m < COMPS; m = m + 1) begin
+      for (k = 0; k < RECIP_PARTS; k = k + 1) begin
+        cvt_part_s4[m*PARTS_W+k*PART_W+:PART_W] <= cvt_rgb_s3[m*COMP_W+:COMP_W] *
+            cvt_recip_s3[k*RECIP_PART_W+:RECIP_PART_W];
+      end
     end
   end
 
-  // STAGE 5 ROUND AND LIMIT
+  // STAGE 5 SUM, ROUND AND LIMIT
   function [COMP_W-1:0] limit;
-    input [PROD_W-1:0] product;
-    reg [PROD_W-1:0] rounded;
+    input [PARTS_W-1:0] parts;
+    reg [PROD_W-1:0] sum;
+    integer p;
     begin
-      rounded = (product + ROUND) >> AJG_UNPREMULT_SHIFT;
-      limit   = (|rounded[PROD_W-1:COMP_W]) ? COMP_MAX : rounded[COMP_W-1:0];
+      sum = ROUND;
+      for (p = 0; p < RECIP_PARTS; p = p + 1) begin
+        sum = sum + ({{(PROD_W - PART_W) {1'b0}}, parts[p*PART_W+:PART_W]} << (p * RECIP_PART_W));
+      end
+      sum   = sum >> AJG_UNPREMULT_SHIFT;
+      limit = (|sum[PROD_W-1:COMP_W]) ? COMP_MAX : sum[COMP_W-1:0];
     end
   endfunction
 
@@ -73,7 +87,7 @@ module ajg_cvt_unpremult (
 
   always @(*) begin
     for (c = 0; c < COMPS; c = c + 1) begin
-      cvt_straight[c*COMP_W+:COMP_W] = limit(cvt_prod_s4[c*PROD_W+:PROD_W]);
+      cvt_straight[c*COMP_W+:COMP_W] = limit(cvt_part_s4[c*PARTS_W+:PARTS_W]);
     end
   end
 
