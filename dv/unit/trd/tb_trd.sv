@@ -63,6 +63,10 @@ module tb;
   wire [1:0] tbuf_bank_full;
   wire tbuf_band_done;
   wire [AJG_BAND_W-1:0] tbuf_band_done_band;
+  // The overlay side of the banks stays idle, so every bank is the base
+  // reader's alone.
+  wire [AJG_SUBBANKS*AJG_WORD_W-1:0] tbuf_ovl_rd_data;
+  wire [1:0] tbuf_ovl_bank_full;
   wire trd_pix_valid;
   wire trd_pix_empty;
   wire [AJG_WORD_W-1:0] trd_pix_word0;
@@ -87,7 +91,9 @@ module tb;
       .walk_req_last      (walk_req_last),
       .mon_abort          (mon_abort),
       .mon_flush          (mon_flush),
+      .cfg_ovl_en         (1'b0),
       .tbw_wr_bank        (tbw_wr_bank),
+      .tbw_wr_layer       (AJG_LAYER_BASE),
       .tbw_wr_en          (tbw_wr_en),
       .tbw_wr_addr        (tbw_wr_addr),
       .tbw_wr_data        (tbw_wr_data),
@@ -100,8 +106,16 @@ module tb;
       .trd_bank_take      (trd_bank_take),
       .trd_bank_release   (trd_bank_release),
       .trd_bank           (trd_bank),
+      .trd_ovl_rd_bank    (1'b0),
+      .trd_ovl_rd_en      ({AJG_SUBBANKS{1'b0}}),
+      .trd_ovl_rd_addr    ({(AJG_SUBBANKS * SB_AW) {1'b0}}),
+      .tbuf_ovl_rd_data   (tbuf_ovl_rd_data),
+      .trd_ovl_bank_take  (1'b0),
+      .trd_ovl_bank_release(1'b0),
+      .trd_ovl_bank       (1'b0),
       .tbuf_bank_free     (tbuf_bank_free),
       .tbuf_bank_full     (tbuf_bank_full),
+      .tbuf_ovl_bank_full (tbuf_ovl_bank_full),
       .tbuf_band_done     (tbuf_band_done),
       .tbuf_band_done_band(tbuf_band_done_band)
   );
