@@ -1049,7 +1049,8 @@ is
 ``w = (n * 1079006293 + 2^31) >> 32``
 
 on 0 to 65,536, which equals ``65536 n / (1023 * 255)`` rounded to
-nearest, halves up, for every ``n``. Each component of the pixel becomes
+nearest, halves up, for every ``n`` that ``a10 * PLANE_ALPHA`` can take.
+Each component of the pixel becomes
 
 ``y = (yo * w + yb * (65536 - w) + 32768) >> 16``
 
