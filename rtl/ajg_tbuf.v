@@ -12,7 +12,9 @@ module ajg_tbuf (
     walk_req_last,
     mon_abort,
     mon_flush,
+    cfg_ovl_en,
     tbw_wr_bank,
+    tbw_wr_layer,
     tbw_wr_en,
     tbw_wr_addr,
     tbw_wr_data,
@@ -25,8 +27,16 @@ module ajg_tbuf (
     trd_bank_take,
     trd_bank_release,
     trd_bank,
+    trd_ovl_rd_bank,
+    trd_ovl_rd_en,
+    trd_ovl_rd_addr,
+    tbuf_ovl_rd_data,
+    trd_ovl_bank_take,
+    trd_ovl_bank_release,
+    trd_ovl_bank,
     tbuf_bank_free,
     tbuf_bank_full,
+    tbuf_ovl_bank_full,
     tbuf_band_done,
     tbuf_band_done_band
 );
@@ -34,11 +44,13 @@ module ajg_tbuf (
   `include "ajg_defs.vh"
 
   parameter MAX_LINE = 2160;
+  parameter OVERLAY = 1;  // 0: no overlay RAMs and no overlay reader
 
   localparam SB_AW = $clog2(2 * MAX_LINE);
   localparam SB_DEPTH = 2 * MAX_LINE;
   localparam BANKS = 2;
   localparam [AJG_CNT_W-1:0] CNT_ZERO = {AJG_CNT_W{1'b0}};
+  localparam HAS_OVERLAY = (OVERLAY != 0);
 
   input clk;
   input rst_n;
@@ -52,7 +64,9 @@ module ajg_tbuf (
   input walk_req_last;
   input mon_abort;
   input mon_flush;
+  input cfg_ovl_en;
   input tbw_wr_bank;
+  input tbw_wr_layer;
   input [AJG_SUBBANKS-1:0] tbw_wr_en;
   input [AJG_SUBBANKS*SB_AW-1:0] tbw_wr_addr;
   input [AJG_SUBBANKS*AJG_WORD_W-1:0] tbw_wr_data;
@@ -65,8 +79,16 @@ module ajg_tbuf (
   input trd_bank_take;
   input trd_bank_release;
   input trd_bank;
+  input trd_ovl_rd_bank;
+  input [AJG_SUBBANKS-1:0] trd_ovl_rd_en;
+  input [AJG_SUBBANKS*SB_AW-1:0] trd_ovl_rd_addr;
+  output [AJG_SUBBANKS*AJG_WORD_W-1:0] tbuf_ovl_rd_data;
+  input trd_ovl_bank_take;
+  input trd_ovl_bank_release;
+  input trd_ovl_bank;
   output [1:0] tbuf_bank_free;
   output [1:0] tbuf_bank_full;
+  output [1:0] tbuf_ovl_bank_full;
   output tbuf_band_done;
   output [AJG_BAND_W-1:0] tbuf_band_done_band;
 
@@ -79,8 +101,14 @@ module ajg_tbuf (
   reg tbuf_band_done_q;
   reg [AJG_BAND_W-1:0] tbuf_band_done_band_q;
 
+  // OVERLAY READER STATE
+  reg [BANKS-1:0] tbuf_ovl_owed_q;  // the overlay reader has yet to finish the band
+  reg [BANKS-1:0] tbuf_ovl_taken_q;  // the overlay reader holds the bank
+  reg [BANKS-1:0] tbuf_base_done_q;  // released by the base reader, waiting for the overlay
+
   // RAM STAGE
   reg tbuf_wr_bank_s1;
+  reg tbuf_wr_layer_s1;
   reg [AJG_SUBBANKS-1:0] tbuf_wr_en_s1;
   reg [AJG_SUBBANKS*SB_AW-1:0] tbuf_wr_addr_s1;
   reg [AJG_SUBBANKS*AJG_WORD_W-1:0] tbuf_wr_data_s1;
@@ -88,11 +116,14 @@ module ajg_tbuf (
   reg [AJG_SUBBANKS-1:0] tbuf_rd_en_s1;
   reg [AJG_SUBBANKS*SB_AW-1:0] tbuf_rd_addr_s1;
   reg tbuf_rd_bank_s2;
+  reg tbuf_ovl_rd_bank_s1;
+  reg [AJG_SUBBANKS-1:0] tbuf_ovl_rd_en_s1;
 
   wire tbuf_req_take = walk_req_valid && axr_req_ready;
   wire [AJG_CNT_W-1:0] tbuf_req_beats = {{(AJG_CNT_W - AJG_LEN_W) {1'b0}}, walk_req_len} + 1'b1;
 
   wire [AJG_SUBBANKS*AJG_WORD_W-1:0] tbuf_ram_rdata[0:BANKS-1];
+  wire [BANKS-1:0] tbuf_fill_done;  // a FILL bank completes its band
 
   // BANK CONTROL
   genvar b;
@@ -103,8 +134,15 @@ module ajg_tbuf (
       wire done_hit = tbw_beat_done && (tbw_beat_bank == b);
       wire take_hit = trd_bank_take && (trd_bank == b);
       wire release_hit = trd_bank_release && (trd_bank == b);
+      wire ovl_take_hit = HAS_OVERLAY && trd_ovl_bank_take && (trd_ovl_bank == b);
+      wire ovl_release_hit = HAS_OVERLAY && trd_ovl_bank_release && (trd_ovl_bank == b);
       wire count_zero = (tbuf_count_q[b] == CNT_ZERO);
       wire draining = tbuf_drain_q[b] || mon_flush || (mon_abort && !tbuf_issued_q[b]);
+
+      // A READ bank is done with once the base reader has released it and the
+      // overlay reader has released it or owes it nothing.
+      wire ovl_done = !tbuf_ovl_owed_q[b] || ovl_release_hit;
+      wire base_done = tbuf_base_done_q[b] || release_hit;
 
       wire [AJG_CNT_W-1:0] count_base = start_hit ? CNT_ZERO : tbuf_count_q[b];
       wire [AJG_CNT_W-1:0] count_up = req_hit ? tbuf_req_beats : CNT_ZERO;
@@ -162,7 +200,7 @@ module ajg_tbuf (
               end
             end
             default: begin
-              if (mon_flush || release_hit) begin
+              if (mon_flush || (base_done && ovl_done)) begin
                 tbuf_state_q[b] <= AJG_BANK_FREE;
               end
             end
@@ -170,26 +208,52 @@ module ajg_tbuf (
         end
       end
 
+      // The overlay reader owes a read of every band that completes while the
+      // overlay is enabled, whether or not the band holds overlay pixels.
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          tbuf_ovl_owed_q[b]  <= 1'b0;
+          tbuf_ovl_taken_q[b] <= 1'b0;
+          tbuf_base_done_q[b] <= 1'b0;
+        end else begin
+          if (mon_flush || ovl_release_hit) begin
+            tbuf_ovl_owed_q[b] <= 1'b0;
+          end else if (tbuf_fill_done[b]) begin
+            tbuf_ovl_owed_q[b] <= HAS_OVERLAY && cfg_ovl_en;
+          end
+
+          if (mon_flush || ovl_release_hit) begin
+            tbuf_ovl_taken_q[b] <= 1'b0;
+          end else if (ovl_take_hit && tbuf_ovl_owed_q[b]) begin
+            tbuf_ovl_taken_q[b] <= 1'b1;
+          end
+
+          if (mon_flush || (tbuf_state_q[b] != AJG_BANK_READ) || ovl_done) begin
+            tbuf_base_done_q[b] <= 1'b0;
+          end else if (release_hit) begin
+            tbuf_base_done_q[b] <= 1'b1;
+          end
+        end
+      end
+
+      assign tbuf_fill_done[b] = (tbuf_state_q[b] == AJG_BANK_FILL) && tbuf_issued_q[b] &&
+          count_zero && !tbuf_drain_q[b] && !mon_flush;
       assign tbuf_bank_free[b] = (tbuf_state_q[b] == AJG_BANK_FREE);
       assign tbuf_bank_full[b] = (tbuf_state_q[b] == AJG_BANK_FULL);
+      assign tbuf_ovl_bank_full[b] = tbuf_ovl_owed_q[b] && !tbuf_ovl_taken_q[b];
     end
   endgenerate
 
   // BAND COMPLETION
-  wire tbuf_fill_done0 = (tbuf_state_q[0] == AJG_BANK_FILL) && tbuf_issued_q[0] &&
-      (tbuf_count_q[0] == CNT_ZERO) && !tbuf_drain_q[0] && !mon_flush;
-  wire tbuf_fill_done1 = (tbuf_state_q[1] == AJG_BANK_FILL) && tbuf_issued_q[1] &&
-      (tbuf_count_q[1] == CNT_ZERO) && !tbuf_drain_q[1] && !mon_flush;
-
   // tbw retires one beat a cycle, so at most one bank completes a cycle
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tbuf_band_done_q      <= 1'b0;
       tbuf_band_done_band_q <= {AJG_BAND_W{1'b0}};
     end else begin
-      tbuf_band_done_q <= tbuf_fill_done0 || tbuf_fill_done1;
-      if (tbuf_fill_done0 || tbuf_fill_done1) begin
-        tbuf_band_done_band_q <= tbuf_fill_done0 ? tbuf_band_q[0] : tbuf_band_q[1];
+      tbuf_band_done_q <= tbuf_fill_done[0] || tbuf_fill_done[1];
+      if (tbuf_fill_done[0] || tbuf_fill_done[1]) begin
+        tbuf_band_done_band_q <= tbuf_fill_done[0] ? tbuf_band_q[0] : tbuf_band_q[1];
       end
     end
   end
@@ -198,24 +262,34 @@ module ajg_tbuf (
   assign tbuf_band_done_band = tbuf_band_done_band_q;
 
   // PORT REGISTERS
-  // Ownership is applied here: a write reaches only a FILL bank and a read
-  // only a READ bank, judged in the cycle the request is presented.
+  // Ownership is applied here: a write reaches only a FILL bank, a base
+  // read only a READ bank that the base reader still holds, and an overlay
+  // read only a bank that the overlay reader holds, judged in the cycle the
+  // request is presented.
   wire tbuf_wr_owned = (tbuf_state_q[tbw_wr_bank] == AJG_BANK_FILL);
-  wire tbuf_rd_owned = (tbuf_state_q[trd_rd_bank] == AJG_BANK_READ);
+  wire tbuf_rd_owned = (tbuf_state_q[trd_rd_bank] == AJG_BANK_READ) &&
+      !tbuf_base_done_q[trd_rd_bank];
+  wire tbuf_ovl_rd_owned = tbuf_ovl_taken_q[trd_ovl_rd_bank];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tbuf_wr_en_s1   <= {AJG_SUBBANKS{1'b0}};
-      tbuf_wr_bank_s1 <= 1'b0;
-      tbuf_rd_en_s1   <= {AJG_SUBBANKS{1'b0}};
-      tbuf_rd_bank_s1 <= 1'b0;
-      tbuf_rd_bank_s2 <= 1'b0;
+      tbuf_wr_en_s1       <= {AJG_SUBBANKS{1'b0}};
+      tbuf_wr_bank_s1     <= 1'b0;
+      tbuf_wr_layer_s1    <= 1'b0;
+      tbuf_rd_en_s1       <= {AJG_SUBBANKS{1'b0}};
+      tbuf_rd_bank_s1     <= 1'b0;
+      tbuf_rd_bank_s2     <= 1'b0;
+      tbuf_ovl_rd_en_s1   <= {AJG_SUBBANKS{1'b0}};
+      tbuf_ovl_rd_bank_s1 <= 1'b0;
     end else begin
-      tbuf_wr_en_s1   <= tbw_wr_en & {AJG_SUBBANKS{tbuf_wr_owned}};
-      tbuf_wr_bank_s1 <= tbw_wr_bank;
-      tbuf_rd_en_s1   <= trd_rd_en & {AJG_SUBBANKS{tbuf_rd_owned}};
-      tbuf_rd_bank_s1 <= trd_rd_bank;
-      tbuf_rd_bank_s2 <= tbuf_rd_bank_s1;
+      tbuf_wr_en_s1       <= tbw_wr_en & {AJG_SUBBANKS{tbuf_wr_owned}};
+      tbuf_wr_bank_s1     <= tbw_wr_bank;
+      tbuf_wr_layer_s1    <= HAS_OVERLAY && tbw_wr_layer;
+      tbuf_rd_en_s1       <= trd_rd_en & {AJG_SUBBANKS{tbuf_rd_owned}};
+      tbuf_rd_bank_s1     <= trd_rd_bank;
+      tbuf_rd_bank_s2     <= tbuf_rd_bank_s1;
+      tbuf_ovl_rd_en_s1   <= trd_ovl_rd_en & {AJG_SUBBANKS{tbuf_ovl_rd_owned}};
+      tbuf_ovl_rd_bank_s1 <= trd_ovl_rd_bank;
     end
   end
 
@@ -230,7 +304,7 @@ module ajg_tbuf (
   generate
     for (b = 0; b < BANKS; b = b + 1) begin : g_ram_bank
       for (s = 0; s < AJG_SUBBANKS; s = s + 1) begin : g_sub
-        wire wr_hit = tbuf_wr_en_s1[s] && (tbuf_wr_bank_s1 == b);
+        wire wr_hit = tbuf_wr_en_s1[s] && (tbuf_wr_bank_s1 == b) && !tbuf_wr_layer_s1;
         wire rd_hit = tbuf_rd_en_s1[s] && (tbuf_rd_bank_s1 == b);
         wire [SB_AW-1:0] ram_addr = wr_hit ? tbuf_wr_addr_s1[s*SB_AW+:SB_AW] :
             tbuf_rd_addr_s1[s*SB_AW+:SB_AW];
@@ -252,5 +326,55 @@ module ajg_tbuf (
 
   // READ DATA
   assign tbuf_rd_data = tbuf_rd_bank_s2 ? tbuf_ram_rdata[1] : tbuf_ram_rdata[0];
+
+  // OVERLAY RAMS
+  // A second set of sub-banks per bank, with the same size and addressing,
+  // written by overlay beats and read by the overlay reader.
+  generate
+    if (OVERLAY != 0) begin : g_ovl
+      reg [AJG_SUBBANKS*SB_AW-1:0] tbuf_ovl_rd_addr_s1;
+      reg tbuf_ovl_rd_bank_s2;
+      wire [AJG_SUBBANKS*AJG_WORD_W-1:0] tbuf_ovl_ram_rdata[0:BANKS-1];
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          tbuf_ovl_rd_bank_s2 <= 1'b0;
+        end else begin
+          tbuf_ovl_rd_bank_s2 <= tbuf_ovl_rd_bank_s1;
+        end
+      end
+
+      always @(posedge clk) begin
+        tbuf_ovl_rd_addr_s1 <= trd_ovl_rd_addr;
+      end
+
+      for (b = 0; b < BANKS; b = b + 1) begin : g_ram_bank
+        for (s = 0; s < AJG_SUBBANKS; s = s + 1) begin : g_sub
+          wire wr_hit = tbuf_wr_en_s1[s] && (tbuf_wr_bank_s1 == b) && tbuf_wr_layer_s1;
+          wire rd_hit = tbuf_ovl_rd_en_s1[s] && (tbuf_ovl_rd_bank_s1 == b);
+          wire [SB_AW-1:0] ram_addr = wr_hit ? tbuf_wr_addr_s1[s*SB_AW+:SB_AW] :
+              tbuf_ovl_rd_addr_s1[s*SB_AW+:SB_AW];
+
+          ajg_ram_sp #(
+              .DEPTH(SB_DEPTH),
+              .WIDTH(AJG_WORD_W)
+          ) u_ram (
+              .clk  (clk),
+              .ce   (wr_hit || rd_hit),
+              .we   (wr_hit),
+              .addr (ram_addr),
+              .wdata(tbuf_wr_data_s1[s*AJG_WORD_W+:AJG_WORD_W]),
+              .rdata(tbuf_ovl_ram_rdata[b][s*AJG_WORD_W+:AJG_WORD_W])
+          );
+        end
+      end
+
+      assign tbuf_ovl_rd_data = tbuf_ovl_rd_bank_s2 ? tbuf_ovl_ram_rdata[1] : tbuf_ovl_ram_rdata[0];
+    end else begin : g_no_ovl
+      wire unused_ovl = ^{tbuf_ovl_rd_bank_s1, tbuf_ovl_rd_en_s1, trd_ovl_rd_addr};
+
+      assign tbuf_ovl_rd_data = {(AJG_SUBBANKS * AJG_WORD_W) {1'b0}};
+    end
+  endgenerate
 
 endmodule

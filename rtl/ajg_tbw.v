@@ -11,6 +11,15 @@ module ajg_tbw (
     cfg_src_y,
     cfg_src_w,
     cfg_src_h,
+    cfg_ovl_en,
+    cfg_ovl_fmt,
+    cfg_ovl_layout,
+    cfg_ovl_crop_x,
+    cfg_ovl_crop_y,
+    cfg_ovl_crop_w,
+    cfg_ovl_crop_h,
+    cfg_ovl_dx,
+    cfg_ovl_dy,
     axr_beat_valid,
     tbw_beat_ready,
     axr_beat_data,
@@ -21,9 +30,11 @@ module ajg_tbw (
     axr_beat_x,
     axr_beat_y,
     axr_beat_group,
+    axr_beat_layer,
     walk_bank_dx,
     walk_bank_dy,
     tbw_wr_bank,
+    tbw_wr_layer,
     tbw_wr_en,
     tbw_wr_addr,
     tbw_wr_data,
@@ -34,6 +45,7 @@ module ajg_tbw (
   `include "ajg_defs.vh"
 
   parameter MAX_LINE = 2160;
+  parameter OVERLAY = 1;  // 0: overlay beats are not placed
 
   `include "ajg_bank.vh"
 
@@ -63,6 +75,15 @@ module ajg_tbw (
   input [AJG_COORD_W-1:0] cfg_src_y;
   input [AJG_COORD_W-1:0] cfg_src_w;
   input [AJG_COORD_W-1:0] cfg_src_h;
+  input cfg_ovl_en;
+  input [2:0] cfg_ovl_fmt;
+  input cfg_ovl_layout;
+  input [AJG_COORD_W-1:0] cfg_ovl_crop_x;  // footprint in the base layer's source
+  input [AJG_COORD_W-1:0] cfg_ovl_crop_y;
+  input [AJG_COORD_W-1:0] cfg_ovl_crop_w;
+  input [AJG_COORD_W-1:0] cfg_ovl_crop_h;
+  input [AJG_OVL_SHIFT_W-1:0] cfg_ovl_dx;  // overlay source minus footprint position
+  input [AJG_OVL_SHIFT_W-1:0] cfg_ovl_dy;
   input axr_beat_valid;
   output tbw_beat_ready;
   input [AJG_BEAT_W-1:0] axr_beat_data;
@@ -76,9 +97,11 @@ module ajg_tbw (
   input [AJG_COORD_W-1:0] axr_beat_x;
   input [AJG_COORD_W-1:0] axr_beat_y;
   input [AJG_GROUP_W-1:0] axr_beat_group;
+  input axr_beat_layer;
   input [2*AJG_BANK_SHIFT_W-1:0] walk_bank_dx;  // shift of the band in each bank
   input [2*AJG_BANK_SHIFT_W-1:0] walk_bank_dy;
   output tbw_wr_bank;
+  output tbw_wr_layer;
   output [AJG_SUBBANKS-1:0] tbw_wr_en;
   output [AJG_SUBBANKS*SB_AW-1:0] tbw_wr_addr;
   output [AJG_SUBBANKS*AJG_WORD_W-1:0] tbw_wr_data;
@@ -193,13 +216,139 @@ module ajg_tbw (
     end
   end
 
+  // OVERLAY CONFIGURATION
+  // An overlay word takes the (l, u) of the base position it covers, so u
+  // counts from the base crop whatever the base format. The footprint and
+  // the offset are frame constants, so the overlay's bases are formed here.
+  wire tbw_ovl_en;
+  wire tbw_ovl_two_cycle;
+  wire tbw_ovl_down;
+  wire [2:0] tbw_ovl_skew;
+  wire [REL_W-1:0] tbw_ovl_origin_x;  // footprint origin plus the offset
+  wire [REL_W-1:0] tbw_ovl_origin_y;
+  wire [REL_W-1:0] tbw_ovl_band_shift;  // offset along the band coordinate
+  wire [REL_W-1:0] tbw_ovl_u_base;
+  wire [POS_W-1:0] tbw_ovl_extent_x;
+  wire [POS_W-1:0] tbw_ovl_extent_y;
+
+  generate
+    if (OVERLAY != 0) begin : g_ovl_cfg
+      reg tbw_cfg_ovl_en_q;
+      reg tbw_cfg_ovl_two_cycle_q;
+      reg tbw_cfg_ovl_down_q;
+      reg [2:0] tbw_cfg_ovl_skew_q;
+      reg [REL_W-1:0] tbw_cfg_ovl_origin_x_q;
+      reg [REL_W-1:0] tbw_cfg_ovl_origin_y_q;
+      reg [REL_W-1:0] tbw_cfg_ovl_band_shift_q;
+      reg [REL_W-1:0] tbw_cfg_ovl_u_base_q;
+      reg [POS_W-1:0] tbw_cfg_ovl_extent_x_q;
+      reg [POS_W-1:0] tbw_cfg_ovl_extent_y_q;
+      reg down;
+
+      wire [REL_W-1:0] dx = {
+        {(REL_W - AJG_OVL_SHIFT_W) {cfg_ovl_dx[AJG_OVL_SHIFT_W-1]}}, cfg_ovl_dx
+      };
+      wire [REL_W-1:0] dy = {
+        {(REL_W - AJG_OVL_SHIFT_W) {cfg_ovl_dy[AJG_OVL_SHIFT_W-1]}}, cfg_ovl_dy
+      };
+      wire [REL_W-1:0] u_first = {{(REL_W - AJG_COORD_W) {1'b0}}, tbw_u_first};
+      wire [REL_W-1:0] u_last = u_first + {{(REL_W - AJG_COORD_W) {1'b0}}, tbw_u_extent} - 1'b1;
+
+      always @(*) begin
+        case (cfg_rot)
+          AJG_ROT_0: down = cfg_mirror;
+          AJG_ROT_90: down = 1'b1;
+          AJG_ROT_180: down = !cfg_mirror;
+          default: down = 1'b0;
+        endcase
+      end
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          tbw_cfg_ovl_en_q         <= 1'b0;
+          tbw_cfg_ovl_two_cycle_q  <= 1'b0;
+          tbw_cfg_ovl_down_q       <= 1'b0;
+          tbw_cfg_ovl_skew_q       <= 3'd0;
+          tbw_cfg_ovl_origin_x_q   <= {REL_W{1'b0}};
+          tbw_cfg_ovl_origin_y_q   <= {REL_W{1'b0}};
+          tbw_cfg_ovl_band_shift_q <= {REL_W{1'b0}};
+          tbw_cfg_ovl_u_base_q     <= {REL_W{1'b0}};
+          tbw_cfg_ovl_extent_x_q   <= {POS_W{1'b0}};
+          tbw_cfg_ovl_extent_y_q   <= {POS_W{1'b0}};
+        end else begin
+          tbw_cfg_ovl_en_q <= cfg_ovl_en;
+          tbw_cfg_ovl_two_cycle_q <= (cfg_ovl_fmt == AJG_FMT_RGB565);
+          tbw_cfg_ovl_down_q <= down;
+          case ({
+            cfg_ovl_layout, cfg_transposed
+          })
+            {AJG_LAYOUT_LINEAR, 1'b1} : tbw_cfg_ovl_skew_q <= 3'd1;
+            {AJG_LAYOUT_TILE32, 1'b1} : tbw_cfg_ovl_skew_q <= 3'd2;
+            {AJG_LAYOUT_TILE32, 1'b0} : tbw_cfg_ovl_skew_q <= 3'd4;
+            default: tbw_cfg_ovl_skew_q <= 3'd0;
+          endcase
+          tbw_cfg_ovl_origin_x_q <= {{(REL_W - AJG_COORD_W) {1'b0}}, cfg_ovl_crop_x} + dx;
+          tbw_cfg_ovl_origin_y_q <= {{(REL_W - AJG_COORD_W) {1'b0}}, cfg_ovl_crop_y} + dy;
+          tbw_cfg_ovl_band_shift_q <= cfg_transposed ? dx : dy;
+          tbw_cfg_ovl_u_base_q <= (down ? u_last : u_first) + (cfg_transposed ? dy : dx);
+          tbw_cfg_ovl_extent_x_q <= {1'b0, cfg_ovl_crop_w};
+          tbw_cfg_ovl_extent_y_q <= {1'b0, cfg_ovl_crop_h};
+        end
+      end
+
+      assign tbw_ovl_en = tbw_cfg_ovl_en_q;
+      assign tbw_ovl_two_cycle = tbw_cfg_ovl_two_cycle_q;
+      assign tbw_ovl_down = tbw_cfg_ovl_down_q;
+      assign tbw_ovl_skew = tbw_cfg_ovl_skew_q;
+      assign tbw_ovl_origin_x = tbw_cfg_ovl_origin_x_q;
+      assign tbw_ovl_origin_y = tbw_cfg_ovl_origin_y_q;
+      assign tbw_ovl_band_shift = tbw_cfg_ovl_band_shift_q;
+      assign tbw_ovl_u_base = tbw_cfg_ovl_u_base_q;
+      assign tbw_ovl_extent_x = tbw_cfg_ovl_extent_x_q;
+      assign tbw_ovl_extent_y = tbw_cfg_ovl_extent_y_q;
+    end else begin : g_no_ovl_cfg
+      wire unused_ovl = ^{
+        cfg_ovl_en,
+        cfg_ovl_fmt,
+        cfg_ovl_layout,
+        cfg_ovl_crop_x,
+        cfg_ovl_crop_y,
+        cfg_ovl_crop_w,
+        cfg_ovl_crop_h,
+        cfg_ovl_dx,
+        cfg_ovl_dy,
+        axr_beat_layer
+      };
+
+      assign tbw_ovl_en = 1'b0;
+      assign tbw_ovl_two_cycle = 1'b0;
+      assign tbw_ovl_down = 1'b0;
+      assign tbw_ovl_skew = 3'd0;
+      assign tbw_ovl_origin_x = {REL_W{1'b0}};
+      assign tbw_ovl_origin_y = {REL_W{1'b0}};
+      assign tbw_ovl_band_shift = {REL_W{1'b0}};
+      assign tbw_ovl_u_base = {REL_W{1'b0}};
+      assign tbw_ovl_extent_x = {POS_W{1'b0}};
+      assign tbw_ovl_extent_y = {POS_W{1'b0}};
+    end
+  endgenerate
+
+  // BEAT LAYER
+  // A beat is an overlay beat only while the overlay is enabled. A late one
+  // from a failed frame can only reach a draining bank, so placing it as a
+  // base beat is harmless and keeps the base path as it was.
+  wire tbw_layer_s0 = tbw_ovl_en && axr_beat_layer;
+  wire tbw_two_cycle_s0 = tbw_layer_s0 ? tbw_ovl_two_cycle : tbw_cfg_two_cycle_q;
+  wire tbw_layout_s0 = tbw_layer_s0 ? cfg_ovl_layout : cfg_layout;
+  wire tbw_chroma_s0 = axr_beat_plane && !tbw_layer_s0;
+
   // BEAT HANDSHAKE
   reg  tbw_run_q;
   reg  tbw_half_q;  // second scatter cycle of a two-cycle beat
 
   wire tbw_take_s0 = axr_beat_valid && tbw_run_q;
-  wire tbw_last_s0 = !tbw_cfg_two_cycle_q || tbw_half_q;
-  wire tbw_pair_s0 = tbw_cfg_planar_q && !axr_beat_plane;  // luma words hold two samples
+  wire tbw_last_s0 = !tbw_two_cycle_s0 || tbw_half_q;
+  wire tbw_pair_s0 = tbw_cfg_planar_q && !axr_beat_plane && !tbw_layer_s0;  // two luma samples
 
   assign tbw_beat_ready = tbw_run_q && tbw_last_s0;
 
@@ -210,7 +359,7 @@ module ajg_tbw (
     end else begin
       tbw_run_q <= 1'b1;
       if (tbw_take_s0) begin
-        tbw_half_q <= tbw_cfg_two_cycle_q && !tbw_half_q;
+        tbw_half_q <= tbw_two_cycle_s0 && !tbw_half_q;
       end
     end
   end
@@ -230,7 +379,8 @@ module ajg_tbw (
   wire [REL_W-1:0] tbw_shift_y_s0 = axr_beat_plane ?
       {{(REL_W - AJG_BANK_SHIFT_W + 1) {tbw_dy_sign_s0}}, tbw_dy_s0[AJG_BANK_SHIFT_W-1:1]} :
       {{(REL_W - AJG_BANK_SHIFT_W) {tbw_dy_sign_s0}}, tbw_dy_s0};
-  wire [REL_W-1:0] tbw_shift_band_s0 = cfg_transposed ? tbw_shift_x_s0 : tbw_shift_y_s0;
+  wire [REL_W-1:0] tbw_shift_band_s0 = tbw_layer_s0 ? tbw_ovl_band_shift :
+      cfg_transposed ? tbw_shift_x_s0 : tbw_shift_y_s0;
   wire [REL_W-1:0] tbw_shift_along_s0 = cfg_transposed ? tbw_shift_y_s0 :
       tbw_pair_s0 ? {tbw_shift_x_s0[REL_W-1], tbw_shift_x_s0[REL_W-1:1]} : tbw_shift_x_s0;
 
@@ -240,7 +390,7 @@ module ajg_tbw (
   // adders, which sit behind the read master's beat queue.
   wire [POS_W-1:0] tbw_u_zero_s0 = tbw_cfg_down_q ? tbw_cfg_u_last_q :
       {1'b0, tbw_cfg_u_first_q[axr_beat_plane]};
-  wire [REL_W-1:0] tbw_band_top_s0 = axr_beat_plane ?
+  wire [REL_W-1:0] tbw_band_top_s0 = tbw_chroma_s0 ?
       {{(REL_W - AJG_GROUP_W - 3) {1'b0}}, axr_beat_group, 3'd0} :
       {{(REL_W - AJG_GROUP_W - 4) {1'b0}}, axr_beat_group, 4'd0};
 
@@ -248,6 +398,7 @@ module ajg_tbw (
   reg tbw_valid_s1;
   reg tbw_last_s1;
   reg tbw_bank_s1;
+  reg tbw_layer_s1;
   reg tbw_write_s1;
   reg tbw_chroma_s1;
   reg tbw_pair_s1;
@@ -264,24 +415,27 @@ module ajg_tbw (
       tbw_valid_s1 <= 1'b0;
       tbw_last_s1  <= 1'b0;
       tbw_bank_s1  <= 1'b0;
+      tbw_layer_s1 <= 1'b0;
       tbw_write_s1 <= 1'b0;
     end else begin
       tbw_valid_s1 <= tbw_take_s0;
       tbw_last_s1  <= tbw_last_s0;
       tbw_bank_s1  <= axr_beat_bank;
-      tbw_write_s1 <= tbw_cfg_rgb_q ? !axr_beat_plane : tbw_cfg_planar_q;
+      tbw_layer_s1 <= tbw_layer_s0;
+      tbw_write_s1 <= tbw_layer_s0 || (tbw_cfg_rgb_q ? !axr_beat_plane : tbw_cfg_planar_q);
     end
   end
 
   always @(posedge clk) begin
-    tbw_chroma_s1 <= axr_beat_plane;
+    tbw_chroma_s1 <= tbw_chroma_s0;
     tbw_pair_s1 <= tbw_pair_s0;
     tbw_band_base_s1 <= tbw_band_top_s0 + tbw_shift_band_s0;
-    tbw_origin_x_s1 <= {{(REL_W - AJG_COORD_W) {1'b0}}, tbw_cfg_origin_x_q[axr_beat_plane]} +
-        tbw_shift_x_s0;
-    tbw_origin_y_s1 <= {{(REL_W - AJG_COORD_W) {1'b0}}, tbw_cfg_origin_y_q[axr_beat_plane]} +
-        tbw_shift_y_s0;
-    tbw_u_base_s1 <= {{(REL_W - POS_W) {1'b0}}, tbw_u_zero_s0} + tbw_shift_along_s0;
+    tbw_origin_x_s1 <= tbw_layer_s0 ? tbw_ovl_origin_x :
+        {{(REL_W - AJG_COORD_W) {1'b0}}, tbw_cfg_origin_x_q[axr_beat_plane]} + tbw_shift_x_s0;
+    tbw_origin_y_s1 <= tbw_layer_s0 ? tbw_ovl_origin_y :
+        {{(REL_W - AJG_COORD_W) {1'b0}}, tbw_cfg_origin_y_q[axr_beat_plane]} + tbw_shift_y_s0;
+    tbw_u_base_s1 <= tbw_layer_s0 ? tbw_ovl_u_base :
+        {{(REL_W - POS_W) {1'b0}}, tbw_u_zero_s0} + tbw_shift_along_s0;
   end
 
   genvar j;
@@ -296,7 +450,7 @@ module ajg_tbw (
       // adder is needed before the position add.
       always @(*) begin
         case ({
-          cfg_layout, tbw_pair_s0, tbw_cfg_two_cycle_q
+          tbw_layout_s0, tbw_pair_s0, tbw_two_cycle_s0
         })
           {
             AJG_LAYOUT_LINEAR, 2'b00
@@ -350,7 +504,7 @@ module ajg_tbw (
       always @(posedge clk) begin
         tbw_x_s1[j] <= {1'b0, axr_beat_x} + {{(POS_W - OFFSET_X_W) {1'b0}}, offset_x};
         tbw_y_s1[j] <= {1'b0, axr_beat_y} + {{(POS_W - OFFSET_Y_W) {1'b0}}, offset_y};
-        if (!tbw_cfg_two_cycle_q) begin
+        if (!tbw_two_cycle_s0) begin
           tbw_data_s1[j] <= axr_beat_data[j*AJG_WORD_W+:AJG_WORD_W];
         end else if (tbw_pair_s0) begin
           tbw_data_s1[j] <= {
@@ -367,6 +521,7 @@ module ajg_tbw (
   reg tbw_valid_s2;
   reg tbw_last_s2;
   reg tbw_bank_s2;
+  reg tbw_layer_s2;
   reg tbw_write_s2;
   reg [2:0] tbw_skew_s2;
   reg [POS_W-1:0] tbw_extent_x_s2;
@@ -396,26 +551,29 @@ module ajg_tbw (
     end
   endgenerate
 
-  wire tbw_on_pair_stride = tbw_cfg_planar_q && (tbw_chroma_s1 || !cfg_transposed);
+  wire tbw_on_pair_stride = tbw_cfg_planar_q && !tbw_layer_s1 && (tbw_chroma_s1 || !cfg_transposed);
+  wire tbw_down_s1 = tbw_layer_s1 ? tbw_ovl_down : tbw_cfg_down_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tbw_valid_s2 <= 1'b0;
       tbw_last_s2  <= 1'b0;
       tbw_bank_s2  <= 1'b0;
+      tbw_layer_s2 <= 1'b0;
       tbw_write_s2 <= 1'b0;
     end else begin
       tbw_valid_s2 <= tbw_valid_s1;
       tbw_last_s2  <= tbw_last_s1;
       tbw_bank_s2  <= tbw_bank_s1;
+      tbw_layer_s2 <= tbw_layer_s1;
       tbw_write_s2 <= tbw_write_s1;
     end
   end
 
   always @(posedge clk) begin
-    tbw_skew_s2 <= tbw_pair_s1 ? tbw_cfg_luma_skew_q : tbw_cfg_skew_q;
-    tbw_extent_x_s2 <= tbw_cfg_extent_x_q[tbw_chroma_s1];
-    tbw_extent_y_s2 <= tbw_cfg_extent_y_q[tbw_chroma_s1];
+    tbw_skew_s2 <= tbw_layer_s1 ? tbw_ovl_skew : tbw_pair_s1 ? tbw_cfg_luma_skew_q : tbw_cfg_skew_q;
+    tbw_extent_x_s2 <= tbw_layer_s1 ? tbw_ovl_extent_x : tbw_cfg_extent_x_q[tbw_chroma_s1];
+    tbw_extent_y_s2 <= tbw_layer_s1 ? tbw_ovl_extent_y : tbw_cfg_extent_y_q[tbw_chroma_s1];
   end
 
   generate
@@ -424,8 +582,8 @@ module ajg_tbw (
       wire [POS_W-1:0] along = cfg_transposed ? tbw_y_s1[j] :
           tbw_pair_s1 ? {1'b0, tbw_x_s1[j][POS_W-1:1]} : tbw_x_s1[j];
       wire [REL_W-1:0] along_wide = {{(REL_W - POS_W) {1'b0}}, along};
-      wire [REL_W-1:0] minuend = tbw_cfg_down_q ? tbw_u_base_s1 : along_wide;
-      wire [REL_W-1:0] subtrahend = tbw_cfg_down_q ? along_wide : tbw_u_base_s1;
+      wire [REL_W-1:0] minuend = tbw_down_s1 ? tbw_u_base_s1 : along_wide;
+      wire [REL_W-1:0] subtrahend = tbw_down_s1 ? along_wide : tbw_u_base_s1;
 
       // Chroma line k = c - 8g + 1 is kept from 0 to 9 (1 to 9 transposed).
       wire [REL_W-1:0] band_offset = {{(REL_W - POS_W) {1'b0}}, band_coord} - tbw_band_base_s1;
@@ -461,6 +619,7 @@ module ajg_tbw (
   reg tbw_valid_s3;
   reg tbw_last_s3;
   reg tbw_bank_s3;
+  reg tbw_layer_s3;
   reg [AJG_SUBBANKS-1:0] tbw_select_s3[0:LANES-1];  // one-hot sub-bank of a kept lane
   reg [SB_AW-1:0] tbw_addr_s3[0:LANES-1];
   reg [AJG_WORD_W-1:0] tbw_data_s3[0:LANES-1];
@@ -470,10 +629,12 @@ module ajg_tbw (
       tbw_valid_s3 <= 1'b0;
       tbw_last_s3  <= 1'b0;
       tbw_bank_s3  <= 1'b0;
+      tbw_layer_s3 <= 1'b0;
     end else begin
       tbw_valid_s3 <= tbw_valid_s2;
       tbw_last_s3  <= tbw_last_s2;
       tbw_bank_s3  <= tbw_bank_s2;
+      tbw_layer_s3 <= tbw_layer_s2;
     end
   end
 
@@ -514,6 +675,7 @@ module ajg_tbw (
   // STAGE 4: SUB-BANK CROSSBAR
   reg tbw_beat_done_s4;
   reg tbw_bank_s4;
+  reg tbw_layer_s4;
   reg [AJG_SUBBANKS-1:0] tbw_wr_en_s4;
   reg [AJG_SUBBANKS*SB_AW-1:0] tbw_wr_addr_s4;
   reg [AJG_SUBBANKS*AJG_WORD_W-1:0] tbw_wr_data_s4;
@@ -545,10 +707,12 @@ module ajg_tbw (
     if (!rst_n) begin
       tbw_beat_done_s4 <= 1'b0;
       tbw_bank_s4      <= 1'b0;
+      tbw_layer_s4     <= 1'b0;
       tbw_wr_en_s4     <= {AJG_SUBBANKS{1'b0}};
     end else begin
       tbw_beat_done_s4 <= tbw_valid_s3 && tbw_last_s3;
       tbw_bank_s4      <= tbw_bank_s3;
+      tbw_layer_s4     <= tbw_layer_s3;
       tbw_wr_en_s4     <= tbw_wr_en_c;
     end
   end
@@ -559,6 +723,7 @@ module ajg_tbw (
   end
 
   assign tbw_wr_bank = tbw_bank_s4;
+  assign tbw_wr_layer = tbw_layer_s4;
   assign tbw_wr_en = tbw_wr_en_s4;
   assign tbw_wr_addr = tbw_wr_addr_s4;
   assign tbw_wr_data = tbw_wr_data_s4;

@@ -12,7 +12,9 @@ module ajg_tbuf_chk (
     walk_req_last,
     mon_abort,
     mon_flush,
+    cfg_ovl_en,
     tbw_wr_bank,
+    tbw_wr_layer,
     tbw_wr_en,
     tbw_beat_done,
     tbw_beat_bank,
@@ -21,8 +23,14 @@ module ajg_tbuf_chk (
     trd_bank_take,
     trd_bank_release,
     trd_bank,
+    trd_ovl_rd_bank,
+    trd_ovl_rd_en,
+    trd_ovl_bank_take,
+    trd_ovl_bank_release,
+    trd_ovl_bank,
     tbuf_bank_free,
     tbuf_bank_full,
+    tbuf_ovl_bank_full,
     tbuf_band_done,
     tbuf_band_done_band,
     state0,
@@ -33,13 +41,21 @@ module ajg_tbuf_chk (
     band1,
     issued,
     drain,
+    ovl_owed,
+    ovl_taken,
+    base_done,
     ram_wr_bank,
+    ram_wr_layer,
     ram_wr_en,
     ram_rd_bank,
-    ram_rd_en
+    ram_rd_en,
+    ram_ovl_rd_bank,
+    ram_ovl_rd_en
 );
 
   `include "ajg_defs.vh"
+
+  parameter OVERLAY = 1;
 
   // A tag is freed at RLAST while its beats still wait in the read master's
   // beat queue and the scatter pipeline, so the count can pass tags times
@@ -58,7 +74,9 @@ module ajg_tbuf_chk (
   input logic walk_req_last;
   input logic mon_abort;
   input logic mon_flush;
+  input logic cfg_ovl_en;
   input logic tbw_wr_bank;
+  input logic tbw_wr_layer;
   input logic [AJG_SUBBANKS-1:0] tbw_wr_en;
   input logic tbw_beat_done;
   input logic tbw_beat_bank;
@@ -67,8 +85,14 @@ module ajg_tbuf_chk (
   input logic trd_bank_take;
   input logic trd_bank_release;
   input logic trd_bank;
+  input logic trd_ovl_rd_bank;
+  input logic [AJG_SUBBANKS-1:0] trd_ovl_rd_en;
+  input logic trd_ovl_bank_take;
+  input logic trd_ovl_bank_release;
+  input logic trd_ovl_bank;
   input logic [1:0] tbuf_bank_free;
   input logic [1:0] tbuf_bank_full;
+  input logic [1:0] tbuf_ovl_bank_full;
   input logic tbuf_band_done;
   input logic [AJG_BAND_W-1:0] tbuf_band_done_band;
   input logic [1:0] state0;
@@ -79,10 +103,16 @@ module ajg_tbuf_chk (
   input logic [AJG_BAND_W-1:0] band1;
   input logic [1:0] issued;
   input logic [1:0] drain;
+  input logic [1:0] ovl_owed;  // the overlay reader has yet to finish the band
+  input logic [1:0] ovl_taken;  // the overlay reader holds the bank
+  input logic [1:0] base_done;  // the base reader released, the overlay reader has not
   input logic ram_wr_bank;
+  input logic ram_wr_layer;
   input logic [AJG_SUBBANKS-1:0] ram_wr_en;
   input logic ram_rd_bank;
   input logic [AJG_SUBBANKS-1:0] ram_rd_en;
+  input logic ram_ovl_rd_bank;
+  input logic [AJG_SUBBANKS-1:0] ram_ovl_rd_en;
 
   wire [1:0][1:0] state = {state1, state0};
   wire [1:0][AJG_CNT_W-1:0] count = {count1, count0};
@@ -110,7 +140,7 @@ module ajg_tbuf_chk (
 
   a_read_owner :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (|trd_rd_en) |-> state[trd_rd_bank] == AJG_BANK_READ);
+      (|trd_rd_en) |-> state[trd_rd_bank] == AJG_BANK_READ && !base_done[trd_rd_bank]);
 
   a_take_full :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -118,12 +148,38 @@ module ajg_tbuf_chk (
 
   a_release_read :
   assert property (@(posedge clk) disable iff (!rst_n)
-      trd_bank_release |-> state[trd_bank] == AJG_BANK_READ);
+      trd_bank_release |-> state[trd_bank] == AJG_BANK_READ && !base_done[trd_bank]);
+
+  // OVERLAY READER RULES
+  // The overlay reader takes a bank that owes it a read, FULL or READ, and
+  // reads and releases only the bank it holds.
+  a_ovl_take_full :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trd_ovl_bank_take |-> tbuf_ovl_bank_full[trd_ovl_bank]);
+
+  a_ovl_release_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trd_ovl_bank_release |-> ovl_taken[trd_ovl_bank]);
+
+  a_ovl_read_owner :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (|trd_ovl_rd_en) |-> ovl_taken[trd_ovl_rd_bank] &&
+      (state[trd_ovl_rd_bank] == AJG_BANK_FULL || state[trd_ovl_rd_bank] == AJG_BANK_READ));
+
+  a_no_overlay_built :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      OVERLAY == 0 |-> ovl_owed == 2'b00 && ovl_taken == 2'b00 && !ram_wr_layer &&
+      ram_ovl_rd_en == '0);
 
   // RAM PORTS
+  // Both readers' RAMs share the write port, so a write meets neither read.
   a_ram_one_owner :
   assert property (@(posedge clk) disable iff (!rst_n)
       !((|ram_wr_en) && (|ram_rd_en) && ram_wr_bank == ram_rd_bank));
+
+  a_ram_ovl_one_owner :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !((|ram_wr_en) && (|ram_ovl_rd_en) && ram_wr_bank == ram_ovl_rd_bank));
 
   // BAND COMPLETION
   a_done_one_bank :
@@ -207,14 +263,67 @@ module ajg_tbuf_chk (
         mon_flush
     )));
 
+    // A READ bank leaves at a flush, or once the base reader has released
+    // it and the overlay reader has released it or owes nothing.
     a_read_moves :
     assert property (@(posedge clk) disable iff (!rst_n) $past(
         state[b] == AJG_BANK_READ
     ) |-> (state[b] == AJG_BANK_READ && !$past(
-        mon_flush || (trd_bank_release && trd_bank == b)
+        mon_flush || ((base_done[b] || (trd_bank_release && trd_bank == b)) &&
+                      (!ovl_owed[b] || (trd_ovl_bank_release && trd_ovl_bank == b)))
     )) || (state[b] == AJG_BANK_FREE && $past(
-        mon_flush || (trd_bank_release && trd_bank == b)
+        mon_flush || ((base_done[b] || (trd_bank_release && trd_bank == b)) &&
+                      (!ovl_owed[b] || (trd_ovl_bank_release && trd_ovl_bank == b)))
     )));
+
+    // OVERLAY OWNERSHIP
+    a_owed_at_full :
+    assert property (@(posedge clk) disable iff (!rst_n) $past(
+        state[b] == AJG_BANK_FILL
+    ) && state[b] == AJG_BANK_FULL |-> ovl_owed[b] == (OVERLAY != 0 && $past(
+        cfg_ovl_en
+    )) && !ovl_taken[b]);
+
+    a_owed_kept :
+    assert property (@(posedge clk) disable iff (!rst_n) $past(
+        ovl_owed[b] && !mon_flush && !(trd_ovl_bank_release && trd_ovl_bank == b)
+    ) |-> ovl_owed[b]);
+
+    a_owed_only_complete :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ovl_owed[b] |-> state[b] == AJG_BANK_FULL || state[b] == AJG_BANK_READ);
+
+    a_taken_owed :
+    assert property (@(posedge clk) disable iff (!rst_n) ovl_taken[b] |-> ovl_owed[b]);
+
+    a_base_done_waits :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        base_done[b] |-> state[b] == AJG_BANK_READ && ovl_owed[b]);
+
+    a_ovl_full_flag :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        tbuf_ovl_bank_full[b] == (ovl_owed[b] && !ovl_taken[b]));
+
+    // Nothing lost: a band owed to the overlay reader stays until that reader
+    // releases it or the buffer is flushed.
+    a_owed_not_freed :
+    assert property (@(posedge clk) disable iff (!rst_n) $past(
+        ovl_owed[b] && !mon_flush && !(trd_ovl_bank_release && trd_ovl_bank == b)
+    ) |-> state[b] != AJG_BANK_FREE);
+
+    c_ovl_takes_first :
+    cover property (@(posedge clk) disable iff (!rst_n) state[b] == AJG_BANK_FULL && ovl_taken[b]);
+
+    c_ovl_releases_first :
+    cover property (@(posedge clk) disable iff (!rst_n)
+        state[b] == AJG_BANK_FULL && ovl_owed[b] ##1 state[b] == AJG_BANK_FULL && !ovl_owed[b]);
+
+    c_base_waits :
+    cover property (@(posedge clk) disable iff (!rst_n) base_done[b] ##1 state[b] == AJG_BANK_FREE);
+
+    c_both_release :
+    cover property (@(posedge clk) disable iff (!rst_n)
+        trd_bank_release && trd_bank == b && trd_ovl_bank_release && trd_ovl_bank == b);
 
     a_drain_only_fill :
     assert property (@(posedge clk) disable iff (!rst_n) drain[b] |-> state[b] == AJG_BANK_FILL);

@@ -10,12 +10,16 @@ module ajg_tbuf_formal_chk (
     input logic tbw_beat_bank,
     input logic [1:0] state0,
     input logic [1:0] state1,
+    input logic [1:0] ovl_taken,
+    input logic [1:0] base_done,
     input logic [12:0] count0,
     input logic [12:0] count1,
     input logic ram_wr_bank,
     input logic [7:0] ram_wr_en,
     input logic ram_rd_bank,
-    input logic [7:0] ram_rd_en
+    input logic [7:0] ram_rd_en,
+    input logic ram_ovl_rd_bank,
+    input logic [7:0] ram_ovl_rd_en
 );
 
   `include "ajg_defs.vh"
@@ -44,12 +48,21 @@ module ajg_tbuf_formal_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       (|ram_wr_en) |-> state[ram_wr_bank] == AJG_BANK_FILL);
 
+  // The index is sampled now and the state in the cycle the read was
+  // presented, hence the selects outside $past.
   a_ram_read_owned :
   assert property (@(posedge clk) disable iff (!rst_n) (|ram_rd_en) |-> (ram_rd_bank ? $past(
-      state1
+      state1 == AJG_BANK_READ && !base_done[1]
   ) : $past(
-      state0
-  )) == AJG_BANK_READ);
+      state0 == AJG_BANK_READ && !base_done[0]
+  )));
+
+  a_ram_ovl_read_owned :
+  assert property (@(posedge clk) disable iff (!rst_n) (|ram_ovl_rd_en) |-> (ram_ovl_rd_bank ? $past(
+      ovl_taken[1] && (state1 == AJG_BANK_FULL || state1 == AJG_BANK_READ)
+  ) : $past(
+      ovl_taken[0] && (state0 == AJG_BANK_FULL || state0 == AJG_BANK_READ)
+  )));
 
   for (genvar b = 0; b < 2; b++) begin : g_bank
     // BEAT ACCOUNTING

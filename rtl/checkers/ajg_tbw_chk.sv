@@ -11,8 +11,10 @@ module ajg_tbw_chk (
     axr_beat_x,
     axr_beat_y,
     axr_beat_group,
+    axr_beat_layer,
     walk_bank_dx,
     walk_bank_dy,
+    tbw_wr_layer,
     tbw_wr_en,
     tbw_wr_addr,
     tbw_beat_done,
@@ -20,6 +22,7 @@ module ajg_tbw_chk (
     run,
     half,
     two_cycle,
+    layer,
     stage_valid,
     stage_bank,
     select_valid,
@@ -45,15 +48,18 @@ module ajg_tbw_chk (
   input logic [AJG_COORD_W-1:0] axr_beat_x;
   input logic [AJG_COORD_W-1:0] axr_beat_y;
   input logic [AJG_GROUP_W-1:0] axr_beat_group;
+  input logic axr_beat_layer;
   input logic [2*AJG_BANK_SHIFT_W-1:0] walk_bank_dx;
   input logic [2*AJG_BANK_SHIFT_W-1:0] walk_bank_dy;
+  input logic tbw_wr_layer;
   input logic [AJG_SUBBANKS-1:0] tbw_wr_en;
   input logic [AJG_SUBBANKS*SB_AW-1:0] tbw_wr_addr;
   input logic tbw_beat_done;
   input logic tbw_beat_bank;
   input logic run;
   input logic half;
-  input logic two_cycle;
+  input logic two_cycle;  // of the beat offered
+  input logic layer;  // the beat offered is placed as an overlay beat
   input logic [2:0] stage_valid;  // stages 1 to 3
   input logic [2:0] stage_bank;
   input logic select_valid;
@@ -79,6 +85,8 @@ module ajg_tbw_chk (
       axr_beat_y
   ) && $stable(
       axr_beat_group
+  ) && $stable(
+      axr_beat_layer
   ));
 
   a_ready_reason :
@@ -109,6 +117,18 @@ module ajg_tbw_chk (
       axr_beat_bank, LATENCY
   ));
 
+  // LAYER
+  // A scatter cycle writes one layer, that of the beat it came from, and a
+  // beat is an overlay beat only while the overlay is enabled.
+  a_layer_follows :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      settle_q == LATENCY && (tbw_beat_done || (|tbw_wr_en)) |-> tbw_wr_layer == $past(
+      layer, LATENCY
+  ));
+
+  a_layer_from_beat :
+  assert property (@(posedge clk) disable iff (!rst_n) layer |-> axr_beat_layer);
+
   // SCATTER CONFLICTS
   genvar s;
   for (s = 0; s < AJG_SUBBANKS; s++) begin : g_sub
@@ -138,7 +158,7 @@ module ajg_tbw_chk (
   genvar k;
   for (k = 0; k < 2; k++) begin : g_bank
     wire beat_in = axr_beat_valid && axr_beat_bank == k;
-    wire staged = |(stage_valid & ~(stage_bank ^ {3{k == 1}}));
+    wire staged = |(stage_valid & ~(stage_bank ^{3{k == 1}}));
     wire [2*AJG_BANK_SHIFT_W-1:0] shift = {
       walk_bank_dy[k*AJG_BANK_SHIFT_W+:AJG_BANK_SHIFT_W],
       walk_bank_dx[k*AJG_BANK_SHIFT_W+:AJG_BANK_SHIFT_W]
@@ -162,5 +182,11 @@ module ajg_tbw_chk (
 
   c_two_cycle_beat :
   cover property (@(posedge clk) disable iff (!rst_n) beat_take && two_cycle);
+
+  c_overlay_beat :
+  cover property (@(posedge clk) disable iff (!rst_n) beat_take && layer && !two_cycle);
+
+  c_overlay_two_cycle_beat :
+  cover property (@(posedge clk) disable iff (!rst_n) beat_take && layer && two_cycle);
 
 endmodule

@@ -13,6 +13,15 @@ module ajg_tbw_formal_chk #(
     input logic [12:0] cfg_src_y,
     input logic [12:0] cfg_src_w,
     input logic [12:0] cfg_src_h,
+    input logic cfg_ovl_en,
+    input logic [2:0] cfg_ovl_fmt,
+    input logic cfg_ovl_layout,
+    input logic [12:0] cfg_ovl_crop_x,
+    input logic [12:0] cfg_ovl_crop_y,
+    input logic [12:0] cfg_ovl_crop_w,
+    input logic [12:0] cfg_ovl_crop_h,
+    input logic [14:0] cfg_ovl_dx,
+    input logic [14:0] cfg_ovl_dy,
     input logic axr_beat_valid,
     input logic [255:0] axr_beat_data,
     input logic [2:0] axr_beat_index,
@@ -21,9 +30,11 @@ module ajg_tbw_formal_chk #(
     input logic [12:0] axr_beat_x,
     input logic [12:0] axr_beat_y,
     input logic [8:0] axr_beat_group,
+    input logic axr_beat_layer,
     input logic [27:0] walk_bank_dx,
     input logic [27:0] walk_bank_dy,
     input logic tbw_wr_bank,
+    input logic tbw_wr_layer,
     input logic [7:0] tbw_wr_en,
     input logic [8*$clog2(2*MAX_LINE)-1:0] tbw_wr_addr,
     input logic [255:0] tbw_wr_data,
@@ -40,16 +51,22 @@ module ajg_tbw_formal_chk #(
   localparam W = 18;
   localparam PS = ((MAX_LINE / 2 + 1 + 7) / 8) * 8;
 
+  // An overlay beat is an RGB beat of the overlay's format and layout, with
+  // the footprint as its crop and the offset as its shift.
   wire scatter = axr_beat_valid && run;
+  wire overlay = cfg_ovl_en && axr_beat_layer;
   wire rgb = cfg_fmt == AJG_FMT_RGB565 || cfg_fmt == AJG_FMT_ARGB8888 ||
       cfg_fmt == AJG_FMT_ARGB2101010;
-  wire planar = cfg_fmt == AJG_FMT_NV12 || cfg_fmt == AJG_FMT_P010;
-  wire two_cycle = cfg_fmt == AJG_FMT_RGB565 || cfg_fmt == AJG_FMT_NV12;
-  wire written = rgb ? !axr_beat_plane : planar;
+  wire planar = !overlay && (cfg_fmt == AJG_FMT_NV12 || cfg_fmt == AJG_FMT_P010);
+  wire plane = axr_beat_plane && !overlay;
+  wire [2:0] fmt = overlay ? cfg_ovl_fmt : cfg_fmt;
+  wire layout = overlay ? cfg_ovl_layout : cfg_layout;
+  wire two_cycle = fmt == AJG_FMT_RGB565 || fmt == AJG_FMT_NV12;
+  wire written = overlay || (rgb ? !axr_beat_plane : planar);
   wire u_down = (cfg_rot == AJG_ROT_0 && cfg_mirror) || cfg_rot == AJG_ROT_90 ||
       (cfg_rot == AJG_ROT_180 && !cfg_mirror);
   wire [W-1:0] out_w = cfg_transposed ? W'(cfg_src_h) : W'(cfg_src_w);
-  wire [2:0] skew = cfg_layout == AJG_LAYOUT_LINEAR ? (cfg_transposed ? 3'd1 : 3'd0) :
+  wire [2:0] skew = layout == AJG_LAYOUT_LINEAR ? (cfg_transposed ? 3'd1 : 3'd0) :
       (cfg_transposed ? 3'd2 : 3'd4);
   wire [2:0] luma_skew = cfg_layout == AJG_LAYOUT_LINEAR ? (cfg_transposed ? 3'd1 : 3'd0) :
       (cfg_transposed ? 3'd4 : 3'd2);
@@ -57,14 +74,18 @@ module ajg_tbw_formal_chk #(
   wire [W-1:0] chroma_x_hi = (W'(cfg_src_x) + W'(cfg_src_w) - 1) >> 1;
   wire [W-1:0] chroma_y_lo = W'(cfg_src_y) >> 1;
   wire [W-1:0] chroma_y_hi = (W'(cfg_src_y) + W'(cfg_src_h) - 1) >> 1;
+  wire [W-1:0] crop_x = overlay ? W'(cfg_ovl_crop_x) : W'(cfg_src_x);
+  wire [W-1:0] crop_y = overlay ? W'(cfg_ovl_crop_y) : W'(cfg_src_y);
+  wire [W-1:0] crop_w = overlay ? W'(cfg_ovl_crop_w) : W'(cfg_src_w);
+  wire [W-1:0] crop_h = overlay ? W'(cfg_ovl_crop_h) : W'(cfg_src_h);
 
   // Element bytes of the beat's plane, from the memory format table
   logic [W-1:0] element_bytes;
   always_comb begin
-    case (cfg_fmt)
+    case (fmt)
       AJG_FMT_RGB565: element_bytes = 2;
-      AJG_FMT_NV12: element_bytes = axr_beat_plane ? 2 : 1;
-      AJG_FMT_P010: element_bytes = axr_beat_plane ? 4 : 2;
+      AJG_FMT_NV12: element_bytes = plane ? 2 : 1;
+      AJG_FMT_P010: element_bytes = plane ? 4 : 2;
       default: element_bytes = 4;
     endcase
   end
@@ -79,9 +100,9 @@ module ajg_tbw_formal_chk #(
   always_comb begin
     bank_dx = axr_beat_bank ? walk_bank_dx[27:14] : walk_bank_dx[13:0];
     bank_dy = axr_beat_bank ? walk_bank_dy[27:14] : walk_bank_dy[13:0];
-    shift_x = W'($signed(bank_dx));
-    shift_y = W'($signed(bank_dy));
-    if (planar && axr_beat_plane) begin
+    shift_x = overlay ? W'($signed(cfg_ovl_dx)) : W'($signed(bank_dx));
+    shift_y = overlay ? W'($signed(cfg_ovl_dy)) : W'($signed(bank_dy));
+    if (planar && plane) begin
       shift_x = {shift_x[W-1], shift_x[W-1:1]};
       shift_y = {shift_y[W-1], shift_y[W-1:1]};
     end
@@ -122,7 +143,7 @@ module ajg_tbw_formal_chk #(
   logic [LANES-1:0][2:0] sub_bank;
   logic [LANES-1:0][SB_AW-1:0] address;
   logic [LANES-1:0][31:0] word;
-  logic [LANES-1:0][28:0] element;  // plane and fetched position
+  logic [LANES-1:0][29:0] element;  // layer, plane and fetched position
   logic [LANES-1:0] unique_place;  // the location gives back region, line and position
   logic [LANES-1:0] read_block;  // the words read with it sit on other sub-banks
   logic [LANES-1:0] in_range;
@@ -148,7 +169,7 @@ module ajg_tbw_formal_chk #(
       along = '0;
       first_byte = two_cycle ? 16 * W'(half) + 2 * W'(j) : 4 * W'(j);
       offset = 32 * W'(axr_beat_index) + first_byte;
-      if (cfg_layout == AJG_LAYOUT_LINEAR) begin
+      if (layout == AJG_LAYOUT_LINEAR) begin
         fetched_x = W'(axr_beat_x) + offset / element_bytes;
         fetched_y = W'(axr_beat_y);
       end else begin
@@ -156,7 +177,7 @@ module ajg_tbw_formal_chk #(
         fetched_x = W'(axr_beat_x) + 4 * (offset / (16 * element_bytes)) + in_micro % 4;
         fetched_y = W'(axr_beat_y) + in_micro / 4;
       end
-      element[j] = {axr_beat_plane, fetched_x[13:0], fetched_y[13:0]};
+      element[j] = {overlay, plane, fetched_x[13:0], fetched_y[13:0]};
       x = fetched_x - shift_x;
       y = fetched_y - shift_y;
 
@@ -165,12 +186,11 @@ module ajg_tbw_formal_chk #(
         along = cfg_transposed ? y - W'(cfg_src_y) : x - W'(cfg_src_x);
         u = u_down ? out_w - 1 - along : along;
         line = band_coord % 16;
-        keep[j] = x >= W'(cfg_src_x) && x < W'(cfg_src_x) + W'(cfg_src_w) &&
-            y >= W'(cfg_src_y) && y < W'(cfg_src_y) + W'(cfg_src_h) &&
+        keep[j] = x >= crop_x && x < crop_x + crop_w && y >= crop_y && y < crop_y + crop_h &&
             band_coord / 16 == W'(axr_beat_group);
         word_index = line * MAX_LINE + u;
         a = skew;
-      end else if (!axr_beat_plane) begin
+      end else if (!plane) begin
         u = cfg_transposed ? y - W'(cfg_src_y) : x / 2 - W'(cfg_src_x) / 2;
         line = cfg_transposed ? (x % 16) / 2 : y % 16;
         keep[j] = y >= W'(cfg_src_y) && y < W'(cfg_src_y) + W'(cfg_src_h) &&
@@ -191,8 +211,8 @@ module ajg_tbw_formal_chk #(
       sub_bank[j] = 3'(u + W'(a) * line);
       address[j] = SB_AW'(word_index / 8);
       in_range[j] = word_index < W'(16 * MAX_LINE);
-      unique_place[j] = decodes(planar && axr_beat_plane, planar && !axr_beat_plane, a, sub_bank[j],
-                                word_index / 8, line, u);
+      unique_place[j] =
+          decodes(planar && plane, planar && !plane, a, sub_bank[j], word_index / 8, line, u);
       read_block[j] = 1'b1;
       for (int r = 0; r < 8; r++) begin
         for (int q = r + 1; q < 8; q++) begin
@@ -205,7 +225,7 @@ module ajg_tbw_formal_chk #(
 
       bytes = axr_beat_data[8*first_byte+:16];
       if (!two_cycle) word[j] = axr_beat_data[32*j+:32];
-      else if (planar && !axr_beat_plane) word[j] = {8'd0, bytes[15:8], 8'd0, bytes[7:0]};
+      else if (planar && !plane) word[j] = {8'd0, bytes[15:8], 8'd0, bytes[7:0]};
       else word[j] = {16'd0, bytes};
     end
   end
@@ -227,7 +247,7 @@ module ajg_tbw_formal_chk #(
   // A bank's band is known by the frame settings, its group and its shift,
   // which change only while the bank has no beat outstanding. Words of
   // different bands of a bank are numbered apart.
-  localparam KEY_W = 7 + 4 * 13 + 9 + 2 * 14;
+  localparam KEY_W = 7 + 4 * 13 + 9 + 2 * 14 + 5 + 4 * 13 + 2 * 15;
   logic [KEY_W-1:0] band_key;
   logic [1:0][KEY_W-1:0] band_key_q;
   int band_number_q[2];
@@ -244,7 +264,16 @@ module ajg_tbw_formal_chk #(
     cfg_src_h,
     axr_beat_group,
     bank_dx,
-    bank_dy
+    bank_dy,
+    cfg_ovl_en,
+    cfg_ovl_fmt,
+    cfg_ovl_layout,
+    cfg_ovl_crop_x,
+    cfg_ovl_crop_y,
+    cfg_ovl_crop_w,
+    cfg_ovl_crop_h,
+    cfg_ovl_dx,
+    cfg_ovl_dy
   };
   assign band_number = band_number_q[axr_beat_bank] +
       ((band_key != band_key_q[axr_beat_bank]) ? 1 : 0);
@@ -264,7 +293,7 @@ module ajg_tbw_formal_chk #(
   logic [LATENCY-1:0][LANES-1:0][2:0] sub_bank_d;
   logic [LATENCY-1:0][LANES-1:0][SB_AW-1:0] address_d;
   logic [LATENCY-1:0][LANES-1:0][31:0] word_d;
-  logic [LATENCY-1:0][LANES-1:0][28:0] element_d;
+  logic [LATENCY-1:0][LANES-1:0][29:0] element_d;
   logic [LATENCY-1:0][3:0] kept_d;
   int band_number_d[LATENCY];
 
@@ -293,7 +322,7 @@ module ajg_tbw_formal_chk #(
   // again. The table is a dynamic array, so the clash is found in the
   // clocked block and checked a cycle later.
   int owner_band[int];
-  logic [28:0] owner_element[int];
+  logic [29:0] owner_element[int];
   logic [LANES-1:0] word_clash_q;
 
   always @(posedge clk or negedge rst_n) begin
@@ -306,7 +335,7 @@ module ajg_tbw_formal_chk #(
         logic [2:0] sb;
         int key;
         sb  = sub_bank_d[LATENCY-1][j];
-        key = int'({tbw_wr_bank, sb, tbw_wr_addr[sb*SB_AW+:SB_AW]});
+        key = int'({tbw_wr_layer, tbw_wr_bank, sb, tbw_wr_addr[sb*SB_AW+:SB_AW]});
         word_clash_q[j] <= keep_d[LATENCY-1][j] && owner_band.exists(
             key
         ) && owner_band[key] == band_number_d[LATENCY-1] &&

@@ -8,4 +8,6 @@
 ../../../rtl/checkers/ajg_tbw_formal_bind.sv
 ../../../rtl/checkers/ajg_tbuf_chk.sv
 ../../../rtl/checkers/ajg_tbuf_bind.sv
+../../../rtl/checkers/ajg_tbuf_formal_chk.sv
+../../../rtl/checkers/ajg_tbuf_formal_bind.sv
 tb_tbuf.sv
