@@ -1,10 +1,13 @@
 // Proof harness for the bank mapping functions alone
 module ajg_map_formal (
     input logic layout,
+    input logic ovl_layout,
     input logic transposed,
     input logic two_plane,
     input logic region_a,
     input logic region_b,
+    input logic layer_a,
+    input logic layer_b,
     input logic [3:0] line_a,
     input logic [3:0] line_b,
     input logic [11:0] pos_a,
@@ -29,18 +32,25 @@ module ajg_map_formal (
 
   // TABLE ROWS
   // The skew factor and the shape of a scatter cycle, lines by positions,
-  // of one region in one layout and orientation
-  function automatic logic [2:0] skew_of(input logic planar, input logic region);
+  // of one region in one layout and orientation. Overlay words sit in RAMs of
+  // their own and take the RGB rows with the overlay's layout, whatever the
+  // base layer's format.
+  function automatic logic layout_of(input logic layer);
+    return layer ? ovl_layout : layout;
+  endfunction
+
+  function automatic logic [2:0] skew_of(input logic planar, input logic region, input logic layer);
     if (planar && region == LUMA) begin
-      if (layout == LINEAR) return transposed ? 3'd1 : 3'd0;
+      if (layout_of(layer) == LINEAR) return transposed ? 3'd1 : 3'd0;
       return transposed ? 3'd4 : 3'd2;
     end
-    if (layout == LINEAR) return transposed ? 3'd1 : 3'd0;
+    if (layout_of(layer) == LINEAR) return transposed ? 3'd1 : 3'd0;
     return transposed ? 3'd2 : 3'd4;
   endfunction
 
-  function automatic logic [3:0] block_lines(input logic planar, input logic region);
-    if (layout == LINEAR) return transposed ? 4'd8 : 4'd1;
+  function automatic logic [3:0] block_lines(input logic planar, input logic region,
+                                             input logic layer);
+    if (layout_of(layer) == LINEAR) return transposed ? 4'd8 : 4'd1;
     if (planar && region == LUMA) return transposed ? 4'd2 : 4'd4;
     return transposed ? 4'd4 : 4'd2;
   endfunction
@@ -61,9 +71,9 @@ module ajg_map_formal (
   endfunction
 
   // LOCATIONS
-  function automatic logic [2:0] sub_bank(input logic planar, input logic region,
+  function automatic logic [2:0] sub_bank(input logic planar, input logic region, input logic layer,
                                           input logic [W-1:0] line, input logic [W-1:0] pos);
-    return 3'(pos + W'(skew_of(planar, region)) * line);
+    return 3'(pos + W'(skew_of(planar, region, layer)) * line);
   endfunction
 
   function automatic logic [W-1:0] address(input logic planar, input logic region,
@@ -71,49 +81,54 @@ module ajg_map_formal (
     return (base_of(planar, region) + line * stride_of(planar, region) + pos) >> 3;
   endfunction
 
-  wire planar = two_plane && TWO_PLANE != 0;
-  wire region_a_used = planar ? region_a : LUMA;
-  wire region_b_used = planar ? region_b : LUMA;
+  wire base_planar = two_plane && TWO_PLANE != 0;
+  wire planar_a = base_planar && !layer_a;
+  wire planar_b = base_planar && !layer_b;
+  wire region_a_used = planar_a ? region_a : LUMA;
+  wire region_b_used = planar_b ? region_b : LUMA;
 
   // TWO WORDS OF ONE BANK
+  // Words of the two layers sit in different RAMs, so only words of one
+  // layer are compared.
   wire [W-1:0] word_line_a = W'(line_a);
   wire [W-1:0] word_line_b = W'(line_b);
   wire [W-1:0] word_pos_a = W'(pos_a);
   wire [W-1:0] word_pos_b = W'(pos_b);
   wire word_a_valid = word_line_a < lines_of(
-      planar, region_a_used
+      planar_a, region_a_used
   ) && word_pos_a < stride_of(
-      planar, region_a_used
+      planar_a, region_a_used
   );
   wire word_b_valid = word_line_b < lines_of(
-      planar, region_b_used
+      planar_b, region_b_used
   ) && word_pos_b < stride_of(
-      planar, region_b_used
+      planar_b, region_b_used
   );
   wire same_word = region_a_used == region_b_used && line_a == line_b && pos_a == pos_b;
 
   always_comb begin
-    if (word_a_valid && word_b_valid && !same_word) begin
+    if (word_a_valid && word_b_valid && layer_a == layer_b && !same_word) begin
       a_location_unique :
       assert (sub_bank(
-          planar, region_a_used, word_line_a, word_pos_a
+          planar_a, region_a_used, layer_a, word_line_a, word_pos_a
       ) != sub_bank(
-          planar, region_b_used, word_line_b, word_pos_b
+          planar_b, region_b_used, layer_b, word_line_b, word_pos_b
       ) || address(
-          planar, region_a_used, word_line_a, word_pos_a
+          planar_a, region_a_used, word_line_a, word_pos_a
       ) != address(
-          planar, region_b_used, word_line_b, word_pos_b
+          planar_b, region_b_used, word_line_b, word_pos_b
       ));
     end
     if (word_a_valid) begin
       a_address_range :
-      assert (address(planar, region_a_used, word_line_a, word_pos_a) < 2 * MAX_LINE);
+      assert (address(planar_a, region_a_used, word_line_a, word_pos_a) < 2 * MAX_LINE);
     end
   end
 
   // SCATTER CYCLE
   // Lane n of a block sits at line block_line + n / positions and position
-  // block_pos + n % positions, for any start of the block.
+  // block_pos + n % positions, for any start of the block. The lanes of a
+  // cycle belong to one beat, so to one layer.
   function automatic logic [W-1:0] lane_line(input logic [3:0] lines, input logic [2:0] lane);
     case (lines)
       4'd1: return W'(block_line);
@@ -132,7 +147,7 @@ module ajg_map_formal (
     endcase
   endfunction
 
-  wire [  3:0] rows = block_lines(planar, region_a_used);
+  wire [  3:0] rows = block_lines(planar_a, region_a_used, layer_a);
   wire [W-1:0] scatter_line_a = lane_line(rows, lane_a);
   wire [W-1:0] scatter_line_b = lane_line(rows, lane_b);
   wire [W-1:0] scatter_pos_a = lane_pos(rows, lane_a);
@@ -142,46 +157,46 @@ module ajg_map_formal (
     if (lane_a != lane_b) begin
       a_scatter_distinct :
       assert (sub_bank(
-          planar, region_a_used, scatter_line_a, scatter_pos_a
+          planar_a, region_a_used, layer_a, scatter_line_a, scatter_pos_a
       ) != sub_bank(
-          planar, region_a_used, scatter_line_b, scatter_pos_b
+          planar_a, region_a_used, layer_a, scatter_line_b, scatter_pos_b
       ));
     end
   end
 
   // READ CYCLE
   // Two-plane reads take positions 8q to 8q + 7 of one line at one address,
-  // RGB reads positions u and u + 1 of one line.
+  // RGB reads, and every overlay read, positions u and u + 1 of one line.
   wire [W-1:0] read_pos_a = {W'(block_pos[11:3]), lane_a};
   wire [W-1:0] read_pos_b = {W'(block_pos[11:3]), lane_b};
   wire [W-1:0] read_line = W'(block_line);
   wire read_valid = read_line < lines_of(
-      planar, region_a_used
+      planar_a, region_a_used
   ) && W'({block_pos[11:3], 3'd7}) < stride_of(
-      planar, region_a_used
+      planar_a, region_a_used
   );
 
   always_comb begin
-    if (planar && read_valid && lane_a != lane_b) begin
+    if (planar_a && read_valid && lane_a != lane_b) begin
       a_read_distinct :
       assert (sub_bank(
-          planar, region_a_used, read_line, read_pos_a
+          planar_a, region_a_used, layer_a, read_line, read_pos_a
       ) != sub_bank(
-          planar, region_a_used, read_line, read_pos_b
+          planar_a, region_a_used, layer_a, read_line, read_pos_b
       ));
       a_read_one_address :
       assert (address(
-          planar, region_a_used, read_line, read_pos_a
+          planar_a, region_a_used, read_line, read_pos_a
       ) == address(
-          planar, region_a_used, read_line, read_pos_b
+          planar_a, region_a_used, read_line, read_pos_b
       ));
     end
-    if (!planar) begin
+    if (!planar_a) begin
       a_pair_distinct :
       assert (sub_bank(
-          planar, LUMA, W'(block_line), W'(block_pos)
+          planar_a, LUMA, layer_a, W'(block_line), W'(block_pos)
       ) != sub_bank(
-          planar, LUMA, W'(block_line), W'(block_pos) + 1
+          planar_a, LUMA, layer_a, W'(block_line), W'(block_pos) + 1
       ));
     end
   end
@@ -199,10 +214,10 @@ module ajg_map_formal (
       half_column <= ((origin + extent - 1) >> 1);
 
   always_comb begin
-    if (planar && in_crop) begin
+    if (base_planar && in_crop) begin
       a_luma_pos : assert (pair_pos < PS && column - origin < MAX_LINE);
     end
-    if (planar && in_chroma) begin
+    if (base_planar && in_chroma) begin
       a_chroma_pos : assert (pair_pos < PS);
     end
   end
