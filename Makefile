@@ -21,6 +21,9 @@ TEST ?= rot90_small
 SEED ?= 1
 LIST_MAX_LINE := $(shell awk -v t=$(TEST) '$$1 == t {print $$3; exit}' $(REGRESS_LIST) 2>/dev/null)
 MAX_LINE ?= $(if $(LIST_MAX_LINE),$(LIST_MAX_LINE),512)
+# A test listed as ovl0/NAME runs NAME on the block built with OVERLAY = 0
+TEST_NAME := $(notdir $(TEST))
+OVERLAY ?= $(if $(filter ovl0/%,$(TEST)),0,1)
 PLUSARGS ?=
 
 # Shipped builds, as MAX_LINE:OVERLAY
@@ -58,7 +61,7 @@ elab:
 # SIMULATION
 test: $(MODEL_SRCS)
 	@mkdir -p $(BUILD)/sim
-	$(call sim_run,$(RTL_F) $(CHK_F) $(TB_F),$(MODEL_SRCS),tb,$(SEED),MAX_LINE=$(MAX_LINE),+TEST=$(TEST) +SEED=$(SEED) $(PLUSARGS))
+	$(call sim_run,$(RTL_F) $(CHK_F) $(TB_F),$(MODEL_SRCS),tb,$(SEED),MAX_LINE=$(MAX_LINE) OVERLAY=$(OVERLAY),+TEST=$(TEST_NAME) +SEED=$(SEED) $(PLUSARGS))
 
 unit:
 	@$(MAKE) -s -C dv/unit/$(UNIT) test SEEDS="$(SEED)" && echo "PASS $(UNIT)"

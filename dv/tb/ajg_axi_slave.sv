@@ -43,6 +43,14 @@ module ajg_axi_slave (
     int     resp;
   } err_range_t;
 
+  // Reads that start in [lo, hi) take a latency from lat_min to lat_max
+  typedef struct {
+    longint lo;
+    longint hi;
+    int     lat_min;
+    int     lat_max;
+  } slow_range_t;
+
   // A picked read: the first burst accepted after the previous trap matched
   // that holds one of the trap's blocks. Every beat of it carries resp.
   typedef struct {
@@ -74,6 +82,7 @@ module ajg_axi_slave (
   bit arready_hold = 0;
   bit check_addr = 1;
   err_range_t err_ranges[$];
+  slow_range_t slow_ranges[$];
   trap_t traps[$];
   int trap_of_block[longint];
 
@@ -98,6 +107,8 @@ module ajg_axi_slave (
   int err_outstanding;  // reads outstanding when the first error beat left
   longint last_ar_cycle;
   err_beat_t err_log[$];
+  longint overlay_bursts;  // reads that hold overlay elements
+  longint slow_bursts;  // reads that took a latency of slow_ranges
 
   ajg_rng rng = new(64'h5EED_A71A);
   burst_t queue_by_id[IDS][$];
@@ -122,6 +133,7 @@ module ajg_axi_slave (
     arready_pct = 100;
     arready_hold = 0;
     err_ranges.delete();
+    slow_ranges.delete();
     watch_armed = 0;
     watch_set.delete();
     release_cycle = -1;
@@ -185,9 +197,13 @@ module ajg_axi_slave (
     if (check_addr)
       for (int beat = 0; beat <= arlen; beat++) begin
         longint beat_addr = addr + 32 * beat;
-        if (!beat_needed(active_regs, beat_addr) && !beat_needed(previous_regs, beat_addr))
+        bit overlay = ovl_beat_needed(active_regs, beat_addr) || ovl_beat_needed(previous_regs, beat_addr);
+        if (overlay && beat == 0) overlay_bursts++;
+        if (!overlay && !beat_needed(active_regs, beat_addr) && !beat_needed(previous_regs, beat_addr))
           tb_error($sformatf("AXI: read of 0x%010h holds no element the frame needs", beat_addr));
-        else if (shift_enabled(active_regs) && ar_request >= shift_frame_first) shift_beat_check(beat_addr);
+        // the shift moves the base layer only
+        else if (!overlay && shift_enabled(active_regs) && ar_request >= shift_frame_first)
+          shift_beat_check(beat_addr);
       end
   endtask
 
@@ -211,6 +227,12 @@ module ajg_axi_slave (
     burst.len = arlen + 1;
     burst.beat = 0;
     burst.ready = cycle + rng.range(lat_min, lat_max);
+    foreach (slow_ranges[i])
+      if (burst.addr >= slow_ranges[i].lo && burst.addr < slow_ranges[i].hi) begin
+        burst.ready = cycle + rng.range(slow_ranges[i].lat_min, slow_ranges[i].lat_max);
+        slow_bursts++;
+        break;
+      end
     burst.held = 0;
     burst.trap = -1;
     burst.request = ar_request;

@@ -125,6 +125,7 @@ module ajg_out_monitor #(
       ajg_model_set(offset, regs[offset/4]);
     ajg_model_set(AJG_REG_COLOR_CTRL, regs[AJG_REG_COLOR_CTRL/4]);
     ajg_model_set(AJG_REG_SHIFT_CTRL, regs[AJG_REG_SHIFT_CTRL/4]);
+    for (int offset = AJG_REG_OVL_CTRL; offset <= AJG_REG_OVL_H; offset += 4) ajg_model_set(offset, regs[offset/4]);
     last_apply_cycle = cycle;
   endfunction
 

@@ -289,7 +289,8 @@ module ajg_pair_monitor #(
   function automatic void check_read(longint addr, int len);
     for (int beat = 0; beat < len; beat++) begin
       longint beat_addr = addr + 32 * beat;
-      if (!beat_needed(current_regs, beat_addr) && !beat_needed(prior_regs, beat_addr))
+      if (!beat_needed(current_regs, beat_addr) && !beat_needed(prior_regs, beat_addr) &&
+          !ovl_beat_needed(current_regs, beat_addr) && !ovl_beat_needed(prior_regs, beat_addr))
         tb_error($sformatf("partner AXI: read of 0x%010h holds no element the frame needs", beat_addr));
     end
   endfunction

@@ -46,7 +46,8 @@ always @* frame_lock_in = pair_on & frame_lock_out_b;
 ajg_top dut_b (
 `else
 ajg_top #(
-    .MAX_LINE(MAX_LINE)
+    .MAX_LINE(MAX_LINE),
+    .OVERLAY (OVERLAY)
 ) dut_b (
 `endif
     .clk            (clk),

@@ -24,9 +24,14 @@ package ajg_tb_pkg;
   import "DPI-C" function void ajg_model_shift_clear();
   import "DPI-C" function void ajg_model_shift_band(int band, int shift);
   import "DPI-C" function int ajg_model_shift_latched(int shift);
+  import "DPI-C" function void ajg_model_overlay_built(int built);
+  import "DPI-C" function void ajg_model_fill_overlay(int seed, int premult);
+  import "DPI-C" function int unsigned ajg_overlay_read(int unsigned x, int unsigned y);
+  import "DPI-C" function int ajg_overlay_alpha10(int fmt, int element);
+  import "DPI-C" function int ajg_overlay_convert(int fmt, int premult, int element);
 
-  localparam int REG_WORDS = 64;
-  localparam int D_OUT = 34;  // DE to pix_valid
+  localparam int REG_WORDS = 68;
+  localparam int D_OUT = 37;  // DE to pix_valid
   localparam int BAND_COMPLETE = 10;  // R handshake of a band's last beat to its completion
   localparam int BAND_COMPLETE_TWO_CYCLE = 11;  // the same for an RGB565 or NV12 beat
   localparam int STOP_DRAIN = 50;  // frame end to RUNNING low when the generator stops
@@ -48,8 +53,8 @@ package ajg_tb_pkg;
   localparam int LUT_LAST = 16;  // last node on each axis
   localparam int LUT_ENTRIES = 17 * 17 * 17;
   localparam int DG_READ = 13;  // DE to the degamma RAM read of a window pair
-  localparam int RG_READ = 18;
-  localparam int LUT_READ = 23;
+  localparam int RG_READ = 21;
+  localparam int LUT_READ = 26;
   localparam bit [31:0] COLOR_CTRL_MASK = 32'h17;
   localparam bit [31:0] COLOR_TABLE_MASK = 32'h107;
   localparam bit [31:0] COLOR_INDEX_MASK = 32'h1F_1FFF;
@@ -59,6 +64,15 @@ package ajg_tb_pkg;
   localparam bit [31:0] SHIFT_CTRL_MASK = 32'h1FFF_0001;
   localparam int SOURCE_LIMIT = 8192;  // one past the largest 13-bit source coordinate
   localparam int SHIFT_LEAD = 32;  // prefetch lines ahead of the first window line with SHIFT_EN
+
+  // SECOND LAYER
+  localparam int OVL_LEAD = 32;  // prefetch lines ahead of the first window line with OVL_EN
+  localparam bit [31:0] OVL_CTRL_MASK = 32'h0000_FF03;
+  localparam int LAYER_BASE = 0;
+  localparam int LAYER_OVERLAY = 1;
+
+  // OVERLAY parameter of the block under test, set by tb at time 0
+  bit overlay_built = 1;
 
   // Kinds of generated tables
   localparam int TABLES_IDENTITY = 0;
@@ -165,18 +179,35 @@ package ajg_tb_pkg;
       AJG_REG_SHIFT_CTRL: return SHIFT_CTRL_MASK;
       default:
         if (offset >= AJG_REG_SRC_X && offset <= AJG_REG_LATCH_LINE) return 32'h0000_1FFF;
+        else if (offset >= AJG_REG_OVL_CTRL && offset <= AJG_REG_OVL_H) return ovl_mask(offset);
         else return 32'h0;
+    endcase
+  endfunction
+
+  // A block built without the overlay keeps OVL_EN alone
+  function automatic bit [31:0] ovl_mask(int offset);
+    if (!overlay_built) return offset == AJG_REG_OVL_CTRL ? 32'h1 : 32'h0;
+    case (offset)
+      AJG_REG_OVL_CTRL: return OVL_CTRL_MASK;
+      AJG_REG_OVL_BASE_LO: return 32'hFFFF_FFFF;
+      AJG_REG_OVL_BASE_HI: return 32'h0000_00FF;
+      AJG_REG_OVL_PITCH: return 32'h0000_FFFF;
+      AJG_REG_OVL_FMT: return 32'h0000_0007;
+      AJG_REG_OVL_LAYOUT: return 32'h0000_0001;
+      default: return 32'h0000_1FFF;
     endcase
   endfunction
 
   function automatic bit is_shadow(int offset);
     return offset == AJG_REG_CTRL || (offset >= AJG_REG_SRC0_BASE_LO && offset <= AJG_REG_QOS_WM) ||
-           offset == AJG_REG_COLOR_CTRL || offset == AJG_REG_SHIFT_CTRL;
+           offset == AJG_REG_COLOR_CTRL || offset == AJG_REG_SHIFT_CTRL ||
+           (offset >= AJG_REG_OVL_CTRL && offset <= AJG_REG_OVL_H);
   endfunction
 
   function automatic bit is_mapped(int offset);
     return offset <= AJG_REG_FRAME_COUNT || (offset >= AJG_REG_SRC0_BASE_LO && offset <= AJG_REG_QOS_WM) ||
-           (offset >= AJG_REG_COLOR_CTRL && offset <= AJG_REG_SHIFT_STATUS);
+           (offset >= AJG_REG_COLOR_CTRL && offset <= AJG_REG_SHIFT_STATUS) ||
+           (offset >= AJG_REG_OVL_CTRL && offset <= AJG_REG_OVL_H);
   endfunction
 
   function automatic bit [31:0] field(const ref regfile_t regs, input int offset);
@@ -240,6 +271,70 @@ package ajg_tb_pkg;
 
   function automatic int band_count(const ref regfile_t regs);
     return band_of_line(regs, out_h(regs) - 1) + 1;
+  endfunction
+
+  // OVERLAY GEOMETRY
+  function automatic bit ovl_enabled(const ref regfile_t regs);
+    return overlay_built && regs[AJG_REG_OVL_CTRL/4][AJG_OVL_CTRL_EN];
+  endfunction
+
+  function automatic int ovl_src_w(const ref regfile_t regs);
+    return transposed(regs) ? regs[AJG_REG_OVL_H/4] : regs[AJG_REG_OVL_W/4];
+  endfunction
+
+  function automatic int ovl_src_h(const ref regfile_t regs);
+    return transposed(regs) ? regs[AJG_REG_OVL_W/4] : regs[AJG_REG_OVL_H/4];
+  endfunction
+
+  function automatic longint ovl_base(const ref regfile_t regs);
+    return {regs[AJG_REG_OVL_BASE_HI/4][7:0], regs[AJG_REG_OVL_BASE_LO/4]};
+  endfunction
+
+  function automatic bit ovl_inside(const ref regfile_t regs, input int u, input int v);
+    int ox = regs[AJG_REG_OVL_X/4], oy = regs[AJG_REG_OVL_Y/4];
+    return ovl_enabled(regs) && u >= ox && u < ox + int'(regs[AJG_REG_OVL_W/4]) && v >= oy &&
+           v < oy + int'(regs[AJG_REG_OVL_H/4]);
+  endfunction
+
+  // Overlay element shown at window pixel (u, v), from the orientation table
+  // applied to the rectangle
+  function automatic void ovl_source(const ref regfile_t regs, input int u, input int v, output int x, output int y);
+    int rot = regs[AJG_REG_ROT/4][1:0];
+    bit mirror = regs[AJG_REG_ROT/4][AJG_ROT_MIRROR];
+    int du = u - int'(regs[AJG_REG_OVL_X/4]), dv = v - int'(regs[AJG_REG_OVL_Y/4]);
+    int sw = ovl_src_w(regs), sh = ovl_src_h(regs);
+    case (rot)
+      0: begin x = mirror ? sw - 1 - du : du; y = dv; end
+      1: begin x = mirror ? sw - 1 - dv : dv; y = sh - 1 - du; end
+      2: begin x = mirror ? du : sw - 1 - du; y = sh - 1 - dv; end
+      default: begin x = mirror ? dv : sw - 1 - dv; y = du; end
+    endcase
+    x += regs[AJG_REG_OVL_SRC_X/4];
+    y += regs[AJG_REG_OVL_SRC_Y/4];
+  endfunction
+
+  // True when the overlay is aligned: the overlay source coordinate of every
+  // window line equals the base layer's band coordinate of that line mod 16
+  function automatic bit ovl_aligned(const ref regfile_t regs);
+    int rot = regs[AJG_REG_ROT/4][1:0];
+    bit mirror = regs[AJG_REG_ROT/4][AJG_ROT_MIRROR];
+    int oy = regs[AJG_REG_OVL_Y/4], oh = regs[AJG_REG_OVL_H/4];
+    int sx = regs[AJG_REG_OVL_SRC_X/4], sy = regs[AJG_REG_OVL_SRC_Y/4];
+    int left, right;
+    if (rot == 0) begin
+      left = sy - oy;
+      right = regs[AJG_REG_SRC_Y/4];
+    end else if (rot == 2) begin
+      left = sy + oy + oh;
+      right = regs[AJG_REG_SRC_Y/4] + regs[AJG_REG_SRC_H/4];
+    end else if ((rot == 1) != mirror) begin
+      left = sx - oy;
+      right = regs[AJG_REG_SRC_X/4];
+    end else begin
+      left = sx + oy + oh;
+      right = regs[AJG_REG_SRC_X/4] + regs[AJG_REG_SRC_W/4];
+    end
+    return ((left - right) % 16 + 16) % 16 == 0;
   endfunction
 
   // PER-BAND SHIFT
@@ -322,6 +417,21 @@ package ajg_tb_pkg;
           src_y + regs[AJG_REG_SRC_H/4] + shift_max > SOURCE_LIMIT)
         cause[AJG_CHECK_SHIFT_MAX] = 1;
       if (prefetch + SHIFT_LEAD > v_start + win_y) cause[AJG_CHECK_SHIFT_LEAD] = 1;
+    end
+    // a block built without the overlay reads the other overlay registers
+    // as zero, so check 11 fails there with check 12
+    if (regs[AJG_REG_OVL_CTRL/4][AJG_OVL_CTRL_EN]) begin
+      int ox = regs[AJG_REG_OVL_X/4], oy = regs[AJG_REG_OVL_Y/4];
+      int ow = regs[AJG_REG_OVL_W/4], oh = regs[AJG_REG_OVL_H/4];
+      bit ovl_tiled = regs[AJG_REG_OVL_LAYOUT/4][0];
+      if (ow < 1 || oh < 1 || ox + ow > out_w(regs) || oy + oh > out_h(regs)) cause[AJG_CHECK_OVL_RECT] = 1;
+      if (regs[AJG_REG_OVL_FMT/4] > FMT_ARGB2101010 || !overlay_built) cause[AJG_CHECK_OVL_FMT] = 1;
+      if (ovl_base(regs) % (ovl_tiled ? 4096 : 64) != 0 || regs[AJG_REG_OVL_PITCH/4] % (ovl_tiled ? 128 : 64) != 0)
+        cause[AJG_CHECK_OVL_ALIGN] = 1;
+      if (regs[AJG_REG_OVL_SRC_X/4] + ovl_src_w(regs) > SOURCE_LIMIT ||
+          regs[AJG_REG_OVL_SRC_Y/4] + ovl_src_h(regs) > SOURCE_LIMIT)
+        cause[AJG_CHECK_OVL_SRC] = 1;
+      if (prefetch + OVL_LEAD > v_start + win_y) cause[AJG_CHECK_OVL_LEAD] = 1;
     end
     return cause;
   endfunction
@@ -449,6 +559,34 @@ package ajg_tb_pkg;
       x1 = x1 / 2;
       y0 = y0 / 2;
       y1 = y1 / 2;
+    end
+    return bx1 >= x0 && bx0 <= x1 && by1 >= y0 && by0 <= y1;
+  endfunction
+
+  // True when the beat at addr lies in a block (LINEAR) or overlaps a
+  // micro-tile (TILE32) that holds an element of the overlay's source
+  // rectangle
+  function automatic bit ovl_beat_needed(const ref regfile_t regs, input longint addr);
+    longint base = ovl_base(regs), pitch = regs[AJG_REG_OVL_PITCH/4];
+    int bytes = element_bytes(regs[AJG_REG_OVL_FMT/4], 0);
+    longint offset = addr - base;
+    longint x0 = regs[AJG_REG_OVL_SRC_X/4], y0 = regs[AJG_REG_OVL_SRC_Y/4];
+    longint x1 = x0 + ovl_src_w(regs) - 1, y1 = y0 + ovl_src_h(regs) - 1;
+    longint bx0, bx1, by0, by1;
+
+    if (!ovl_enabled(regs) || pitch == 0 || offset < 0 || x1 < x0 || y1 < y0) return 0;
+    if (!regs[AJG_REG_OVL_LAYOUT/4][0]) begin
+      by0 = offset / pitch;
+      by1 = by0;
+      bx0 = (offset % pitch) / bytes;
+      bx1 = (offset % pitch + 31) / bytes;
+    end else begin
+      longint rest = offset % (32 * pitch);
+      longint in_tile = rest % (1024 * bytes);
+      bx0 = (rest / (1024 * bytes)) * 32 + ((in_tile % (128 * bytes)) / (16 * bytes)) * 4;
+      by0 = (offset / (32 * pitch)) * 32 + (in_tile / (128 * bytes)) * 4;
+      bx1 = bx0 + 3;
+      by1 = by0 + 3;
     end
     return bx1 >= x0 && bx0 <= x1 && by1 >= y0 && by0 <= y1;
   endfunction
@@ -619,6 +757,14 @@ package ajg_tb_pkg;
     sx += src_x;
     sy += src_y;
     text = $sformatf("window (%0d, %0d) source (%0d, %0d)", u, v, sx, sy);
+    if (ovl_inside(regs, u, v)) begin
+      int ox, oy;
+      bit [31:0] element;
+      ovl_source(regs, u, v, ox, oy);
+      element = ajg_overlay_read(ox, oy);
+      text = $sformatf("%s, overlay (%0d, %0d) element 0x%08h alpha %0d", text, ox, oy, element,
+                       ajg_overlay_alpha10(regs[AJG_REG_OVL_FMT/4], element));
+    end
     if (shift_enabled(regs))
       text = $sformatf("%s in band %0d shifted by (%0d, %0d)", text, band_of_line(regs, v), shift_dx(shift),
                        shift_dy(shift));

@@ -61,14 +61,17 @@ task automatic reg_expect(int offset, bit [31:0] mask, bit [31:0] want, string w
 endtask
 
 // Writes every shadow register but CTRL from a register set. SHIFT_CTRL
-// is written only when it changes, so settings without a shift keep the
-// access timing they had before the register existed.
+// and the overlay registers are written only when they change, so settings
+// without a shift or an overlay keep the access timing they had before
+// those registers existed.
 task automatic program_regs(input regfile_t regs);
   for (int offset = AJG_REG_SRC0_BASE_LO; offset <= AJG_REG_QOS_WM; offset += 4)
     reg_write(offset, regs[offset/4]);
   reg_write(AJG_REG_COLOR_CTRL, regs[AJG_REG_COLOR_CTRL/4]);
   if (regs[AJG_REG_SHIFT_CTRL/4] != mon.shadow[AJG_REG_SHIFT_CTRL/4])
     reg_write(AJG_REG_SHIFT_CTRL, regs[AJG_REG_SHIFT_CTRL/4]);
+  for (int offset = AJG_REG_OVL_CTRL; offset <= AJG_REG_OVL_H; offset += 4)
+    if ((regs[offset/4] & rw_mask(offset)) != mon.shadow[offset/4]) reg_write(offset, regs[offset/4]);
 endtask
 
 function automatic bit [31:0] ctrl_value(bit enable, bit buf_sel);
@@ -424,10 +427,10 @@ task automatic test_commit_checks(int seed);
 
   // register basics
   reg_expect(AJG_REG_ID, 32'hFFFF_FFFF, {AJG_ID_MAGIC, AJG_ID_VERSION}, "ID");
-  reg_expect(AJG_REG_CAPS, 32'h0000_FFFF, 32'(MAX_LINE), "CAPS");
+  reg_expect(AJG_REG_CAPS, 32'hFFFF_FFFF, caps_value(), "CAPS");
   reg_expect(AJG_REG_STATUS, 32'hFFFF_FFFF, 32'h8, "STATUS after reset");
   for (int i = 0; i < 4; i++) begin
-    int offsets[4] = '{12'h03C, 12'h0B8, 12'h100, 12'hFFC};
+    int offsets[4] = '{12'h03C, 12'h0B8, 12'h110, 12'hFFC};
     logic [31:0] data;
     apb.read(12'(offsets[i]), data, 1);
     if (data !== 0) tb_error($sformatf("unmapped 0x%03h reads 0x%08h", offsets[i], data));
@@ -450,7 +453,7 @@ task automatic test_commit_checks(int seed);
     if (!is_mapped(offset)) continue;
     case (offset)
       AJG_REG_ID: want = {AJG_ID_MAGIC, AJG_ID_VERSION};
-      AJG_REG_CAPS: want = 32'(MAX_LINE);
+      AJG_REG_CAPS: want = caps_value();
       AJG_REG_STATUS:
         want = (32'(mon.last_cause) << AJG_STATUS_CAUSE_LSB) | (1 << AJG_STATUS_COMMIT_REJECT) |
                (1 << AJG_STATUS_IDLE);
@@ -487,7 +490,11 @@ task automatic test_commit_checks(int seed);
         bad[AJG_REG_V_TOTAL/4] = 104;
       end
       AJG_CHECK_SHIFT_LEAD: bad[AJG_REG_SHIFT_CTRL/4] = 1 << AJG_SHIFT_CTRL_EN;
-      default: ;
+      default: begin
+        // checks 11 to 15 each on a valid overlay with the 32-line lead
+        if (!overlay_built) continue;
+        bad = overlay_check_case(good, check);
+      end
     endcase
     program_regs(bad);
     reg_write(AJG_REG_CTRL, bad[AJG_REG_CTRL/4]);
@@ -534,7 +541,7 @@ task automatic test_commit_checks(int seed);
 
   // a good commit clears the rejection
   start_block(good, 1 << AJG_INT_LATCHED);
-  reg_expect(AJG_REG_STATUS, 32'h01FF_0004, 0, "accepted commit clears REJECT");
+  reg_expect(AJG_REG_STATUS, 32'hFFFF_0004, 0, "accepted commit clears REJECT");
   next_frame(report);
 
   // a rejected commit while running leaves a pending one in place
@@ -1269,7 +1276,11 @@ task automatic run_test(string name, int seed);
     "eye_rot90_linear_argb_shift": test_eye_shift(seed, 0, 64);
     "eye_rot90_linear_argb_shift_x79": test_eye_shift(seed, 0, 79);
     "line_offset_carry": test_line_offset_carry(seed);
-    default: tb_error($sformatf("no test named %s", name));
+    default: begin
+      bit found;
+      run_overlay_test(name, seed, found);
+      if (!found) tb_error($sformatf("no test named %s", name));
+    end
   endcase
   wait_cycles(10);
 endtask

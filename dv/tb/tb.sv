@@ -1,6 +1,7 @@
 // Top-level testbench of ajg_top.
 module tb #(
-    parameter int MAX_LINE = 512
+    parameter int MAX_LINE = 512,
+    parameter int OVERLAY = 1
 );
   import ajg_tb_pkg::*;
 
@@ -54,7 +55,8 @@ module tb #(
   ajg_top dut (
 `else
   ajg_top #(
-      .MAX_LINE(MAX_LINE)
+      .MAX_LINE(MAX_LINE),
+      .OVERLAY (OVERLAY)
   ) dut (
 `endif
       .clk            (clk),
@@ -198,10 +200,14 @@ module tb #(
   `include "ajg_tb_tests_shift.svh"
   `include "ajg_tb_tests_shift_eye.svh"
   `include "ajg_tb_tests_mutant_shift.svh"
+  `include "ajg_tb_tests_overlay.svh"
 
   initial begin
     int seed;
     seed = 1;
+    // the model and the register mirror follow the build under test
+    overlay_built = OVERLAY != 0;
+    ajg_model_overlay_built(OVERLAY);
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "rot90_small_linear";
     void'($value$plusargs("SEED=%d", seed));
     run_test(test_name, seed);
