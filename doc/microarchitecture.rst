@@ -97,7 +97,11 @@ and ``u``, the output position along the window line (0 to OUT_W - 1).
 Bank mapping
 ------------
 
-A bank is 8 sub-banks of ``2 * MAX_LINE`` words of 32 bits. For RGB
+A bank is 8 sub-banks of ``2 * MAX_LINE`` words of 32 bits. With
+OVERLAY = 1 each bank has a second set of 8 such sub-banks for the overlay
+(see Second layer), so the buffer holds 32 sub-bank RAMs, and 16 without
+the overlay. At full size a sub-bank is built from three fakeram7_2048x39
+macros, so the overlay adds 48 macros to the 48 of the base set. For RGB
 formats word ``(l, u)`` is in sub-bank ``(u + a * l) % 8`` at address
 ``(l * MAX_LINE + u) >> 3``. MAX_LINE is a multiple of 8, so no two words
 share a location. The skew factor ``a`` is chosen so that the words of one
@@ -824,18 +828,59 @@ too late.
   that stage 2 already holds, and cfg stores it in ERR_INFO.LAYER. Nothing
   else in axr looks at the layer, so tags, IDs, order and timing are the
   same for both layers.
-* tbw picks the format, layout, skew, crop and shifted bases of a beat by
-  ``axr_beat_layer`` in stage 1. An overlay beat is always RGB, so it uses
-  the RGB mapping with the overlay's skew factor. One beat is written a
-  cycle, of either layer, and ``tbw_wr_layer`` selects the RAM set in tbuf.
-  ``tbw_beat_done`` counts overlay beats like any other.
-* tbuf routes each write to the RAM set of its layer. Its bank states do
-  not change: FULL means both layers are in, because the count and the
-  issued flag cover both. When a bank becomes FULL with ``cfg_ovl_en``
-  high it also owes the overlay reader a read. The base reader's take moves
-  the bank to READ, and the bank goes to FREE once the base reader has
-  released it and the overlay reader has released it or owes nothing. A
-  flush clears both.
+* tbw places a beat as an overlay beat when ``axr_beat_layer`` is set
+  while ``cfg_ovl_en`` is high, and as a base beat otherwise. With the
+  overlay disabled the scatter is therefore the base scatter, cycle for
+  cycle. An overlay beat that arrives after OVL_EN has been cleared belongs
+  to a frame that failed or ended, and its bank drains without being read.
+* An overlay beat is always RGB. It uses the RGB row of Bank mapping with
+  the skew factor of OVL_LAYOUT and the orientation, and its word is the
+  ``(l, u)`` of the base layer position that it covers. ``u`` counts from
+  the base crop in the RGB direction of the orientation and lines are
+  ``MAX_LINE`` apart, even over an NV12 or P010 base.
+* The footprint and the offset are frame constants, so tbw forms the
+  overlay's shifted bases in its configuration registers: the footprint
+  origin plus the offset, the ``u`` origin plus the offset along the line,
+  and the offset across the lines, which stage 1 adds to ``16g``. Stage 1
+  selects these, the format, the layout and the skew by layer, and the
+  footprint's size replaces the crop's in the stage 2 test. No stage is
+  added, so a band still completes 10 cycles after its last R handshake,
+  or 11 when that beat is RGB565 of either layer.
+* ``tbw_beat_ready`` depends on the layer of the beat offered, because an
+  RGB565 overlay beat over a 32-bit base format takes two scatter cycles,
+  and an ARGB8888 one over an RGB565 base takes one. axr must drive
+  ``axr_beat_layer`` from the head of its beat queue, never from logic that
+  depends on ``tbw_beat_ready``.
+* ``tbw_wr_layer`` comes with ``tbw_wr_bank`` and the write bus, one beat
+  and one layer a cycle, and ``tbw_beat_done`` counts overlay beats like
+  any other. With OVERLAY = 0 the layer is ignored and ``tbw_wr_layer`` is
+  low.
+* tbuf routes each write to the RAM set of ``tbw_wr_layer``. The bank
+  states and counts are shared by both layers: FULL means both layers are
+  in, because the count and the issued flag cover both. A bank that becomes
+  FULL while ``cfg_ovl_en`` is high owes the overlay reader a read, whether
+  or not its band holds overlay pixels.
+* ``tbuf_ovl_bank_full`` shows each bank that owes that read and that the
+  overlay reader has not taken, in FULL or in READ. The overlay reader
+  takes such a bank with ``trd_ovl_bank_take`` and releases it with
+  ``trd_ovl_bank_release`` (bank ``trd_ovl_bank``), and neither changes
+  the bank state.
+* The base reader's take moves the bank to READ as before. Its release
+  frees the bank at once when the overlay reader has released it or owes
+  nothing. Otherwise the bank stays READ, marked as released by the base
+  reader, until the overlay release frees it, and a release of both in one
+  cycle frees it at once. A flush frees FULL and READ banks and clears both
+  readers' marks. With ``cfg_ovl_en`` low no bank owes the overlay reader,
+  and the states change as they would without the overlay.
+* The RAM ports of a bank never meet. tbw writes only a FILL bank, a base
+  read reaches a bank only while it is READ and the base reader has not
+  released it, and an overlay read only while the overlay reader holds the
+  bank, each judged in the cycle the request is presented. The overlay
+  port ``trd_ovl_rd_bank``, ``trd_ovl_rd_en`` and ``trd_ovl_rd_addr`` has
+  the same registered stage as the base port and returns
+  ``tbuf_ovl_rd_data`` ``AJG_TBUF_RD_LAT`` cycles after its enable.
+* With OVERLAY = 0 the overlay RAMs and their read stage are not built,
+  and ``tbuf_ovl_bank_full`` and ``tbuf_ovl_rd_data`` are zero.
 * The overlay trd is a second instance of ajg_trd on the overlay RAMs with
   the overlay's format and layout and the base layer's geometry. It takes
   banks in band order through ``tbuf_ovl_bank_full``, pops on every
