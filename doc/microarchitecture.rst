@@ -746,8 +746,9 @@ too late.
   copy at the apply with the rest. Checks 11 to 15 are formed in the
   registered check stage beside the others. Each is one add and one compare,
   no deeper than checks 2 and 9, so STATUS keeps its timing after a COMMIT.
-  With OVERLAY = 0 only OVL_EN is stored, for check 12, and checks 11 and 13
-  to 15 are not made, so such a commit is rejected with cause 12 alone.
+  With OVERLAY = 0 only OVL_EN is stored, for the checks. The other overlay
+  registers are then zero, so a commit with OVL_EN set fails check 11 as
+  well as check 12.
 * tgen forms ``tgen_de_ovl`` a cycle after the slot and carries it down
   the rest of the DE delay line, which keeps it off the cadence path. It is
   the window flag of the delay line's first stage with a column flag of the

@@ -149,10 +149,6 @@ module ajg_cfg_check (
   wire cfg_check_ovl_linear_bad = (cfg_shadow_ovl_base_low[LINEAR_ALIGN_W-1:0] != {LINEAR_ALIGN_W{1'b0}})
       || (cfg_shadow_ovl_pitch_low[LINEAR_ALIGN_W-1:0] != {LINEAR_ALIGN_W{1'b0}});
 
-  // Without the overlay only check 12 looks at OVL_EN, so a commit with it set is rejected for
-  // that cause alone.
-  wire cfg_check_ovl_on = cfg_shadow_ovl_en && BUILT;
-
   // SURFACE ALIGNMENT
   wire [TILE_ALIGN_W-1:0] cfg_check_base = cfg_shadow_buf_sel ? cfg_shadow_src1_low : cfg_shadow_src0_low;
   wire [TILE_ALIGN_W-1:0] cfg_check_plane1 = cfg_check_base + cfg_shadow_plane1_low;
@@ -213,24 +209,26 @@ module ajg_cfg_check (
     cfg_check_cause_d[AJG_CHECK_SHIFT_LEAD] = cfg_shadow_shift_en
         && (cfg_check_lead_line > cfg_check_first_line);
 
-    cfg_check_cause_d[AJG_CHECK_OVL_RECT] = cfg_check_ovl_on
+    cfg_check_cause_d[AJG_CHECK_OVL_RECT] = cfg_shadow_ovl_en
         && ((cfg_shadow_ovl_w == {AJG_COORD_W{1'b0}})
         || (cfg_shadow_ovl_h == {AJG_COORD_W{1'b0}})
         || (cfg_check_ovl_right > {1'b0, cfg_check_out_w})
         || (cfg_check_ovl_bottom > {1'b0, cfg_check_out_h}));
 
+    // Without the overlay the other overlay registers stay zero, so check 11 fails beside this
+    // one whenever OVL_EN is set.
     cfg_check_cause_d[AJG_CHECK_OVL_FMT] = cfg_shadow_ovl_en
         && (!BUILT || (cfg_shadow_ovl_fmt > OVL_FMT_LAST));
 
-    cfg_check_cause_d[AJG_CHECK_OVL_ALIGN] = cfg_check_ovl_on
+    cfg_check_cause_d[AJG_CHECK_OVL_ALIGN] = cfg_shadow_ovl_en
         && ((cfg_shadow_ovl_layout == AJG_LAYOUT_TILE32) ?
         cfg_check_ovl_tile_bad : cfg_check_ovl_linear_bad);
 
-    cfg_check_cause_d[AJG_CHECK_OVL_SRC] = cfg_check_ovl_on
+    cfg_check_cause_d[AJG_CHECK_OVL_SRC] = cfg_shadow_ovl_en
         && ((cfg_check_ovl_src_right > COORD_LIMIT)
         || (cfg_check_ovl_src_bottom > COORD_LIMIT));
 
-    cfg_check_cause_d[AJG_CHECK_OVL_LEAD] = cfg_check_ovl_on
+    cfg_check_cause_d[AJG_CHECK_OVL_LEAD] = cfg_shadow_ovl_en
         && (cfg_check_ovl_lead_line > cfg_check_first_line);
   end
 

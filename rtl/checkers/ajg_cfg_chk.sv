@@ -538,7 +538,7 @@ module ajg_cfg_chk #(
 
   // OVERLAY REGISTERS
   // The checker keeps its own copy of every overlay register as written. A block built without
-  // the overlay reads them all as zero and keeps OVL_EN only for check 12.
+  // the overlay keeps OVL_EN alone, for the commit checks, and reads every register as zero.
   localparam int OVL_REGS = 12;
   localparam logic BUILT = OVERLAY != 0;
   localparam logic [31:0] COORD_MASK = 32'h0000_1FFF;
@@ -579,7 +579,7 @@ module ajg_cfg_chk #(
     end else begin
       if (ovl_write)
         ovl_q[ovl_index] <= ((ovl_q[ovl_index] & ~wmask) | (apb_pwdata & wmask))
-            & OVL_FIELDS[ovl_index];
+            & (BUILT ? OVL_FIELDS[ovl_index] : (ovl_index == 0 ? 32'd1 : 32'd0));
       if (apply) begin
         ovl_src_x_active_q <= ovl_q[6];
         ovl_src_y_active_q <= ovl_q[7];
@@ -669,7 +669,7 @@ module ajg_cfg_chk #(
   assign model_ovl_base_lo = ovl_q[1];
   assign model_ovl_pitch = ovl_q[3][15:0];
   assign model_ovl_tile = ovl_q[5][0];
-  assign model_ovl_on = model_ovl_en && BUILT;
+  assign model_ovl_on = model_ovl_en;
 
   always_comb begin
     model_ovl_cause = '0;
