@@ -898,11 +898,13 @@ other read.
 Builds without the overlay
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A block built with OVERLAY = 0 has no overlay. CAPS.OVERLAY reads 0, every
-overlay register reads zero and ignores writes except OVL_CTRL.OVL_EN,
-which is kept for the commit check alone, and a COMMIT with OVL_EN set is
-rejected with cause 12. ``D`` and every other timing are those of a block
-built with OVERLAY = 1.
+A block built with OVERLAY = 0 has no overlay. CAPS.OVERLAY reads 0, and
+every overlay register, OVL_CTRL included, reads zero. Writes to them are
+ignored, except that OVL_CTRL.OVL_EN is kept, unseen, for the commit
+checks. A COMMIT with OVL_EN set is therefore rejected with cause 12, and
+also with cause 11 (the rectangle is empty) and any other overlay check
+that fails with the other overlay registers at zero. ``D`` and every other
+timing are those of a block built with OVERLAY = 1.
 
 Conversion
 ----------
