@@ -53,7 +53,24 @@ module ajg_top_cover (
     input logic        walk_slab_run,
     input logic        walk_slab_head,
     input logic        walk_slab_tail,
-    input logic        walk_page_split
+    input logic        walk_page_split,
+    input logic [31:0] apb_prdata,
+    input logic [12:0] cfg_out_w,
+    input logic        cfg_ovl_en,
+    input logic        cfg_ovl_premult,
+    input logic [ 7:0] cfg_ovl_alpha,
+    input logic [ 2:0] cfg_ovl_fmt,
+    input logic        cfg_ovl_layout,
+    input logic [12:0] cfg_ovl_x,
+    input logic [12:0] cfg_ovl_y,
+    input logic [12:0] cfg_ovl_w,
+    input logic [12:0] cfg_ovl_h,
+    input logic [14:0] cfg_ovl_dx,
+    input logic [14:0] cfg_ovl_dy,
+    input logic [ 1:0] tgen_de_ovl,
+    input logic        cvt_pix_valid,
+    input logic [ 9:0] cvt_ovl_alpha0,
+    input logic [ 9:0] cvt_ovl_alpha1
 );
 
   `include "ajg_defs.vh"
@@ -147,6 +164,45 @@ module ajg_top_cover (
       if (tgen_lock_lost) lock_lost_q <= 1'b1;
       locked_q <= tgen_locked;
       outstanding <= outstanding + int'(axi_arvalid && axi_arready) - int'(axi_rvalid && axi_rready && axi_rlast);
+    end
+  end
+
+  // SECOND LAYER
+  // The inside flags of a slot reach the converter's output with its pixels,
+  // AJG_TRD_LAT + AJG_CVT_LAT cycles after the DE.
+  localparam int OVL_DE_TO_CVT = AJG_TRD_LAT + AJG_CVT_LAT;
+
+  logic [1:0] de_ovl_q[OVL_DE_TO_CVT];
+  logic       ovl_frame;  // a clean frame with the overlay
+  logic       ovl_aligned;
+  logic       ovl_pixel0;
+  logic       ovl_pixel1;
+  logic       err_info_read;
+  logic       frame_error_q;  // an error beat since the last frame end
+  logic       frame_disabled_q;  // ENABLE fell since the last frame end
+
+  assign ovl_frame = clean_frame && cfg_ovl_en;
+  assign ovl_aligned = (cfg_rot[0] ? cfg_ovl_dx[3:0] : cfg_ovl_dy[3:0]) == 4'd0;
+  assign ovl_pixel0 = cvt_pix_valid && de_ovl_q[OVL_DE_TO_CVT-1][0];
+  assign ovl_pixel1 = cvt_pix_valid && de_ovl_q[OVL_DE_TO_CVT-1][1];
+  assign err_info_read = apb_psel && apb_penable && apb_pready && !apb_pwrite &&
+      {apb_paddr[11:2], 2'b00} == AJG_REG_ERR_INFO;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int i = 0; i < OVL_DE_TO_CVT; i++) de_ovl_q[i] <= 2'b00;
+      frame_error_q <= 1'b0;
+      frame_disabled_q <= 1'b0;
+    end else begin
+      de_ovl_q[0] <= tgen_de_ovl;
+      for (int i = 1; i < OVL_DE_TO_CVT; i++) de_ovl_q[i] <= de_ovl_q[i-1];
+      if (mon_frame_done) begin
+        frame_error_q <= 1'b0;
+        frame_disabled_q <= 1'b0;
+      end else begin
+        if (error_beat) frame_error_q <= 1'b1;
+        if (enable_q && !cfg_enable) frame_disabled_q <= 1'b1;
+      end
     end
   end
 
@@ -344,6 +400,84 @@ module ajg_top_cover (
   c_shift_4k_split :
   cover property (@(posedge clk) disable iff (!rst_n) walk_page_split);
 
+  // SECOND LAYER
+  c_ovl_coverage :
+  cover property (@(posedge clk) disable iff (!rst_n) ovl_frame && !cfg_ovl_premult);
+
+  c_ovl_premult :
+  cover property (@(posedge clk) disable iff (!rst_n) ovl_frame && cfg_ovl_premult);
+
+  c_ovl_fmt_rgb565 :
+  cover property (@(posedge clk) disable iff (!rst_n) ovl_frame && cfg_ovl_fmt == AJG_FMT_RGB565);
+
+  c_ovl_fmt_argb8888 :
+  cover property (@(posedge clk) disable iff (!rst_n) ovl_frame && cfg_ovl_fmt == AJG_FMT_ARGB8888);
+
+  c_ovl_fmt_argb2101010 :
+  cover property (@(posedge clk) disable iff (!rst_n) ovl_frame && cfg_ovl_fmt == AJG_FMT_ARGB2101010);
+
+  c_ovl_layout_linear :
+  cover property (@(posedge clk) disable iff (!rst_n) ovl_frame && cfg_ovl_layout == AJG_LAYOUT_LINEAR);
+
+  c_ovl_layout_tile32 :
+  cover property (@(posedge clk) disable iff (!rst_n) ovl_frame && cfg_ovl_layout == AJG_LAYOUT_TILE32);
+
+  c_ovl_alpha_zero :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      (ovl_pixel0 && cvt_ovl_alpha0 == 10'd0) || (ovl_pixel1 && cvt_ovl_alpha1 == 10'd0));
+
+  c_ovl_alpha_full :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      (ovl_pixel0 && cvt_ovl_alpha0 == 10'd1023) || (ovl_pixel1 && cvt_ovl_alpha1 == 10'd1023));
+
+  c_ovl_alpha_partial :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      ovl_pixel0 && cvt_ovl_alpha0 != 10'd0 && cvt_ovl_alpha0 != 10'd1023);
+
+  c_ovl_plane_alpha_zero :
+  cover property (@(posedge clk) disable iff (!rst_n) ovl_frame && cfg_ovl_alpha == 8'd0);
+
+  c_ovl_plane_alpha_full :
+  cover property (@(posedge clk) disable iff (!rst_n) ovl_frame && cfg_ovl_alpha == 8'd255);
+
+  c_ovl_rect_left :
+  cover property (@(posedge clk) disable iff (!rst_n) ovl_frame && cfg_ovl_x == 13'd0 && cfg_ovl_w != cfg_out_w);
+
+  c_ovl_rect_right :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      ovl_frame && cfg_ovl_x != 13'd0 && cfg_ovl_x + cfg_ovl_w == cfg_out_w);
+
+  c_ovl_rect_top :
+  cover property (@(posedge clk) disable iff (!rst_n) ovl_frame && cfg_ovl_y == 13'd0 && cfg_ovl_h != cfg_out_h);
+
+  c_ovl_rect_bottom :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      ovl_frame && cfg_ovl_y != 13'd0 && cfg_ovl_y + cfg_ovl_h == cfg_out_h);
+
+  c_ovl_rect_pixel :
+  cover property (@(posedge clk) disable iff (!rst_n) ovl_frame && cfg_ovl_w == 13'd1 && cfg_ovl_h == 13'd1);
+
+  c_ovl_rect_window :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      ovl_frame && cfg_ovl_x == 13'd0 && cfg_ovl_y == 13'd0 && cfg_ovl_w == cfg_out_w && cfg_ovl_h == cfg_out_h);
+
+  c_ovl_aligned :
+  cover property (@(posedge clk) disable iff (!rst_n) ovl_frame && ovl_aligned);
+
+  c_ovl_unaligned :
+  cover property (@(posedge clk) disable iff (!rst_n) ovl_frame && !ovl_aligned);
+
+  // The layer is seen where software sees it, in ERR_INFO
+  c_ovl_error :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      err_info_read && apb_prdata[AJG_ERR_VALID] && apb_prdata[AJG_ERR_LAYER] && !apb_prdata[AJG_ERR_OLD_FRAME]);
+
+  // A failed frame with the overlay on, no error beat and no disable
+  c_ovl_underflow :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      mon_frame_done && mon_frame_failed && cfg_ovl_en && !frame_error_q && !error_beat && !frame_disabled_q
+      && cfg_enable);
+
   // FRAME LOCK
   c_lock_lost :
   cover property (@(posedge clk) disable iff (!rst_n) tgen_lock_lost);
@@ -409,5 +543,22 @@ bind ajg_top ajg_top_cover u_top_cover (
     .walk_slab_head     (u_walk.u_luma.walk_it_head_q),
     .walk_slab_tail     (u_walk.u_luma.walk_it_tail),
     .walk_page_split    (u_walk.walk_adv && u_walk.walk_sp_valid_q && u_walk.walk_sp_whole &&
-                         !u_walk.walk_sp_final)
+                         !u_walk.walk_sp_final),
+    .apb_prdata         (apb_prdata),
+    .cfg_out_w          (cfg_out_w),
+    .cfg_ovl_en         (cfg_ovl_en),
+    .cfg_ovl_premult    (cfg_ovl_premult),
+    .cfg_ovl_alpha      (cfg_ovl_alpha),
+    .cfg_ovl_fmt        (cfg_ovl_fmt),
+    .cfg_ovl_layout     (cfg_ovl_layout),
+    .cfg_ovl_x          (cfg_ovl_x),
+    .cfg_ovl_y          (cfg_ovl_y),
+    .cfg_ovl_w          (cfg_ovl_w),
+    .cfg_ovl_h          (cfg_ovl_h),
+    .cfg_ovl_dx         (cfg_ovl_dx),
+    .cfg_ovl_dy         (cfg_ovl_dy),
+    .tgen_de_ovl        (tgen_de_ovl),
+    .cvt_pix_valid      (cvt_pix_valid),
+    .cvt_ovl_alpha0     (cvt_ovl_alpha0),
+    .cvt_ovl_alpha1     (cvt_ovl_alpha1)
 );

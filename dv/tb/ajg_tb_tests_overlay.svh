@@ -107,14 +107,17 @@ function automatic string ovl_setting(const ref regfile_t regs);
                    regs[AJG_REG_OVL_SRC_Y/4], ovl_aligned(regs) ? "aligned" : "unaligned");
 endfunction
 
-// A random rectangle inside the window and a random source origin
-function automatic void random_overlay(ref regfile_t regs, input int fmt, bit tiled, bit premult, int plane_alpha,
-                                       bit aligned, longint base);
+// A random rectangle inside the window and a random source origin. The
+// register set is passed by value, because Verilator refuses the random
+// source in a function with a ref argument.
+function automatic regfile_t random_overlay(regfile_t regs, int fmt, bit tiled, bit premult, int plane_alpha,
+                                            bit aligned, longint base);
   int ow = out_w(regs), oh = out_h(regs);
   int w = test_rng.range(1, ow), h = test_rng.range(1, oh);
   set_overlay(regs, fmt, tiled, premult, plane_alpha, test_rng.range(0, ow - w), test_rng.range(0, oh - h), w, h,
               test_rng.range(0, 40), test_rng.range(0, 40), base);
   if (aligned) ovl_make_aligned(regs);
+  return regs;
 endfunction
 
 // Plane alpha of kind 0 (zero), 1 (full) or 2 (random, never an end)
@@ -342,7 +345,7 @@ function automatic regfile_t random_overlay_config(int seed, int index);
   regs[AJG_REG_WIN_X/4] = 2 * test_rng.range(0, 20);
   regs[AJG_REG_WIN_Y/4] = test_rng.range(0, 9);
   regs[AJG_REG_COLOR_CTRL/4] = seed % 2 ? 32'h3 : 32'h0;
-  random_overlay(regs, (seed + index) % 3, test_rng.chance(50), test_rng.chance(50),
+  regs = random_overlay(regs, (seed + index) % 3, test_rng.chance(50), test_rng.chance(50),
                  plane_alpha_of(test_rng.range(0, 2)), test_rng.chance(50), index ? OVL_BUF1 : OVL_BUF0);
   return regs;
 endfunction
@@ -479,7 +482,7 @@ task automatic test_ovl_yuv_base(int seed);
     regs[i][AJG_REG_WIN_X/4] = 2 * test_rng.range(0, 12);
     regs[i][AJG_REG_WIN_Y/4] = test_rng.range(0, 6);
     regs[i][AJG_REG_COLOR_CTRL/4] = 32'h7;
-    random_overlay(regs[i], test_rng.range(0, 2), test_rng.chance(50), test_rng.chance(50),
+    regs[i] = random_overlay(regs[i], test_rng.range(0, 2), test_rng.chance(50), test_rng.chance(50),
                    plane_alpha_of(test_rng.range(1, 2)), test_rng.chance(50), i ? OVL_BUF1 : OVL_BUF0);
   end
   shift_timing(regs[0], regs[1]);
@@ -513,7 +516,7 @@ task automatic test_ovl_shift(int seed);
   mem.arready_pct = test_rng.range(50, 100);
   for (int i = 0; i < 2; i++) begin
     regs[i] = random_shift_config(seed, i);
-    random_overlay(regs[i], (seed + i) % 3, test_rng.chance(50), test_rng.chance(50),
+    regs[i] = random_overlay(regs[i], (seed + i) % 3, test_rng.chance(50), test_rng.chance(50),
                    plane_alpha_of(test_rng.range(1, 2)), i == 0, i ? OVL_BUF1 : OVL_BUF0);
   end
   shift_timing(regs[0], regs[1]);
@@ -813,7 +816,7 @@ task automatic test_ovl_disable(int seed);
   mem.lat_max = 600;
   mem.steal_pct = 30;
   regs = ovl_small_config(FMT_ARGB8888, seed % 2, test_rng.range(0, 3), test_rng.chance(50));
-  random_overlay(regs, test_rng.range(0, 2), test_rng.chance(50), test_rng.chance(50), 255, test_rng.chance(50),
+  regs = random_overlay(regs, test_rng.range(0, 2), test_rng.chance(50), test_rng.chance(50), 255, test_rng.chance(50),
                  OVL_BUF0);
   regs[AJG_REG_OVL_X/4] = 0;
   regs[AJG_REG_OVL_Y/4] = 0;
