@@ -184,7 +184,8 @@ package ajg_tb_pkg;
     endcase
   endfunction
 
-  // A block built without the overlay keeps OVL_EN alone
+  // A block built without the overlay keeps OVL_EN alone, for the commit
+  // checks, and reads every overlay register as zero
   function automatic bit [31:0] ovl_mask(int offset);
     if (!overlay_built) return offset == AJG_REG_OVL_CTRL ? 32'h1 : 32'h0;
     case (offset)

@@ -1087,9 +1087,10 @@ task automatic test_ovl_off(int seed);
   reg_expect(AJG_REG_STATUS, 32'hFFFF_0004, 0, "no rejected commit");
 endtask
 
-// For the block built with OVERLAY = 0: CAPS.OVERLAY clear, the overlay
-// registers zero but OVL_EN, a COMMIT with OVL_EN refused while stopped and
-// while running, and clean frames with D measured on every line
+// For the block built with OVERLAY = 0: CAPS.OVERLAY clear, every overlay
+// register reading zero while OVL_EN is kept unseen for the checks, a COMMIT
+// with OVL_EN refused while stopped and while running, and clean frames with
+// D measured on every line
 task automatic test_ovl_disabled_build(int seed);
   regfile_t regs;
   frame_report_t report;
@@ -1106,7 +1107,7 @@ task automatic test_ovl_disabled_build(int seed);
   reg_expect(AJG_REG_CAPS, 32'hFFFF_FFFF, caps_value(), "CAPS with OVERLAY = 0");
   for (int offset = AJG_REG_OVL_CTRL; offset <= AJG_REG_OVL_H; offset += 4) begin
     reg_write(offset, 32'hFFFF_FFFF);
-    reg_expect(offset, 32'hFFFF_FFFF, rw_mask(offset), "overlay register with OVERLAY = 0");
+    reg_expect(offset, 32'hFFFF_FFFF, 0, "overlay register with OVERLAY = 0");
   end
   for (int offset = AJG_REG_OVL_CTRL; offset <= AJG_REG_OVL_H; offset += 4) reg_write(offset, 0);
 
@@ -1116,6 +1117,7 @@ task automatic test_ovl_disabled_build(int seed);
   program_regs(regs);
   reg_write(AJG_REG_CTRL, 0);
   commit_expect(0, "OVL_EN on a block built with OVERLAY = 0");
+  reg_expect(AJG_REG_OVL_CTRL, 32'hFFFF_FFFF, 0, "OVL_CTRL with OVL_EN kept");
   if (!mon.last_cause[AJG_CHECK_OVL_FMT])
     tb_error($sformatf("ovl_disabled_build: testbench predicts cause 0x%04h without bit 12", mon.last_cause));
   $display("ovl_disabled_build: COMMIT with OVL_EN refused, REJECT_CAUSE 0x%04h", mon.last_cause);
