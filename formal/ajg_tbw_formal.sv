@@ -10,6 +10,15 @@ module ajg_tbw_formal (
     input logic [12:0] cfg_src_y,
     input logic [12:0] cfg_src_w,
     input logic [12:0] cfg_src_h,
+    input logic cfg_ovl_en,
+    input logic [2:0] cfg_ovl_fmt,
+    input logic cfg_ovl_layout,
+    input logic [12:0] cfg_ovl_crop_x,
+    input logic [12:0] cfg_ovl_crop_y,
+    input logic [12:0] cfg_ovl_crop_w,
+    input logic [12:0] cfg_ovl_crop_h,
+    input logic [14:0] cfg_ovl_dx,
+    input logic [14:0] cfg_ovl_dy,
     input logic axr_beat_valid,
     input logic [255:0] axr_beat_data,
     input logic [2:0] axr_beat_index,
@@ -18,6 +27,7 @@ module ajg_tbw_formal (
     input logic [12:0] axr_beat_x,
     input logic [12:0] axr_beat_y,
     input logic [8:0] axr_beat_group,
+    input logic axr_beat_layer,
     input logic [1:0] band_load,
     input logic [13:0] load_dx,
     input logic [13:0] load_dy,
@@ -31,6 +41,7 @@ module ajg_tbw_formal (
 
   parameter MAX_LINE = 16;
   parameter PLANAR = 0;  // NV12 and P010 instead of the RGB formats
+  parameter OVERLAY_BEATS = 1;  // 0: base beats only
 
   localparam SB_AW = $clog2(2 * MAX_LINE);
   localparam LANES = AJG_SUBBANKS;
@@ -43,6 +54,7 @@ module ajg_tbw_formal (
 
   logic tbw_beat_ready;
   logic tbw_wr_bank;
+  logic tbw_wr_layer;
   logic [AJG_SUBBANKS-1:0] tbw_wr_en;
   logic [AJG_SUBBANKS*SB_AW-1:0] tbw_wr_addr;
   logic [AJG_SUBBANKS*AJG_WORD_W-1:0] tbw_wr_data;
@@ -66,6 +78,15 @@ module ajg_tbw_formal (
       .cfg_src_y     (cfg_src_y),
       .cfg_src_w     (cfg_src_w),
       .cfg_src_h     (cfg_src_h),
+      .cfg_ovl_en    (cfg_ovl_en),
+      .cfg_ovl_fmt   (cfg_ovl_fmt),
+      .cfg_ovl_layout(cfg_ovl_layout),
+      .cfg_ovl_crop_x(cfg_ovl_crop_x),
+      .cfg_ovl_crop_y(cfg_ovl_crop_y),
+      .cfg_ovl_crop_w(cfg_ovl_crop_w),
+      .cfg_ovl_crop_h(cfg_ovl_crop_h),
+      .cfg_ovl_dx    (cfg_ovl_dx),
+      .cfg_ovl_dy    (cfg_ovl_dy),
       .axr_beat_valid(axr_beat_valid),
       .tbw_beat_ready(tbw_beat_ready),
       .axr_beat_data (axr_beat_data),
@@ -76,9 +97,11 @@ module ajg_tbw_formal (
       .axr_beat_x    (axr_beat_x),
       .axr_beat_y    (axr_beat_y),
       .axr_beat_group(axr_beat_group),
+      .axr_beat_layer(axr_beat_layer),
       .walk_bank_dx  (bank_dx_q),
       .walk_bank_dy  (bank_dy_q),
       .tbw_wr_bank   (tbw_wr_bank),
+      .tbw_wr_layer  (tbw_wr_layer),
       .tbw_wr_en     (tbw_wr_en),
       .tbw_wr_addr   (tbw_wr_addr),
       .tbw_wr_data   (tbw_wr_data),
@@ -104,13 +127,27 @@ module ajg_tbw_formal (
   logic [1:0] rot_p;
   logic mirror_p;
   logic [3:0][12:0] src_p;
+  logic [5:0] ovl_p;
+  logic [3:0][12:0] ovl_crop_p;
+  logic [1:0][14:0] ovl_offset_p;
   always_ff @(posedge clk) begin
     fmt_p <= cfg_fmt;
     layout_p <= cfg_layout;
     rot_p <= cfg_rot;
     mirror_p <= cfg_mirror;
     src_p <= {cfg_src_h, cfg_src_w, cfg_src_y, cfg_src_x};
+    ovl_p <= {1'b0, cfg_ovl_en, cfg_ovl_fmt, cfg_ovl_layout};
+    ovl_crop_p <= {cfg_ovl_crop_h, cfg_ovl_crop_w, cfg_ovl_crop_y, cfg_ovl_crop_x};
+    ovl_offset_p <= {cfg_ovl_dy, cfg_ovl_dx};
   end
+
+  // The footprint lies in the base crop, because the rectangle lies in the
+  // window, and moved by the offset it lies in the overlay's 13-bit source
+  // coordinates, as the commit checks require.
+  wire [W-1:0] ovl_dx = W'($signed(cfg_ovl_dx));
+  wire [W-1:0] ovl_dy = W'($signed(cfg_ovl_dy));
+  wire [W-1:0] ovl_src_x = W'(cfg_ovl_crop_x) + ovl_dx;
+  wire [W-1:0] ovl_src_y = W'(cfg_ovl_crop_y) + ovl_dy;
 
   always_comb begin
     if (started_q) begin
@@ -119,19 +156,44 @@ module ajg_tbw_formal (
       assume (cfg_src_x == src_p[0] && cfg_src_y == src_p[1] && cfg_src_w == src_p[2] &&
               cfg_src_h == src_p[3]);
     end
+    if (started_q) begin
+      assume (ovl_p == {1'b0, cfg_ovl_en, cfg_ovl_fmt, cfg_ovl_layout});
+      assume (ovl_crop_p == {cfg_ovl_crop_h, cfg_ovl_crop_w, cfg_ovl_crop_y, cfg_ovl_crop_x});
+      assume (ovl_offset_p == {cfg_ovl_dy, cfg_ovl_dx});
+    end
     if (PLANAR != 0)
       assume (planar);
       else assume (rgb);
     assume (out_w != 0 && !out_w[0] && out_w <= MAX_LINE && out_h != 0);
     assume (W'(cfg_src_x) + W'(cfg_src_w) <= 8192 && W'(cfg_src_y) + W'(cfg_src_h) <= 8192);
+    assume (cfg_ovl_fmt == AJG_FMT_RGB565 || cfg_ovl_fmt == AJG_FMT_ARGB8888 ||
+            cfg_ovl_fmt == AJG_FMT_ARGB2101010);
+    assume (cfg_ovl_crop_w != 0 && cfg_ovl_crop_h != 0);
+    assume (cfg_ovl_crop_x >= cfg_src_x && cfg_ovl_crop_y >= cfg_src_y);
+    assume (W'(cfg_ovl_crop_x) + W'(cfg_ovl_crop_w) <= W'(cfg_src_x) + W'(cfg_src_w));
+    assume (W'(cfg_ovl_crop_y) + W'(cfg_ovl_crop_h) <= W'(cfg_src_y) + W'(cfg_src_h));
+    assume (!ovl_src_x[W-1] && !ovl_src_y[W-1]);
+    assume (ovl_src_x + W'(cfg_ovl_crop_w) <= 8192 && ovl_src_y + W'(cfg_ovl_crop_h) <= 8192);
   end
+
+  // BEAT LAYER
+  // A beat is placed as an overlay beat when it carries the overlay layer
+  // while the overlay is enabled, and then has the overlay's format and
+  // layout.
+  wire overlay = cfg_ovl_en && axr_beat_layer;
+
+  always_comb if (OVERLAY_BEATS == 0) assume (!overlay);
+  wire beat_two_cycle = overlay ? cfg_ovl_fmt == AJG_FMT_RGB565 : two_cycle;
+  wire beat_layout = overlay ? cfg_ovl_layout : cfg_layout;
+  wire [2:0] ovl_skew = cfg_ovl_layout == AJG_LAYOUT_LINEAR ? (cfg_transposed ? 3'd1 : 3'd0) :
+      (cfg_transposed ? 3'd2 : 3'd4);
 
   // SCATTER CYCLES
   // tbw runs from the second cycle after reset, and a beat of RGB565 or
   // NV12 takes two scatter cycles while the beat is held.
   logic run_q;
   logic half_q;
-  wire  scatter = axr_beat_valid && run_q;
+  wire scatter = axr_beat_valid && run_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -139,7 +201,7 @@ module ajg_tbw_formal (
       half_q <= 1'b0;
     end else begin
       run_q <= 1'b1;
-      if (scatter) half_q <= two_cycle && !half_q;
+      if (scatter) half_q <= beat_two_cycle && !half_q;
     end
   end
 
@@ -151,6 +213,7 @@ module ajg_tbw_formal (
   logic [12:0] x_p;
   logic [12:0] y_p;
   logic [8:0] group_p;
+  logic layer_p;
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) beat_held_q <= 1'b0;
     else beat_held_q <= axr_beat_valid && !tbw_beat_ready;
@@ -164,11 +227,13 @@ module ajg_tbw_formal (
     x_p     <= axr_beat_x;
     y_p     <= axr_beat_y;
     group_p <= axr_beat_group;
+    layer_p <= axr_beat_layer;
   end
 
   // ELEMENT SIZES
   // log2 of the element bytes of a plane, from the memory format table
   function automatic logic [1:0] size_log2(input logic plane);
+    if (overlay) return cfg_ovl_fmt == AJG_FMT_RGB565 ? 2'd1 : 2'd2;
     case (cfg_fmt)
       AJG_FMT_RGB565: return 2'd1;
       AJG_FMT_NV12: return plane ? 2'd1 : 2'd0;
@@ -196,9 +261,9 @@ module ajg_tbw_formal (
     if (rst_n && beat_held_q) begin
       assume (axr_beat_valid && axr_beat_data == data_p && axr_beat_index == index_p &&
               axr_beat_bank == bank_p && axr_beat_plane == plane_p && axr_beat_x == x_p &&
-              axr_beat_y == y_p && axr_beat_group == group_p);
+              axr_beat_y == y_p && axr_beat_group == group_p && axr_beat_layer == layer_p);
     end
-    if (cfg_layout == AJG_LAYOUT_LINEAR) begin
+    if (beat_layout == AJG_LAYOUT_LINEAR) begin
       case (beat_size)
         2'd0: assume (axr_beat_x[4:0] == 0);
         2'd1: assume (axr_beat_x[3:0] == 0);
@@ -216,7 +281,7 @@ module ajg_tbw_formal (
   // word of a two-plane format holds two samples, and its position is that
   // of the even one. The word then goes where its unshifted position, the
   // fetched one less the band's shift, would go.
-  wire pair = planar && !axr_beat_plane;
+  wire pair = planar && !axr_beat_plane && !overlay;
 
   // Chroma moves by half the luma shift, exactly, since two-plane shifts are
   // even.
@@ -226,8 +291,9 @@ module ajg_tbw_formal (
     return plane ? {wide[W-1], wide[W-1:1]} : wide;
   endfunction
 
-  wire [W-1:0] shift_x = shift_of(bank_dx_q[axr_beat_bank], axr_beat_plane);
-  wire [W-1:0] shift_y = shift_of(bank_dy_q[axr_beat_bank], axr_beat_plane);
+  // An overlay beat takes the offset in place of its bank's shift.
+  wire [W-1:0] shift_x = overlay ? ovl_dx : shift_of(bank_dx_q[axr_beat_bank], axr_beat_plane);
+  wire [W-1:0] shift_y = overlay ? ovl_dy : shift_of(bank_dy_q[axr_beat_bank], axr_beat_plane);
   logic [LANES-1:0][13:0] x_pos;
   logic [LANES-1:0][13:0] y_pos;
   logic [LANES-1:0][AJG_WORD_W-1:0] word;
@@ -242,9 +308,9 @@ module ajg_tbw_formal (
       logic [W-1:0] y;
       logic [ 15:0] bytes;
 
-      first_byte = two_cycle ? 16 * W'(half_q) + 2 * W'(j) : 4 * W'(j);
+      first_byte = beat_two_cycle ? 16 * W'(half_q) + 2 * W'(j) : 4 * W'(j);
       offset = 32 * W'(axr_beat_index) + first_byte;
-      if (cfg_layout == AJG_LAYOUT_LINEAR) begin
+      if (beat_layout == AJG_LAYOUT_LINEAR) begin
         x = W'(axr_beat_x) + (offset >> beat_size);
         y = W'(axr_beat_y);
       end else begin
@@ -257,7 +323,7 @@ module ajg_tbw_formal (
       y_pos[j] = y[13:0];
 
       bytes = axr_beat_data[8*first_byte+:16];
-      if (!two_cycle) word[j] = axr_beat_data[32*j+:32];
+      if (!beat_two_cycle) word[j] = axr_beat_data[32*j+:32];
       else if (pair) word[j] = {8'd0, bytes[15:8], 8'd0, bytes[7:0]};
       else word[j] = {16'd0, bytes};
     end
@@ -291,10 +357,13 @@ module ajg_tbw_formal (
   // A fetched position is measured from the band's shifted crop origin and
   // shifted first band coordinate, as the interface specification words the
   // shift. The differences wrap, so a position before the origin compares
-  // as far beyond the crop.
+  // as far beyond the crop. An overlay element is measured from the
+  // footprint moved by the offset, and goes to the word of the base layer
+  // position that it covers, by the RGB row of the bank mapping table for
+  // the overlay's layout.
   function automatic place_t place(input logic [W-1:0] x, input logic [W-1:0] y,
                                    input logic [W-1:0] dx, input logic [W-1:0] dy,
-                                   input logic [8:0] group, input logic plane);
+                                   input logic [8:0] group, input logic plane, input logic ovl);
     logic [W-1:0] first_x;
     logic [W-1:0] first_y;
     logic [W-1:0] column;
@@ -304,32 +373,37 @@ module ajg_tbw_formal (
     logic [W-1:0] u_first;
     logic [W-1:0] u_last;
     logic [W-1:0] word_index;
+    logic [W-1:0] along;  // fetched position along the window line
     logic [2:0] a;
     place_t result;
 
-    if (planar && plane) begin
+    if (PLANAR != 0 && planar && plane && !ovl) begin
       first_x = chroma_x_lo + dx;
       first_y = chroma_y_lo + dy;
       band_offset = (cfg_transposed ? x : y) - (8 * W'(group) + (cfg_transposed ? dx : dy));
     end else begin
-      first_x = W'(cfg_src_x) + dx;
-      first_y = W'(cfg_src_y) + dy;
+      first_x = (ovl ? W'(cfg_ovl_crop_x) : W'(cfg_src_x)) + dx;
+      first_y = (ovl ? W'(cfg_ovl_crop_y) : W'(cfg_src_y)) + dy;
       band_offset = (cfg_transposed ? x : y) - (16 * W'(group) + (cfg_transposed ? dx : dy));
     end
     column = x - first_x;
     row = y - first_y;
     pair_column = column + 1;
 
-    if (!planar) begin
+    // RGB words of either layer count u from the base crop. The two-plane
+    // rows are left out of the RGB proof.
+    if (ovl || PLANAR == 0 || !planar) begin
       u_first = cfg_transposed ? W'(cfg_src_y) : W'(cfg_src_x);
       u_last  = u_first + out_w - 1;
-      if (u_down) result.u = (u_last + (cfg_transposed ? dy : dx)) - (cfg_transposed ? y : x);
-      else result.u = cfg_transposed ? row : column;
+      along   = cfg_transposed ? y : x;
+      if (u_down) result.u = (u_last + (cfg_transposed ? dy : dx)) - along;
+      else result.u = along - (u_first + (cfg_transposed ? dy : dx));
       result.line = W'(band_offset[3:0]);
       result.group_hit = band_offset[W-1:4] == 0;
-      result.keep = !plane && column < W'(cfg_src_w) && row < W'(cfg_src_h) && result.group_hit;
+      result.keep = (ovl || !plane) && column < (ovl ? W'(cfg_ovl_crop_w) : W'(cfg_src_w)) &&
+          row < (ovl ? W'(cfg_ovl_crop_h) : W'(cfg_src_h)) && result.group_hit;
       result.line_base = result.line * MAX_LINE;
-      a = skew;
+      a = ovl ? ovl_skew : skew;
     end else if (!plane) begin
       if (cfg_transposed) result.u = row;
       else result.u = (x >> 1) - ((W'(cfg_src_x) >> 1) + {dx[W-1], dx[W-1:1]});
@@ -361,9 +435,21 @@ module ajg_tbw_formal (
     for (int i = 0; i < LANES; i++) begin
       for (int j = i + 1; j < LANES; j++) begin
         if (place(
-                W'(x_pos[i]), W'(y_pos[i]), shift_x, shift_y, axr_beat_group, axr_beat_plane
+                W'(x_pos[i]),
+                W'(y_pos[i]),
+                shift_x,
+                shift_y,
+                axr_beat_group,
+                axr_beat_plane,
+                overlay
             ).sub_bank == place(
-                W'(x_pos[j]), W'(y_pos[j]), shift_x, shift_y, axr_beat_group, axr_beat_plane
+                W'(x_pos[j]),
+                W'(y_pos[j]),
+                shift_x,
+                shift_y,
+                axr_beat_group,
+                axr_beat_plane,
+                overlay
             ).sub_bank)
           mapping_clash = 1'b1;
       end
@@ -376,7 +462,8 @@ module ajg_tbw_formal (
   logic [LATENCY-1:0] valid_d;
   logic [LATENCY-1:0] done_d;
   logic [LATENCY-1:0] bank_d;
-  logic [LATENCY-1:0] plane_d;
+  logic [LATENCY-1:0] plane_d;  // an overlay beat has no plane
+  logic [LATENCY-1:0] layer_d;  // placed as an overlay beat
   logic [LATENCY-1:0][8:0] group_d;
   logic [LATENCY-1:0][LANES-1:0][13:0] x_d;  // fetched positions
   logic [LATENCY-1:0][LANES-1:0][13:0] y_d;
@@ -390,13 +477,14 @@ module ajg_tbw_formal (
       done_d  <= '0;
     end else begin
       valid_d <= {valid_d[LATENCY-2:0], scatter};
-      done_d  <= {done_d[LATENCY-2:0], scatter && (!two_cycle || half_q)};
+      done_d  <= {done_d[LATENCY-2:0], scatter && (!beat_two_cycle || half_q)};
     end
   end
 
   always_ff @(posedge clk) begin
     bank_d    <= {bank_d[LATENCY-2:0], axr_beat_bank};
-    plane_d   <= {plane_d[LATENCY-2:0], axr_beat_plane};
+    plane_d   <= {plane_d[LATENCY-2:0], axr_beat_plane && !overlay};
+    layer_d   <= {layer_d[LATENCY-2:0], overlay};
     group_d   <= {group_d[LATENCY-2:0], axr_beat_group};
     x_d       <= {x_d[LATENCY-2:0], x_pos};
     y_d       <= {y_d[LATENCY-2:0], y_pos};
@@ -446,8 +534,15 @@ module ajg_tbw_formal (
   always_comb begin
     for (int s = 0; s < LATENCY; s++) begin
       for (int j = 0; j < LANES; j++) begin
-        placed[s][j] =
-            place(W'(x_d[s][j]), W'(y_d[s][j]), shift_x_d[s], shift_y_d[s], group_d[s], plane_d[s]);
+        placed[s][j] = place(
+          W'(x_d[s][j]),
+          W'(y_d[s][j]),
+          shift_x_d[s],
+          shift_y_d[s],
+          group_d[s],
+          plane_d[s],
+          layer_d[s]
+        );
         kept_lane[s][j] = valid_d[s] && placed[s][j].keep;
       end
     end
@@ -465,10 +560,11 @@ module ajg_tbw_formal (
     if (rst_n) begin
       a_run : assert (u_tbw.tbw_run_q == run_q);
       a_half : assert (u_tbw.tbw_half_q == half_q);
-      a_ready : assert (tbw_beat_ready == (run_q && (!two_cycle || half_q)));
+      a_ready : assert (tbw_beat_ready == (run_q && (!beat_two_cycle || half_q)));
       a_no_conflict : assert ($countones(tbw_wr_en) == kept);
       a_beat_done : assert (tbw_beat_done == done_d[LATENCY-1]);
       if (tbw_beat_done || |tbw_wr_en) a_beat_bank : assert (tbw_wr_bank == bank_d[LATENCY-1]);
+      if (tbw_beat_done || |tbw_wr_en) a_beat_layer : assert (tbw_wr_layer == layer_d[LATENCY-1]);
     end
   end
 
@@ -479,8 +575,13 @@ module ajg_tbw_formal (
   // REACHABILITY
   always_comb begin
     if (rst_n) begin
-      c_full_scatter : cover (kept == 8 && !two_cycle && !plane_d[LATENCY-1]);
-      c_full_half_scatter : cover (kept == 8 && two_cycle && !plane_d[LATENCY-1]);
+      c_full_scatter :
+      cover (kept == 8 && !two_cycle && !plane_d[LATENCY-1] && !layer_d[LATENCY-1]);
+      c_full_half_scatter :
+      cover (kept == 8 && two_cycle && !plane_d[LATENCY-1] && !layer_d[LATENCY-1]);
+      c_full_overlay : cover (kept == 8 && layer_d[LATENCY-1] && cfg_ovl_fmt != AJG_FMT_RGB565);
+      c_full_half_overlay :
+      cover (kept == 8 && layer_d[LATENCY-1] && cfg_ovl_fmt == AJG_FMT_RGB565);
       c_beat_done : cover (tbw_beat_done && tbw_wr_en != 0);
       if (PLANAR != 0) begin
         c_full_chroma : cover (kept == 8 && plane_d[LATENCY-1]);
@@ -514,6 +615,7 @@ module ajg_tbw_formal (
   logic watch_q;
   logic watch_bank_q;
   logic watch_plane_q;
+  logic watch_layer_q;
   logic [2:0] watch_sub_bank_q;
   logic [SB_AW-1:0] watch_address_q;
   logic [13:0] watch_x_q;
@@ -529,6 +631,7 @@ module ajg_tbw_formal (
     if (!watch_q) begin
       watch_bank_q <= bank_d[LATENCY-1];
       watch_plane_q <= plane_d[LATENCY-1];
+      watch_layer_q <= layer_d[LATENCY-1];
       watch_sub_bank_q <= placed[LATENCY-1][watch_lane].sub_bank;
       watch_address_q <= placed[LATENCY-1][watch_lane].address;
       watch_x_q <= x_d[LATENCY-1][watch_lane];
@@ -538,23 +641,31 @@ module ajg_tbw_formal (
 
   // The watched word placed again with its band's shift and group, for the
   // induction
-  wire [W-1:0] watch_dx = shift_of(bank_dx_q[watch_bank_q], watch_plane_q);
-  wire [W-1:0] watch_dy = shift_of(bank_dy_q[watch_bank_q], watch_plane_q);
+  wire [W-1:0] watch_dx = watch_layer_q ? ovl_dx : shift_of(bank_dx_q[watch_bank_q], watch_plane_q);
+  wire [W-1:0] watch_dy = watch_layer_q ? ovl_dy : shift_of(bank_dy_q[watch_bank_q], watch_plane_q);
   place_t watch_place;
   always_comb begin
-    watch_place = place(W'(watch_x_q), W'(watch_y_q), watch_dx, watch_dy,
-                        bank_group_q[watch_bank_q], watch_plane_q);
+    watch_place = place(
+      W'(watch_x_q),
+      W'(watch_y_q),
+      watch_dx,
+      watch_dy,
+      bank_group_q[watch_bank_q],
+      watch_plane_q,
+      watch_layer_q
+    );
   end
 
   wire [SB_AW-1:0] lane_address = tbw_wr_addr[lane_sub_bank*SB_AW+:SB_AW];
   wire watch_hit = watch_q && keep_out[lane] && tbw_wr_bank == watch_bank_q &&
-      lane_sub_bank == watch_sub_bank_q && lane_address == watch_address_q;
+      tbw_wr_layer == watch_layer_q && lane_sub_bank == watch_sub_bank_q &&
+      lane_address == watch_address_q;
 
   always_comb begin
     if (rst_n && watch_hit) begin
       a_word_once :
       assert (x_d[LATENCY-1][lane] == watch_x_q && y_d[LATENCY-1][lane] == watch_y_q &&
-              plane_d[LATENCY-1] == watch_plane_q);
+              plane_d[LATENCY-1] == watch_plane_q && layer_d[LATENCY-1] == watch_layer_q);
     end
   end
 
@@ -573,7 +684,12 @@ module ajg_tbw_formal (
     if (rst_n) begin
       c_word_again : cover (watch_hit);
       c_source_edge : cover (kept != 0 && valid_d[LATENCY-1] && negative_lane);
-      c_shifted_both : cover (kept == 8 && shift_x_d[LATENCY-1] != 0 && shift_y_d[LATENCY-1] != 0);
+      c_shifted_both :
+      cover (kept == 8 && !layer_d[LATENCY-1] && shift_x_d[LATENCY-1] != 0 &&
+             shift_y_d[LATENCY-1] != 0);
+      c_overlay_offset_edge :
+      cover (kept != 0 && valid_d[LATENCY-1] && layer_d[LATENCY-1] && negative_lane &&
+             shift_y_d[LATENCY-1] != 0);
       if (PLANAR != 0)
         c_shifted_chroma :
         cover (kept != 0 && plane_d[LATENCY-1] && shift_x_d[LATENCY-1] != 0 &&
@@ -590,9 +706,10 @@ module ajg_tbw_formal (
     else settled <= 1'b1;
   end
 
-  // RGB formats have no plane 1, and its beats are dropped
-  function automatic logic written(input logic plane);
-    return rgb ? !plane : planar;
+  // RGB formats have no plane 1, and its beats are dropped. Overlay beats
+  // are always written.
+  function automatic logic written(input logic plane, input logic ovl);
+    return ovl || (rgb ? !plane : planar);
   endfunction
 
   wire [W-1:0] u_first = cfg_transposed ? W'(cfg_src_y) : W'(cfg_src_x);
@@ -600,14 +717,22 @@ module ajg_tbw_formal (
   // Shifted bases of the beat in stage 1, from the unit's frame settings,
   // which h_cfg ties to the model. The shift along the line is halved for
   // luma pairs, whose positions count pairs.
+  // An overlay beat's bases come from the footprint and the base crop.
+  wire chroma_d0 = plane_d[0] && !layer_d[0];
   wire [W-1:0] shift_along_d0 = cfg_transposed ? shift_y_d[0] :
-      (planar && !plane_d[0]) ? {shift_x_d[0][W-1], shift_x_d[0][W-1:1]} : shift_x_d[0];
-  wire [W-1:0] band_base_d0 = (plane_d[0] ? W'(8) : W'(16)) * W'(group_d[0]) +
+      (planar && !plane_d[0] && !layer_d[0]) ? {shift_x_d[0][W-1], shift_x_d[0][W-1:1]} :
+      shift_x_d[0];
+  wire [W-1:0] band_base_d0 = (chroma_d0 ? W'(8) : W'(16)) * W'(group_d[0]) +
       (cfg_transposed ? shift_x_d[0] : shift_y_d[0]);
-  wire [W-1:0] origin_x_d0 = W'(u_tbw.tbw_cfg_origin_x_q[plane_d[0]]) + shift_x_d[0];
-  wire [W-1:0] origin_y_d0 = W'(u_tbw.tbw_cfg_origin_y_q[plane_d[0]]) + shift_y_d[0];
-  wire [W-1:0] u_base_d0 = (u_tbw.tbw_cfg_down_q ? W'(u_tbw.tbw_cfg_u_last_q) :
-      W'(u_tbw.tbw_cfg_u_first_q[plane_d[0]])) + shift_along_d0;
+  wire [W-1:0] origin_x_d0 = (layer_d[0] ? W'(cfg_ovl_crop_x) :
+      W'(u_tbw.tbw_cfg_origin_x_q[plane_d[0]])) + shift_x_d[0];
+  wire [W-1:0] origin_y_d0 = (layer_d[0] ? W'(cfg_ovl_crop_y) :
+      W'(u_tbw.tbw_cfg_origin_y_q[plane_d[0]])) + shift_y_d[0];
+  wire [W-1:0] u_zero_d0 = layer_d[0] ? (u_down ? u_first + out_w - 1 : u_first) :
+      u_tbw.tbw_cfg_down_q ? W'(u_tbw.tbw_cfg_u_last_q) : W'(u_tbw.tbw_cfg_u_first_q[plane_d[0]]);
+  wire [W-1:0] u_base_d0 = u_zero_d0 + shift_along_d0;
+  wire [W-1:0] ovl_u_base = (u_down ? u_first + out_w - 1 : u_first) +
+      (cfg_transposed ? ovl_dy : ovl_dx);
   wire [W-1:0] unit_band_base = W'($signed(u_tbw.tbw_band_base_s1));
   wire [W-1:0] unit_origin_x = W'($signed(u_tbw.tbw_origin_x_s1));
   wire [W-1:0] unit_origin_y = W'($signed(u_tbw.tbw_origin_y_s1));
@@ -637,6 +762,21 @@ module ajg_tbw_formal (
                              W'(u_tbw.tbw_cfg_origin_y_q[1]) == chroma_y_lo &&
                              W'(u_tbw.tbw_cfg_extent_x_q[1]) == chroma_x_hi - chroma_x_lo + 1 &&
                              W'(u_tbw.tbw_cfg_extent_y_q[1]) == chroma_y_hi - chroma_y_lo + 1);
+      h_cfg_overlay :
+      assert (u_tbw.g_ovl_cfg.tbw_cfg_ovl_en_q == cfg_ovl_en &&
+              u_tbw.g_ovl_cfg.tbw_cfg_ovl_two_cycle_q == (cfg_ovl_fmt == AJG_FMT_RGB565) &&
+              u_tbw.g_ovl_cfg.tbw_cfg_ovl_down_q == u_down &&
+              u_tbw.g_ovl_cfg.tbw_cfg_ovl_skew_q == ovl_skew &&
+              W'($signed(
+          u_tbw.g_ovl_cfg.tbw_cfg_ovl_origin_x_q
+      )) == ovl_src_x && W'($signed(
+          u_tbw.g_ovl_cfg.tbw_cfg_ovl_origin_y_q
+      )) == ovl_src_y && W'($signed(
+          u_tbw.g_ovl_cfg.tbw_cfg_ovl_band_shift_q
+      )) == (cfg_transposed ? ovl_dx : ovl_dy) && W'($signed(
+          u_tbw.g_ovl_cfg.tbw_cfg_ovl_u_base_q
+      )) == ovl_u_base && W'(u_tbw.g_ovl_cfg.tbw_cfg_ovl_extent_x_q) == W'(cfg_ovl_crop_w) &&
+          W'(u_tbw.g_ovl_cfg.tbw_cfg_ovl_extent_y_q) == W'(cfg_ovl_crop_h));
     end
     if (rst_n && !settled) begin
       h_reset :
@@ -650,7 +790,8 @@ module ajg_tbw_formal (
       h_watch :
       assert (watch_place.keep && watch_place.sub_bank == watch_sub_bank_q &&
               watch_place.address == watch_address_q && watch_x_q < 14'd8448 &&
-              watch_y_q < 14'd8448 && (!planar || watch_plane_q || !watch_x_q[0]));
+              watch_y_q < 14'd8448 && (!planar || watch_plane_q || watch_layer_q || !watch_x_q[0]) &&
+              (!watch_layer_q || (OVERLAY_BEATS != 0 && cfg_ovl_en && !watch_plane_q)));
     end
     if (rst_n) begin
       h_valid :
@@ -663,9 +804,10 @@ module ajg_tbw_formal (
       if (valid_d[0])
         h_s1_beat :
         assert (u_tbw.tbw_write_s1 == written(
-            plane_d[0]
-        ) && u_tbw.tbw_chroma_s1 == plane_d[0] && u_tbw.tbw_pair_s1 == (planar && !plane_d[0]) &&
-            u_tbw.tbw_bank_s1 == bank_d[0]);
+            plane_d[0], layer_d[0]
+        ) && u_tbw.tbw_chroma_s1 == chroma_d0 &&
+            u_tbw.tbw_pair_s1 == (planar && !plane_d[0] && !layer_d[0]) &&
+            u_tbw.tbw_bank_s1 == bank_d[0] && u_tbw.tbw_layer_s1 == layer_d[0]);
       if (valid_d[0])
         h_s1_bases :
         assert (unit_band_base == band_base_d0 && unit_origin_x == origin_x_d0 &&
@@ -673,10 +815,11 @@ module ajg_tbw_formal (
       if (valid_d[1])
         h_s2_beat :
         assert (u_tbw.tbw_write_s2 == written(
-            plane_d[1]
-        ) && u_tbw.tbw_bank_s2 == bank_d[1] &&
-            u_tbw.tbw_skew_s2 == ((planar && !plane_d[1]) ? luma_skew : skew));
-      if (valid_d[2]) h_s3_beat : assert (u_tbw.tbw_bank_s3 == bank_d[2]);
+            plane_d[1], layer_d[1]
+        ) && u_tbw.tbw_bank_s2 == bank_d[1] && u_tbw.tbw_layer_s2 == layer_d[1] && u_tbw.tbw_skew_s2
+            == (layer_d[1] ? ovl_skew : (planar && !plane_d[1]) ? luma_skew : skew));
+      if (valid_d[2])
+        h_s3_beat : assert (u_tbw.tbw_bank_s3 == bank_d[2] && u_tbw.tbw_layer_s3 == layer_d[2]);
     end
   end
 
@@ -697,13 +840,14 @@ module ajg_tbw_formal (
       always_comb begin
         if (rst_n && valid_d[s]) begin
           h_range : assert (x_d[s][j] < 14'd8448 && y_d[s][j] < 14'd8448);
+          h_layer : assert (!layer_d[s] || (OVERLAY_BEATS != 0 && cfg_ovl_en && !plane_d[s]));
           h_band :
-          assert (shift_x_d[s] == shift_of(
+          assert (shift_x_d[s] == (layer_d[s] ? ovl_dx : shift_of(
               bank_dx_q[bank_d[s]], plane_d[s]
-          ) && shift_y_d[s] == shift_of(
+          )) && shift_y_d[s] == (layer_d[s] ? ovl_dy : shift_of(
               bank_dy_q[bank_d[s]], plane_d[s]
-          ) && group_d[s] == bank_group_q[bank_d[s]]);
-          if (planar && !plane_d[s]) h_pair_even : assert (!x_d[s][j][0]);
+          )) && group_d[s] == bank_group_q[bank_d[s]]);
+          if (planar && !plane_d[s] && !layer_d[s]) h_pair_even : assert (!x_d[s][j][0]);
         end
       end
     end
@@ -719,7 +863,7 @@ module ajg_tbw_formal (
       if (rst_n && valid_d[1]) begin
         h_s2_lane :
         assert (u_tbw.tbw_data_s2[j] == word_d[1][j] && u_tbw.g_lane_s3[j].keep == kept_lane[1][j]);
-        if (written(plane_d[1]))
+        if (written(plane_d[1], layer_d[1]))
           h_s2_hit : assert (u_tbw.tbw_group_hit_s2[j] == placed[1][j].group_hit);
         if (kept_lane[1][j])
           h_s2_kept :

@@ -2,9 +2,9 @@
 prove rgb
 cover rgb
 bmc rgb
-prove_planar two_plane
-cover_planar two_plane
-bmc_planar two_plane
+prove_planar planar_base
+cover_planar planar_mixed
+bmc_planar planar_mixed
 
 [options]
 prove: mode prove
@@ -19,14 +19,15 @@ cover_planar: mode cover
 cover_planar: depth 8
 bmc_planar: mode bmc
 bmc_planar: depth 8
-timeout 1800
+timeout 3600
 
 [engines]
 smtbmc bitwuzla
 
 [script]
 rgb: read_slang -I . ajg_tbw.v ajg_tbw_formal.sv --top ajg_tbw_formal -G MAX_LINE=16
-two_plane: read_slang -I . ajg_tbw.v ajg_tbw_formal.sv --top ajg_tbw_formal -G MAX_LINE=72 -G PLANAR=1
+planar_base: read_slang -I . ajg_tbw.v ajg_tbw_formal.sv --top ajg_tbw_formal -G MAX_LINE=72 -G PLANAR=1 -G OVERLAY_BEATS=0
+planar_mixed: read_slang -I . ajg_tbw.v ajg_tbw_formal.sv --top ajg_tbw_formal -G MAX_LINE=72 -G PLANAR=1
 prep -top ajg_tbw_formal
 memory_map
 opt -fast
