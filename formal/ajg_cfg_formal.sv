@@ -45,6 +45,18 @@ module ajg_cfg_formal (
   logic [AJG_COORD_W-1:0] cfg_shift_max;
   logic [AJG_SHIFT_W-1:0] cfg_shift_dx;
   logic [AJG_SHIFT_W-1:0] cfg_shift_dy;
+  logic rst_sync_n;
+  logic rst_tbl_n;
+
+  // RESETS
+  // Both come from the block's synchronizer, so the table port runs on for
+  // two edges after the reset falls and is released with the rest.
+  ajg_rst_sync u_rst_sync (
+      .clk              (clk),
+      .rst_n_in         (rst_n),
+      .rst_n_out        (rst_sync_n),
+      .rst_n_clocked_out(rst_tbl_n)
+  );
 
   // UNIT
   // Frame results and AXI errors are held quiet, because nothing proved here depends on them.
@@ -52,7 +64,8 @@ module ajg_cfg_formal (
       .MAX_LINE(512)
   ) u_cfg (
       .clk               (clk),
-      .rst_n             (rst_n),
+      .rst_n             (rst_sync_n),
+      .rst_tbl_n         (rst_tbl_n),
       .apb_psel          (apb_psel),
       .apb_penable       (apb_penable),
       .apb_pwrite        (apb_pwrite),
@@ -152,7 +165,7 @@ module ajg_cfg_formal (
 
   // PREVIOUS CYCLE
   logic past_valid_q = 1'b0;
-  logic rst_n_p;
+  logic rst_sync_n_p;
   logic psel_p;
   logic penable_p;
   logic pready_p;
@@ -182,7 +195,7 @@ module ajg_cfg_formal (
 
   always_ff @(posedge clk) begin
     past_valid_q <= 1'b1;
-    rst_n_p <= rst_n;
+    rst_sync_n_p <= rst_sync_n;
     psel_p <= apb_psel;
     penable_p <= apb_penable;
     pready_p <= apb_pready;
@@ -283,8 +296,8 @@ module ajg_cfg_formal (
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge rst_sync_n) begin
+    if (!rst_sync_n) begin
       shadow_q <= 4'd0;
       table_q <= 3'd0;
       table_set_q <= 1'b0;
@@ -360,8 +373,8 @@ module ajg_cfg_formal (
   wire port_decide = color_access && port_wait_q && !port_read_q;
   wire [14:0] index_packed = table_lut ? {node_b, node_g, node_r} : {7'd0, point};
 
-  wire check_now = rst_n && past_valid_q;
-  wire apply_p = rst_n_p && pending_p && (latch_p || !running_p);
+  wire check_now = rst_sync_n && past_valid_q;
+  wire apply_p = rst_sync_n_p && pending_p && (latch_p || !running_p);
 
   // COLOR SETTINGS
   // The enables and SET change only in the cycle after an apply, and then take the shadow
@@ -379,19 +392,19 @@ module ajg_cfg_formal (
   // SHIFT acts from the cycle after its write, and SHIFT_CTRL reaches the unit only through an
   // apply, like the color settings.
   always_comb begin
-    if (rst_n) a_shift_live : assert ({cfg_shift_dy, cfg_shift_dx} == shift_q);
+    if (rst_sync_n) a_shift_live : assert ({cfg_shift_dy, cfg_shift_dx} == shift_q);
     if (check_now) begin
       if (shift_active != shift_active_p) a_shift_changes_at_apply : assert (apply_p);
       if (apply_p) a_shift_takes_shadow : assert (shift_active == shift_shadow_p);
     end
-    if (rst_n && done && word_addr >= AJG_REG_SHIFT && word_addr <= AJG_REG_SHIFT_STATUS)
+    if (rst_sync_n && done && word_addr >= AJG_REG_SHIFT && word_addr <= AJG_REG_SHIFT_STATUS)
       a_shift_mapped : assert (!apb_pslverr);
-    if (rst_n && done && word_addr > AJG_REG_SHIFT_STATUS) a_past_map : assert (apb_pslverr);
+    if (rst_sync_n && done && word_addr > AJG_REG_SHIFT_STATUS) a_past_map : assert (apb_pslverr);
   end
 
   // TABLE PORT
   always_comb begin
-    if (rst_n) begin
+    if (rst_sync_n) begin
       if (cfg_tbl_req) a_req_not_refused : assert (!refused);
       if (cfg_tbl_req) a_req_in_decision : assert (port_decide);
       if (!color_access) a_no_wait_elsewhere : assert (apb_pready);
@@ -409,14 +422,15 @@ module ajg_cfg_formal (
                 cfg_tbl_set == table_set_q && cfg_tbl_index == index_packed);
       end
     end
-    if (check_now && rst_n_p && req_p && !grant_p) a_req_held : assert (cfg_tbl_req || apb_pslverr);
-    if (check_now && rst_n_p && req_p && !grant_p && cfg_tbl_req)
+    if (check_now && rst_sync_n_p && req_p && !grant_p)
+      a_req_held : assert (cfg_tbl_req || apb_pslverr);
+    if (check_now && rst_sync_n_p && req_p && !grant_p && cfg_tbl_req)
       a_req_stable : assert (fields == fields_p && cfg_tbl_wdata == wdata_p);
-    if (rst_n && cfg_tbl_req && cfg_tbl_write)
+    if (rst_sync_n && cfg_tbl_req && cfg_tbl_write)
       a_req_wdata : assert (cfg_tbl_wdata == entry_written);
-    if (rst_n && port_read_q) a_read_data : assert (apb_prdata == entry_read);
-    if (rst_n && done && !apb_pwrite) a_read_registers : assert (apb_prdata == register_read);
-    if (!rst_n) a_pready_in_reset : assert (!apb_pready);
+    if (rst_sync_n && port_read_q) a_read_data : assert (apb_prdata == entry_read);
+    if (rst_sync_n && done && !apb_pwrite) a_read_registers : assert (apb_prdata == register_read);
+    if (!rst_sync_n) a_pready_in_reset : assert (!apb_pready);
   end
 
   // REACHABILITY

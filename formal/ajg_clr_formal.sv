@@ -25,13 +25,26 @@ module ajg_clr_formal (
   localparam int SUBTABLES = 8;
 
   logic clr_tbl_grant;
+  logic rst_sync_n;
+  logic rst_tbl_n;
+
+  // RESETS
+  // Both come from the block's synchronizer, so the table reset follows the
+  // reset by two edges and is released with it.
+  ajg_rst_sync u_rst_sync (
+      .clk              (clk),
+      .rst_n_in         (rst_n),
+      .rst_n_out        (rst_sync_n),
+      .rst_n_clocked_out(rst_tbl_n)
+  );
 
   // UNIT
   // The RAMs are black boxes, so their data is free and only their enables
   // are checked.
   ajg_clr u_clr (
       .clk          (clk),
-      .rst_n        (rst_n),
+      .rst_n        (rst_sync_n),
+      .rst_tbl_n    (rst_tbl_n),
       .cfg_dg_en    (cfg_dg_en),
       .cfg_rg_en    (cfg_rg_en),
       .cfg_lut_en   (cfg_lut_en),
@@ -59,6 +72,10 @@ module ajg_clr_formal (
   always_ff @(posedge clk) started_q <= 1'b1;
   always_comb if (!started_q) assume (!rst_n);
 
+  // The table port runs on until an edge takes the table reset.
+  logic tbl_reset_q = 1'b0;
+  always_ff @(posedge clk) tbl_reset_q <= !rst_tbl_n;
+
   // PIXEL READ MODEL
   // A stage reads its RAMs for a valid pair in its read cycle, with the
   // enable of the cycle before.
@@ -67,8 +84,8 @@ module ajg_clr_formal (
   logic rg_en_q;
   logic lut_en_q;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge rst_sync_n) begin
+    if (!rst_sync_n) begin
       valid_q  <= '0;
       dg_en_q  <= 1'b0;
       rg_en_q  <= 1'b0;
@@ -93,10 +110,10 @@ module ajg_clr_formal (
   wire tbl_write = clr_tbl_grant && cfg_tbl_write;
 
   always_comb begin
-    if (!rst_n) begin
+    if (tbl_reset_q) begin
       a_no_grant_in_reset : assert (!clr_tbl_grant);
     end
-    if (rst_n) begin
+    if (rst_sync_n) begin
       a_grant_req : assert (!clr_tbl_grant || cfg_tbl_req);
       a_grant_busy : assert (!clr_tbl_grant || !sel_busy);
       a_grant_idle :
@@ -124,7 +141,7 @@ module ajg_clr_formal (
       wire rg_own = tbl_write && cfg_tbl_sel == AJG_TBL_RG_R + comp;
 
       always_comb begin
-        if (rst_n) begin
+        if (rst_sync_n) begin
           if (dg_busy) begin
             a_dg_read :
             assert (dg_even_ce && !dg_even_we && dg_odd_ce && !dg_odd_we && dg_pixel_addr);
@@ -147,7 +164,7 @@ module ajg_clr_formal (
       wire lut_own = tbl_write && sel_lut;
 
       always_comb begin
-        if (rst_n) begin
+        if (rst_sync_n) begin
           if (lut_busy) begin
             a_lut_read : assert (lut_ce && !lut_we && lut_pixel_addr);
           end
@@ -160,8 +177,8 @@ module ajg_clr_formal (
   // COVER
   logic req_wait_q;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge rst_sync_n) begin
+    if (!rst_sync_n) begin
       req_wait_q <= 1'b0;
     end else begin
       req_wait_q <= cfg_tbl_req && !clr_tbl_grant;
@@ -169,7 +186,7 @@ module ajg_clr_formal (
   end
 
   always_comb begin
-    if (rst_n) begin
+    if (rst_sync_n) begin
       c_dg_write_before_read : cover (tbl_write && sel_dg && cvt_pix_valid && cfg_dg_en);
       c_rg_write_after_wait : cover (tbl_write && sel_rg && req_wait_q);
       c_lut_write_after_wait : cover (tbl_write && sel_lut && req_wait_q);

@@ -2,6 +2,7 @@
 module ajg_cfg (
     clk,
     rst_n,
+    rst_tbl_n,
     apb_psel,
     apb_penable,
     apb_pwrite,
@@ -123,6 +124,7 @@ module ajg_cfg (
 
   input clk;
   input rst_n;
+  input rst_tbl_n;  // table port only
   input apb_psel;
   input apb_penable;
   input apb_pwrite;
@@ -792,6 +794,7 @@ module ajg_cfg (
   ajg_cfg_color u_color (
       .clk                  (clk),
       .rst_n                (rst_n),
+      .rst_tbl_n            (rst_tbl_n),
       .apb_psel             (apb_psel),
       .apb_penable          (apb_penable),
       .apb_pwrite           (apb_pwrite),

@@ -2,6 +2,7 @@
 module ajg_cfg_color (
     clk,
     rst_n,
+    rst_tbl_n,
     apb_psel,
     apb_penable,
     apb_pwrite,
@@ -58,6 +59,7 @@ module ajg_cfg_color (
 
   input clk;
   input rst_n;
+  input rst_tbl_n;  // asserted and released on clock edges
   input apb_psel;
   input apb_penable;
   input apb_pwrite;
@@ -168,7 +170,9 @@ module ajg_cfg_color (
 
   // PORT STATE
   // The port is busy from A + 1 until the access is decided, and a granted read adds one more
-  // cycle for the data.
+  // cycle for the data. The port state and the table registers drive the table RAMs' pins
+  // through clr, so they take rst_tbl_n, which changes only on clock edges. A reset falling
+  // between edges then cannot move a pin inside a RAM's setup window.
   reg cfg_port_busy_q;
   reg cfg_port_read_q;
   reg cfg_port_refuse_q;
@@ -181,8 +185,10 @@ module ajg_cfg_color (
       || (cfg_port_busy_q && (cfg_port_refuse_q || (cfg_port_grant && cfg_port_write_q)));
 
   // OUT OF RESET
-  // Low in the first cycle after the reset ends. A COLOR_DATA transfer held through the reset
-  // starts in that cycle and is refused, as the registers it was set up with are gone.
+  // Low from the reset until the first cycle after it ends. An access still waiting at the first
+  // edge in reset is refused there, so only an access granted in the cycle in which the reset
+  // falls reaches the RAMs. A COLOR_DATA transfer held through the reset starts in the first
+  // cycle after it and is refused, as the registers it was set up with are gone.
   reg cfg_out_of_reset_q;
 
   always @(posedge clk or negedge rst_n) begin
@@ -212,8 +218,8 @@ module ajg_cfg_color (
       (cfg_table_rg ? {{RG_PAD_W{1'b0}}, apb_pwdata[AJG_RG_POINT_W-1:0]} :
       {{DG_PAD_W{1'b0}}, apb_pwdata[AJG_DG_POINT_W-1:0]});
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge clk) begin
+    if (!rst_tbl_n) begin
       cfg_port_busy_q   <= 1'b0;
       cfg_port_read_q   <= 1'b0;
       cfg_port_refuse_q <= 1'b0;
@@ -270,8 +276,8 @@ module ajg_cfg_color (
   wire cfg_data_b_load = cfg_port_read_q && cfg_table_lut;
   wire [COMP_W-1:0] cfg_rdata_b = clr_tbl_rdata[3*COMP_W-1:2*COMP_W];
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge clk) begin
+    if (!rst_tbl_n) begin
       cfg_table_sel_q   <= {AJG_TBL_SEL_W{1'b0}};
       cfg_table_set_q   <= 1'b0;
       cfg_index_point_q <= {POINT_W{1'b0}};

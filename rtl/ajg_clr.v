@@ -2,6 +2,7 @@
 module ajg_clr (
     clk,
     rst_n,
+    rst_tbl_n,
     cfg_dg_en,
     cfg_rg_en,
     cfg_lut_en,
@@ -45,6 +46,7 @@ module ajg_clr (
 
   input clk;
   input rst_n;
+  input rst_tbl_n;  // asserted and released on clock edges
   input cfg_dg_en;
   input cfg_rg_en;
   input cfg_lut_en;
@@ -83,7 +85,9 @@ module ajg_clr (
   // STAGE READS AND ENABLES
   // Each stage takes its enable in its first cycle, and its RAMs are read in
   // the next one. A pixel read is therefore known a cycle ahead, and both
-  // the read and the bypass follow the same sample.
+  // the read and the bypass follow the same sample. The read flags drive the
+  // RAM enables and address selects, so they take rst_tbl_n, which changes
+  // only on clock edges.
   reg clr_dg_read_s1;
   reg clr_rg_read_s6;
   reg clr_lut_read_s11;
@@ -91,20 +95,26 @@ module ajg_clr (
   reg [RG_ON_STAGES-1:0] clr_rg_on_q;  // stages 6 to 9
   reg [LUT_ON_STAGES-1:0] clr_lut_on_q;  // stages 11 to 16
 
+  always @(posedge clk) begin
+    if (!rst_tbl_n) begin
+      clr_dg_read_s1   <= 1'b0;
+      clr_rg_read_s6   <= 1'b0;
+      clr_lut_read_s11 <= 1'b0;
+    end else begin
+      clr_dg_read_s1   <= cvt_pix_valid && cfg_dg_en;
+      clr_rg_read_s6   <= clr_valid_q[AJG_CLR_RG_READ-2] && cfg_rg_en;
+      clr_lut_read_s11 <= clr_valid_q[AJG_CLR_LUT_READ-2] && cfg_lut_en;
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      clr_dg_read_s1 <= 1'b0;
-      clr_rg_read_s6 <= 1'b0;
-      clr_lut_read_s11 <= 1'b0;
-      clr_dg_on_q <= {DG_ON_STAGES{1'b0}};
-      clr_rg_on_q <= {RG_ON_STAGES{1'b0}};
+      clr_dg_on_q  <= {DG_ON_STAGES{1'b0}};
+      clr_rg_on_q  <= {RG_ON_STAGES{1'b0}};
       clr_lut_on_q <= {LUT_ON_STAGES{1'b0}};
     end else begin
-      clr_dg_read_s1 <= cvt_pix_valid && cfg_dg_en;
-      clr_rg_read_s6 <= clr_valid_q[AJG_CLR_RG_READ-2] && cfg_rg_en;
-      clr_lut_read_s11 <= clr_valid_q[AJG_CLR_LUT_READ-2] && cfg_lut_en;
-      clr_dg_on_q <= {clr_dg_on_q[DG_ON_STAGES-2:0], cfg_dg_en};
-      clr_rg_on_q <= {clr_rg_on_q[RG_ON_STAGES-2:0], cfg_rg_en};
+      clr_dg_on_q  <= {clr_dg_on_q[DG_ON_STAGES-2:0], cfg_dg_en};
+      clr_rg_on_q  <= {clr_rg_on_q[RG_ON_STAGES-2:0], cfg_rg_en};
       clr_lut_on_q <= {clr_lut_on_q[LUT_ON_STAGES-2:0], cfg_lut_en};
     end
   end
@@ -112,12 +122,14 @@ module ajg_clr (
   // TABLE ACCESS
   // An access takes its stage's RAMs in any cycle that they are not read for
   // a pixel. The read flags are registers, so the grant is two gates from
-  // the request. No access is taken in reset or in the cycle after it, which
-  // cfg never uses because its requests start a cycle after the APB access.
+  // the request. No access is taken in the table reset or in the cycle after
+  // it, which cfg never uses because its requests start a cycle after the APB
+  // access. The grant reaches the RAM enables, so no flag behind it follows
+  // the asynchronous reset.
   reg clr_live_q;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge clk) begin
+    if (!rst_tbl_n) begin
       clr_live_q <= 1'b0;
     end else begin
       clr_live_q <= 1'b1;
@@ -296,8 +308,8 @@ module ajg_clr (
   assign clr_tbl_entry[AJG_TBL_LUT]   = clr_lut_rdata[0+:AJG_LUT_ENTRY_W];
   assign clr_tbl_entry[AJG_TBL_LUT+1] = {AJG_LUT_ENTRY_W{1'b0}};  // no table 7
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge clk) begin
+    if (!rst_tbl_n) begin
       clr_tbl_sel_q <= AJG_TBL_DG_R;
     end else if (clr_tbl_grant && !cfg_tbl_write) begin
       clr_tbl_sel_q <= cfg_tbl_sel;

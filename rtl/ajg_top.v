@@ -63,8 +63,9 @@ module ajg_top #(
     end
   endgenerate
 
-  // RESET
+  // RESETS
   wire                               rst_sync_n;
+  wire                               rst_tbl_n;  // table port, asserted on a clock edge
 
   // ACTIVE CONFIGURATION
   wire                               cfg_enable;
@@ -236,9 +237,10 @@ module ajg_top #(
   wire [            AJG_SLACK_W-1:0] mon_first_slack;
 
   ajg_rst_sync u_rst_sync (
-      .clk      (clk),
-      .rst_n_in (rst_n),
-      .rst_n_out(rst_sync_n)
+      .clk              (clk),
+      .rst_n_in         (rst_n),
+      .rst_n_out        (rst_sync_n),
+      .rst_n_clocked_out(rst_tbl_n)
   );
 
   ajg_cfg #(
@@ -246,6 +248,7 @@ module ajg_top #(
   ) u_cfg (
       .clk               (clk),
       .rst_n             (rst_sync_n),
+      .rst_tbl_n         (rst_tbl_n),
       .apb_psel          (apb_psel),
       .apb_penable       (apb_penable),
       .apb_pwrite        (apb_pwrite),
@@ -605,6 +608,7 @@ module ajg_top #(
   ajg_clr u_clr (
       .clk          (clk),
       .rst_n        (rst_sync_n),
+      .rst_tbl_n    (rst_tbl_n),
       .cfg_dg_en    (cfg_dg_en),
       .cfg_rg_en    (cfg_rg_en),
       .cfg_lut_en   (cfg_lut_en),

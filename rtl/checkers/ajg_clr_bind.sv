@@ -2,6 +2,7 @@
 bind ajg_clr ajg_clr_chk u_clr_chk (
     .clk          (clk),
     .rst_n        (rst_n),
+    .rst_tbl_n    (rst_tbl_n),
     .cfg_dg_en    (cfg_dg_en),
     .cfg_rg_en    (cfg_rg_en),
     .cfg_lut_en   (cfg_lut_en),

@@ -2,6 +2,7 @@
 module ajg_clr_chk (
     clk,
     rst_n,
+    rst_tbl_n,
     cfg_dg_en,
     cfg_rg_en,
     cfg_lut_en,
@@ -38,6 +39,7 @@ module ajg_clr_chk (
 
   input logic clk;
   input logic rst_n;
+  input logic rst_tbl_n;
   input logic cfg_dg_en;
   input logic cfg_rg_en;
   input logic cfg_lut_en;
@@ -119,14 +121,15 @@ module ajg_clr_chk (
   assert property (@(posedge clk) disable iff (!rst_n) lut_read == lut_busy);
 
   // ONE ACCESS A RAM A CYCLE
+  // Also between the reset and the table reset, while the RAM flags still run.
   a_dg_ram_shared :
-  assert property (@(posedge clk) disable iff (!rst_n) dg_read |-> !(|{dg_tbl_even, dg_tbl_odd}))
+  assert property (@(posedge clk) disable iff (rst_tbl_n !== 1'b1) dg_read |-> !(|{dg_tbl_even, dg_tbl_odd}))
   else $error("degamma RAM read for a pixel and a table access in one cycle");
   a_rg_ram_shared :
-  assert property (@(posedge clk) disable iff (!rst_n) rg_read |-> !(|{rg_tbl_even, rg_tbl_odd}))
+  assert property (@(posedge clk) disable iff (rst_tbl_n !== 1'b1) rg_read |-> !(|{rg_tbl_even, rg_tbl_odd}))
   else $error("regamma RAM read for a pixel and a table access in one cycle");
   a_lut_ram_shared :
-  assert property (@(posedge clk) disable iff (!rst_n) lut_read |-> !(|lut_tbl))
+  assert property (@(posedge clk) disable iff (rst_tbl_n !== 1'b1) lut_read |-> !(|lut_tbl))
   else $error("3D LUT RAM read for a pixel and a table access in one cycle");
 
   // TABLE PORT
@@ -144,16 +147,18 @@ module ajg_clr_chk (
       (sel_dg && point < AJG_DG_POINTS) || (sel_rg && point < AJG_RG_POINTS) ||
       (sel_lut && node_r < AJG_LUT_NODES && node_g < AJG_LUT_NODES && node_b < AJG_LUT_NODES))
   else $error("table access outside the tables");
-  // A simulation may start with the reset already low and the registers at
-  // random values, so the check starts at the second edge in reset.
+  // The table port runs on until the table reset, which comes two edges after
+  // the reset. A simulation may also start with the table reset already low
+  // and the registers at random values, so the check starts at the second
+  // edge in the table reset.
   logic reset_edge_q = 1'b0;
 
-  always_ff @(posedge clk) reset_edge_q <= !rst_n;
+  always_ff @(posedge clk) reset_edge_q <= !rst_tbl_n;
 
   a_no_grant_in_reset :
-  assert property (@(posedge clk) !rst_n && reset_edge_q |-> !clr_tbl_grant);
+  assert property (@(posedge clk) !rst_tbl_n && reset_edge_q |-> !clr_tbl_grant);
   a_grant_req :
-  assert property (@(posedge clk) disable iff (!rst_n) clr_tbl_grant |-> cfg_tbl_req);
+  assert property (@(posedge clk) disable iff (rst_tbl_n !== 1'b1) clr_tbl_grant |-> cfg_tbl_req);
   // No access is taken in the first cycle after reset.
   a_grant_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -195,7 +200,7 @@ module ajg_clr_chk (
   end
 
   a_tbl_enables :
-  assert property (@(posedge clk) disable iff (!rst_n) {
+  assert property (@(posedge clk) disable iff (rst_tbl_n !== 1'b1) {
       dg_tbl_even, dg_tbl_odd, rg_tbl_even, rg_tbl_odd, lut_tbl
   } == {
       dg_even_exp, dg_odd_exp, rg_even_exp, rg_odd_exp, lut_exp
@@ -204,7 +209,8 @@ module ajg_clr_chk (
 
   // READ BACK
   // Every entry written is kept here, and a read of it must return it in
-  // the next cycle. The tables are not reset, and neither is this copy.
+  // the next cycle. The tables are not reset, and neither is this copy. A
+  // grant writes its entry in reset too, as the RAM pins then still hold it.
   logic [AJG_LUT_ENTRY_W-1:0] shadow[int unsigned];
   logic read_check_q;
   logic [AJG_LUT_ENTRY_W-1:0] read_expect_q;
@@ -217,7 +223,7 @@ module ajg_clr_chk (
   // associative array.
   always @(posedge clk) begin
     read_check_q <= 1'b0;
-    if (rst_n && clr_tbl_grant) begin
+    if (clr_tbl_grant) begin
       if (cfg_tbl_write) begin
         shadow[tbl_key] = tbl_entry;
       end else if (shadow.exists(tbl_key)) begin

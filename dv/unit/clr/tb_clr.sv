@@ -80,6 +80,7 @@ module tb_clr;
   // DUT PORTS
   logic                       clk = 1'b0;
   logic                       rst_n = 1'b1;
+  logic                       rst_tbl_n = 1'b1;
   logic                       cfg_dg_en = 1'b0;
   logic                       cfg_rg_en = 1'b0;
   logic                       cfg_lut_en = 1'b0;
@@ -106,6 +107,7 @@ module tb_clr;
   ajg_clr u_dut (
       .clk          (clk),
       .rst_n        (rst_n),
+      .rst_tbl_n    (rst_tbl_n),
       .cfg_dg_en    (cfg_dg_en),
       .cfg_rg_en    (cfg_rg_en),
       .cfg_lut_en   (cfg_lut_en),
@@ -522,10 +524,13 @@ module tb_clr;
   int reads_checked[STAGES];
   int writes_in_use = 0;  // to a stage that is off in a set in use
   int after_reset_accesses = 0;  // presented by the first cycle after a reset, granted after it
+  int grants_in_reset = 0;  // before the table reset
   longint release_cycle = -1;
 
   // RESET STATE
   int reset_left = 0;  // reset cycles still to come
+  int reset_edges = 0;  // edges seen in reset
+  bit table_reset_taken = 1'b0;  // rst_tbl_n low at the last edge
   bit hold_in_reset = 1'b0;  // the request stays up through the reset
   bit force_access = 1'b0;  // start an access now, whatever the gap
   bit force_after_release = 1'b0;  // start one in the first cycle after the reset
@@ -690,7 +695,8 @@ module tb_clr;
   // CHECK OF THE TABLE PORT
   // A grant is owed exactly in a cycle with the request high, out of reset
   // and past the first cycle after it, that is not a read cycle of the stage
-  // of the requested table.
+  // of the requested table. In reset the unit may still grant until an edge
+  // has taken the table reset, and a write granted then reaches the RAMs.
   task automatic check_port(input bit reset_low);
     bit req;
     bit owed;
@@ -715,7 +721,14 @@ module tb_clr;
       end
     end
 
-    if (clr_tbl_grant !== owed) begin
+    if (reset_low) begin
+      if (clr_tbl_grant !== 1'b0 && table_reset_taken) begin
+        grant_failures++;
+        text = $sformatf("seed %0d: clr_tbl_grant %b after the table reset", seed, clr_tbl_grant);
+        if (first_grant_case == "") first_grant_case = text;
+        fail(text);
+      end
+    end else if (clr_tbl_grant !== owed) begin
       grant_failures++;
       text = $sformatf("seed %0d, %s: clr_tbl_grant %b, expected %b, cfg_tbl_req %b", seed, ctrl_name(current_ctrl()),
                        clr_tbl_grant, owed, req);
@@ -732,6 +745,10 @@ module tb_clr;
     if (req && reset_low) requests_in_reset++;
     // A grant in reset does not end the access, because the register block
     // is in reset as well and presents the access again after it.
+    if (req && reset_low && clr_tbl_grant === 1'b1) begin
+      if (current.write) model_write(current.sel, current.set, current.index, current.data);
+      grants_in_reset++;
+    end
     if (req && !reset_low && clr_tbl_grant === 1'b1) begin
       granted[stage]++;
       if (current.waited) waited[stage]++;
@@ -868,6 +885,12 @@ module tb_clr;
     // table port
     check_port(reset_low);
     track_reads(reset_low, now.valid);
+    table_reset_taken = rst_tbl_n === 1'b0;
+
+    // Table reset as the reset synchronizer gives it: low from the second
+    // edge in reset, and released with the reset.
+    reset_edges = reset_low ? reset_edges + 1 : 0;
+    if (reset_edges == 2) rst_tbl_n <= 1'b0;
 
     // reset release, synchronous as from the reset synchronizer
     releasing = 1'b0;
@@ -875,6 +898,7 @@ module tb_clr;
       reset_left--;
       if (reset_left == 0) begin
         rst_n <= 1'b1;
+        rst_tbl_n <= 1'b1;
         releasing = 1'b1;
         release_cycle = cycle + 1;
         force_access = force_after_release;
@@ -932,7 +956,7 @@ module tb_clr;
         hold_in_reset = reset_mode == RESET_HOLD;
         force_access = hold_in_reset;
         force_after_release = 1'b1;
-        reset_left = pick(1, 4);
+        reset_left = pick(3, 6);
         rst_n = 1'b0;
         resets++;
       end
@@ -960,8 +984,8 @@ module tb_clr;
     $display("table port (degamma/regamma/3D LUT): %0d/%0d/%0d grants, %0d/%0d/%0d waited, %0d/%0d/%0d reads checked",
              granted[STAGE_DG], granted[STAGE_RG], granted[STAGE_LUT], waited[STAGE_DG], waited[STAGE_RG],
              waited[STAGE_LUT], reads_checked[STAGE_DG], reads_checked[STAGE_RG], reads_checked[STAGE_LUT]);
-    $display("table port: %0d writes to the set in use, %0d request cycles in reset, %0d grants right after a reset",
-             writes_in_use, requests_in_reset, after_reset_accesses);
+    $display("table port: %0d writes to the set in use, %0d request cycles in reset, %0d grants in reset, %0d grants right after a reset",
+             writes_in_use, requests_in_reset, grants_in_reset, after_reset_accesses);
     $display("corners: %0d segment starts, %0d node edges, %0d inputs of 4095, %0d two-way and %0d three-way ties",
              segment_edges, node_edges, top_codes, two_ties, three_ties);
     $display("mismatches: %0d pixels, %0d grants, %0d reads", pixel_failures, grant_failures, read_failures);
