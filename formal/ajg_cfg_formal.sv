@@ -431,6 +431,8 @@ module ajg_cfg_formal (
     if (rst_sync_n && port_read_q) a_read_data : assert (apb_prdata == entry_read);
     if (rst_sync_n && done && !apb_pwrite) a_read_registers : assert (apb_prdata == register_read);
     if (!rst_sync_n) a_pready_in_reset : assert (!apb_pready);
+    // Only an access granted in the cycle in which the reset falls reaches the RAMs.
+    if (past_valid_q && !rst_sync_n && !rst_sync_n_p) a_no_req_in_reset : assert (!cfg_tbl_req);
   end
 
   // REACHABILITY

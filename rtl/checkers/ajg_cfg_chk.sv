@@ -298,6 +298,19 @@ module ajg_cfg_chk #(
       $past(color_index), $past(table_sel)
   ));
 
+  // Only an access granted in the cycle in which the reset falls reaches the RAMs. A random start
+  // can begin in reset, so the check needs a reset seen falling at an edge.
+  logic rst_n_q = 1'b0;
+  logic reset_fell_q = 1'b0;
+
+  always_ff @(posedge clk) begin
+    rst_n_q <= rst_n;
+    reset_fell_q <= !rst_n && (rst_n_q || reset_fell_q);
+  end
+
+  a_no_req_in_reset :
+  assert property (@(posedge clk) !rst_n && reset_fell_q |-> !cfg_tbl_req);
+
   a_refused_no_change :
   assert property (@(posedge clk) disable iff (!rst_n)
       port_decide && refused |=> $stable(color_index) && $stable(color_data_b));
