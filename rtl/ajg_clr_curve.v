@@ -116,7 +116,8 @@ module ajg_clr_curve (
   ajg_ram_sp #(
       .DEPTH(RAM_DEPTH),
       .WIDTH(POINT_W),
-      .MACRO_ALWAYS(1)
+      .MACRO_ALWAYS(1),
+      .KEEP_THROUGH_RESET(1)
   ) u_even (
       .clk  (clk),
       .ce   (clr_even_ce),
@@ -129,7 +130,8 @@ module ajg_clr_curve (
   ajg_ram_sp #(
       .DEPTH(RAM_DEPTH),
       .WIDTH(POINT_W),
-      .MACRO_ALWAYS(1)
+      .MACRO_ALWAYS(1),
+      .KEEP_THROUGH_RESET(1)
   ) u_odd (
       .clk  (clk),
       .ce   (clr_odd_ce),

@@ -215,7 +215,8 @@ module ajg_clr_lut (
 
       ajg_ram_sp #(
           .DEPTH(RAM_DEPTH),
-          .WIDTH(ENTRY_W)
+          .WIDTH(ENTRY_W),
+          .KEEP_THROUGH_RESET(1)
       ) u_ram (
           .clk  (clk),
           .ce   (clr_ram_ce),

@@ -14,6 +14,14 @@ module ajg_ram_sp (
   /* verilator lint_off UNUSEDPARAM */
   parameter MACRO_ALWAYS = 0;  // 1: a macro even at 4,096 bits or fewer
   /* verilator lint_on UNUSEDPARAM */
+  // The pins of a RAM whose contents survive a reset may change only on a
+  // clock edge, and the bound checker holds such RAMs alone to that. The
+  // others follow the asynchronous reset at their pins, which is harmless
+  // because their contents are dropped. A netlist carries no parameters, so
+  // there the macro models check every macro.
+  /* verilator lint_off UNUSEDPARAM */
+  parameter KEEP_THROUGH_RESET = 0;  // 1: contents survive a reset
+  /* verilator lint_on UNUSEDPARAM */
 
   localparam AW = $clog2(DEPTH);
 

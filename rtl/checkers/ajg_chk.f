@@ -21,6 +21,8 @@ ajg_tgen_chk.sv
 ajg_tgen_bind.sv
 ajg_mon_chk.sv
 ajg_mon_bind.sv
+ajg_ram_chk.sv
+ajg_ram_bind.sv
 ajg_tbuf_formal_chk.sv
 ajg_tbuf_formal_bind.sv
 ajg_tbw_formal_chk.sv
