@@ -36,4 +36,29 @@ module fakeram7_128x64 (
 
   assign rd_out = rd_out_q;
 
+`ifdef AJG_GATES
+  // PIN TIMING
+  // Netlist runs only. A netlist carries no parameter to tell which RAMs
+  // keep their contents through a reset, so every macro must see its pins
+  // change only on a rising clock edge, and a netlist test must not drop
+  // rst_n between edges. A change is judged after the other events of its
+  // time step, because the cells' flops update in the same region as this
+  // check. Checks start at the first edge.
+  realtime edge_time = 0.0;
+  reg armed = 1'b0;
+
+  always @(posedge clk) begin
+    edge_time = $realtime;
+    armed = 1'b1;
+  end
+
+  always @(ce_in or we_in or addr_in or wd_in) begin
+    #0;
+    if (armed && $realtime != edge_time)
+      $error(
+          "%m: pins changed at %0t, between clock edges (last edge at %0t)", $realtime, edge_time
+      );
+  end
+`endif
+
 endmodule

@@ -54,4 +54,48 @@ module fakeregfile_32x46 (
 
   assign rdata_out = rdata_out_q;
 
+`ifdef AJG_GATES
+  // PIN TIMING
+  // Netlist runs only. A netlist carries no parameter to tell which RAMs
+  // keep their contents through a reset, so every macro must see its pins
+  // change only on a rising edge of their port's clock, and a netlist test
+  // must not drop rst_n between edges. A change is judged after the other
+  // events of its time step, because the cells' flops update in the same
+  // region as this check. Checks start at the first edge.
+  realtime read_edge_time = 0.0;
+  realtime write_edge_time = 0.0;
+  reg read_armed = 1'b0;
+  reg write_armed = 1'b0;
+
+  always @(posedge rclk) begin
+    read_edge_time = $realtime;
+    read_armed = 1'b1;
+  end
+
+  always @(posedge wclk) begin
+    write_edge_time = $realtime;
+    write_armed = 1'b1;
+  end
+
+  always @(ren_in or raddr_in) begin
+    #0;
+    if (read_armed && $realtime != read_edge_time)
+      $error(
+          "%m: read pins changed at %0t, between clock edges (last edge at %0t)",
+          $realtime,
+          read_edge_time
+      );
+  end
+
+  always @(wen_in or waddr_in or wdata_in or wmask_in) begin
+    #0;
+    if (write_armed && $realtime != write_edge_time)
+      $error(
+          "%m: write pins changed at %0t, between clock edges (last edge at %0t)",
+          $realtime,
+          write_edge_time
+      );
+  end
+`endif
+
 endmodule
