@@ -1257,6 +1257,7 @@ task automatic run_test(string name, int seed);
     "color_refused": test_color_refused(seed);
     "color_wait": test_color_wait(seed);
     "color_reset": test_color_reset(seed);
+    "color_reset_phase": test_color_reset_phase(seed);
     "random_shift_small": test_random_shift(seed);
     "shift_latch_edge": test_shift_latch_edge(seed);
     "shift_axi_error": test_shift_axi_error(seed);

@@ -726,14 +726,32 @@ task automatic reset_with_table_access(bit write, bit [31:0] data, output table_
                        write ? "write" : "read", result.done_cycle, result.slverr, want));
 endtask
 
+// rst_n falls now, between clock edges. A COLOR_DATA write that completes in
+// this cycle has taken the RAMs and writes its entry at the next edge,
+// although its transfer is held through the reset and refused after it, so
+// the model takes that write here.
+task automatic reset_fall(output bit landed);
+  int table_number = mon.color_table[AJG_COLOR_TABLE_MSB:AJG_COLOR_TABLE_LSB];
+  landed = apb_psel && apb_penable && apb_pwrite && {apb_paddr[11:2], 2'b00} == AJG_REG_COLOR_DATA &&
+      apb_pready === 1'b1 && apb_pslverr === 1'b0 && table_number != TABLE_RESERVED;
+  if (landed) begin
+    ajg_model_table_write(table_number, mon.color_table[AJG_COLOR_TABLE_SET], int'(mon.color_index), int'(apb_pwdata),
+                          int'(mon.color_data_b));
+    $display("[%0d] COLOR_DATA write of table %0d index 0x%06h taken in the cycle in which rst_n falls", cycle,
+             table_number, mon.color_index);
+  end
+  rst_n = 0;
+endtask
+
 // rst_n low for a few cycles, with a table load cut short. Both change at
 // the falling edge, so the transfer in progress at that edge is the one that
 // spans the reset, and the load starts no other.
 task automatic reset_table_load(output longint release_cycle);
+  bit landed;
   @(negedge clk);
   table_abort = 1;
   table_resets++;
-  rst_n <= 0;
+  reset_fall(landed);
   wait_cycles(4);
   release_cycle = cycle + 1;
   rst_n <= 1;
@@ -858,4 +876,142 @@ task automatic test_color_reset(int seed);
   reg_expect(AJG_REG_COLOR_DATA_B, 32'hFFFF_FFFF, 0, "COLOR_DATA_B after a mid-frame reset");
   start_block(regs);
   clean_frames(2);
+endtask
+
+// ONE RESET AGAINST ONE ACCESS
+// A COLOR_DATA access at the current COLOR_TABLE and COLOR_INDEX, with rst_n
+// falling `phase` ps into cycle A + 1 + `waits`. The test predicts whether
+// the access takes the RAMs in that cycle (`taken`), and a write that does
+// is given to the model. The held transfer is checked after the release.
+task automatic reset_in_access(bit write, bit [31:0] data, int waits, int phase, bit taken, longint read_from,
+                               longint read_to, string what);
+  table_result_t result;
+  logic [31:0] rdata;
+  longint access_cycle, reset_cycle, release_cycle;
+  bit landed;
+
+  fork
+    apb.access(write, AJG_REG_COLOR_DATA, data, 4'hF, TABLE_WAIT_LIMIT, rdata, result.slverr, result.access_cycle,
+               result.done_cycle);
+    begin
+      do @(posedge clk); while (!(apb_psel && apb_penable && {apb_paddr[11:2], 2'b00} == AJG_REG_COLOR_DATA));
+      access_cycle = cycle;
+      repeat (waits) @(posedge clk);
+      #(phase);
+      reset_cycle = cycle;
+      table_resets++;
+      reset_fall(landed);
+      wait_cycles(4);
+      release_cycle = cycle + 1;
+      rst_n <= 1;
+      quiet_until = release_cycle + 2;
+      frames_at_reset = mon.frames_closed;
+    end
+  join
+  $display("[%0d] %s: access cycle %0d, rst_n falls %0d ps into cycle %0d, %s", cycle, what, access_cycle, phase,
+           reset_cycle, taken ? "taken in that cycle" : "waiting");
+
+  if (reset_cycle != access_cycle + 1 + waits)
+    tb_error($sformatf("%s: rst_n fell in cycle %0d, wanted %0d", what, reset_cycle, access_cycle + 1 + waits));
+  if (waits > 0 && (access_cycle + 1 < read_from || reset_cycle > read_to))
+    tb_error($sformatf("%s: cycles %0d to %0d are not all read cycles of the stage (%0d to %0d)", what,
+                       access_cycle + 1, reset_cycle, read_from, read_to));
+  if (write && landed != taken)
+    tb_error($sformatf("%s: PREADY %0d in the cycle in which rst_n fell", what, landed));
+  check_load_after_reset(release_cycle, what);
+endtask
+
+// Reads back both sets of the table, and random entries of every other table
+task automatic check_after_phase_reset(int table_number, string what);
+  table_result_t result;
+  bit [31:0] index, data_b;
+
+  for (int set = 0; set < 2; set++) check_table(table_number, set, what);
+  for (int t = 0; t < 7; t++)
+    if (t != table_number)
+      for (int i = 0; i < 6; i++) begin
+        bit set;
+        set = test_rng.chance(50);
+        index = table_index(t, test_rng.range(0, table_entries(t) - 1));
+        table_read(t, set, index, result, data_b);
+        if (result.data !== 32'(ajg_model_table_read(t, set, int'(index))) ||
+            data_b !== 32'(t == TABLE_LUT ? ajg_model_table_read_b(t, set, int'(index)) : 0))
+          tb_error($sformatf("%s: table %0d set %0d index 0x%06h reads 0x%08h B 0x%04h, model 0x%08h B 0x%04h", what,
+                             t, set, index, result.data, data_b, ajg_model_table_read(t, set, int'(index)),
+                             t == TABLE_LUT ? ajg_model_table_read_b(t, set, int'(index)) : 0));
+      end
+endtask
+
+// rst_n falls at three phases of a cycle (1 ps after the rising edge, at the
+// falling edge and 1 ps before the next rising edge), against COLOR_DATA
+// writes and reads of every table kind, each taken in that cycle or waiting
+// for pixel reads of its stage. Every reset is followed by a read back of
+// both sets of the table and of random entries of the others, and the test
+// ends with both sets read back in full.
+task automatic test_color_reset_phase(int seed);
+  localparam int PHASES[3] = '{1, 1111, 2221};
+  regfile_t regs;
+  int kinds[3] = '{0, 3, TABLE_LUT};  // first table of each kind
+
+  init_bench(seed, 6_000_000);
+  stop_after_errors();
+  color_memory(100);
+  regs = small_config(FMT_ARGB8888, test_rng.chance(50), test_rng.chance(50) ? 1 : 3, test_rng.chance(50));
+  regs[AJG_REG_CADENCE_DEN/4] = 1;
+  $display("color_reset_phase: %s, cadence 1/1", setting_text(regs));
+  fill_image(regs, 0, seed);
+  load_set(0, TABLES_RANDOM);
+  load_set(1, TABLES_RANDOM);
+
+  foreach (kinds[k])
+    for (int waiting = 0; waiting < 2; waiting++)
+      for (int write = 0; write < 2; write++)
+        foreach (PHASES[p]) begin
+          int table_number;
+          bit set;
+          bit [31:0] index, data;
+          longint read_from = 0, read_to = 0;
+          int waits = 0;
+          string what;
+
+          table_number = kinds[k] + (kinds[k] < TABLE_LUT ? test_rng.range(0, 2) : 0);
+          index = table_index(table_number, test_rng.range(0, table_entries(table_number) - 1));
+          data = test_rng.next();
+          set = test_rng.chance(50);
+          what = $sformatf("color_reset_phase: %s of table %0d set %s index 0x%06h, %s, rst_n %0d ps into the cycle",
+                           write ? "write" : "read", table_number, set ? "B" : "A", index,
+                           waiting ? "waiting" : "taken", PHASES[p]);
+
+          if (waiting) begin
+            // In the middle of a window line the stage reads its RAMs in
+            // every cycle, so the access waits until the reset.
+            longint first, start;
+            int line;
+            regs[AJG_REG_COLOR_CTRL/4] = 32'h7 | (32'(!set) << AJG_COLOR_SET);
+            start_block(regs);
+            frame_start(mon.frames_started, first);
+            table_select(table_number, set);
+            reg_write(AJG_REG_COLOR_INDEX, index);
+            if (table_number == TABLE_LUT) reg_write(AJG_REG_COLOR_DATA_B, test_rng.next());
+            line = test_rng.range(2, out_h(active_regs) - 3);
+            read_from = first + window_de_offset(active_regs, 0, line) + table_read_delay(table_number);
+            read_to = first + window_de_offset(active_regs, out_w(active_regs) - 2, line) +
+                table_read_delay(table_number);
+            waits = test_rng.range(1, 8);
+            start = read_from - 3 + test_rng.range(0, 4);
+            if (cycle >= start) tb_error($sformatf("%s: window line %0d passed before the access", what, line));
+            wait_until(start);
+          end else begin
+            table_select(table_number, set);
+            reg_write(AJG_REG_COLOR_INDEX, index);
+            if (table_number == TABLE_LUT) reg_write(AJG_REG_COLOR_DATA_B, test_rng.next());
+          end
+          mirror_settle();
+          reset_in_access(write, data, waits, PHASES[p], !waiting, read_from, read_to, what);
+          check_after_phase_reset(table_number, what);
+        end
+
+  check_set(0, "color_reset_phase: at the end");
+  check_set(1, "color_reset_phase: at the end");
+  $display("color_reset_phase: %0d resets", table_resets);
 endtask
