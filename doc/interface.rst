@@ -1096,18 +1096,30 @@ Reset
 -----
 
 ``rst_n`` resets the whole block, so there is no reset of one clock domain
-alone. The internal reset ends on the second rising edge of ``clk`` after
-``rst_n`` rises. Until then ``apb_pready``, ``axi_arvalid``,
-``axi_rready``, ``pix_valid``, ``frame_lock_out`` and ``irq`` are low. An
-APB transfer in progress waits with PREADY low and completes in the first
-cycle after the internal reset ends, with reset values. A COLOR_DATA
+alone. It must stay low over at least two rising edges of ``clk``. The
+internal reset ends on the second rising edge of ``clk`` after ``rst_n``
+rises. Until then ``apb_pready``, ``axi_arvalid``, ``axi_rready``,
+``pix_valid``, ``frame_lock_out`` and ``irq`` are low. The registers take
+their reset values and the generator is stopped until a commit and ENABLE.
+
+An APB transfer in progress waits with PREADY low and completes in the
+first cycle after the internal reset ends, with reset values. A COLOR_DATA
 transfer in progress is refused instead: that cycle counts as its first
 access cycle ``A``, and it completes in ``A + 1`` with PSLVERR and changes
 nothing, because the table, index and data registers it was meant for
-have been reset. The tables keep their contents through a reset, except
-that a reset falling while a COLOR_DATA access is in progress can leave any
-table entry changed, so software reloads the tables after such a reset. The registers take
-their reset values and the generator is stopped until a commit and ENABLE.
+have been reset.
+
+The color tables are not reset, and they keep their contents through a
+reset. Let ``R`` be the cycle in which ``rst_n`` falls. A COLOR_DATA access
+that takes its table's RAMs in ``R`` (see `Table port`_) is carried out: a
+write writes its entry at the end of ``R``, and a read reads its entry and
+changes nothing. PREADY falls with ``rst_n``, so the transfer itself does
+not complete in ``R``. It is held through the reset and refused after it
+as above. An access that has not taken the RAMs by ``R`` never takes them.
+No other entry of any table changes. Every entry therefore holds the value
+of the last COLOR_DATA write to it that completed, or of a write that took
+the RAMs in ``R``. Where ``rst_n`` falls within the setup time of a rising
+edge, ``R`` can be the cycle before that edge or the cycle after it.
 
 Programming notes
 -----------------

@@ -47,17 +47,6 @@ Sign-off
 Weaknesses found by reasoning
 -----------------------------
 
-* A reset that falls within a few tens of picoseconds before a clock edge,
-  while a COLOR_DATA access is granted or waiting, clears the registers
-  that drive the table RAMs' enables, address and data in the middle of
-  the RAMs' setup window, so the RAMs can take a partial or misdirected
-  write. Simulation cannot show it, because its reset has no delay. The
-  interface specification therefore tells software to reload the tables
-  after a reset that met an access. The fix is to clear those registers
-  (the table port's state in ajg_cfg_color and the RAM read flags in
-  ajg_clr) only on a clock edge, from a reset whose assertion is also
-  synchronized, and it is not built yet.
-
 * A band's pending shift copy is overwritten by the event of band
   ``b + 2``. That event comes after band ``b``'s deadline, so it can only
   meet a copy not yet taken in a frame that has already failed, and the

@@ -1,11 +1,35 @@
 Microarchitecture
 =================
 
-The block runs on one clock and one reset. The reset synchronizer releases
-``rst_sync_n`` on the second rising edge after ``rst_n`` rises, and every
-unit is reset by it. This note is the contract between the units. What is
-seen at the ports and registers is specified in the interface specification
-(doc/interface.rst), which wins where the two disagree.
+The block runs on one clock and one reset input. This note is the contract
+between the units. What is seen at the ports and registers is specified in
+the interface specification (doc/interface.rst), which wins where the two
+disagree.
+
+The reset synchronizer makes two resets from ``rst_n``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - reset
+     - asserted
+     - released
+     - resets
+   * - ``rst_sync_n``
+     - when ``rst_n`` falls
+     - on the second rising edge after ``rst_n`` rises
+     - every unit
+   * - ``rst_tbl_n``
+     - on the second rising edge at which ``rst_n`` is low
+     - on the same edge as ``rst_sync_n``
+     - the registers behind the color table RAMs' pins, as a synchronous
+       reset
+
+Both outputs take their release from one first stage, so they always end
+on the same edge, and the two units that see both never come out of reset
+apart. The table RAMs keep their contents through a reset, so their
+enables, address and write data must change only on clock edges, which
+``rst_sync_n`` cannot give (see `Color stages`_).
 
 Pipeline constants
 ------------------
@@ -594,13 +618,39 @@ sets share each RAM, with the set in the top address bit.
 
 A table access from cfg writes the entry into both lanes' RAMs, or reads it
 from lane 0, in a cycle that cfg presents it (``cfg_tbl_req``) and that the
-stage's RAMs are not read for a pixel, and never in reset or in the first
-cycle after it (cfg presents an access no earlier than the second). clr raises
-``clr_tbl_grant`` in that cycle and returns read data on ``clr_tbl_rdata``
-in the next, muxed from lane 0's RAM outputs without a register. A pixel
-read of a stage is known a cycle ahead from the valid bit of the stage
-before the read, so a RAM never sees a table access and a pixel read in one
-cycle.
+stage's RAMs are not read for a pixel, and never in the table reset or in the
+first cycle after it (cfg presents an access no earlier than the second).
+clr raises ``clr_tbl_grant`` in that cycle and returns read data on
+``clr_tbl_rdata`` in the next, muxed from lane 0's RAM outputs without a
+register. A pixel read of a stage is known a cycle ahead from the valid bit
+of the stage before the read, so a RAM never sees a table access and a pixel
+read in one cycle.
+
+The registers behind the table RAMs' enables, write enables, addresses and
+write data are reset by ``rst_tbl_n``. In cfg these are the port state
+(busy, refused, read, write and write data), COLOR_TABLE and COLOR_INDEX,
+with COLOR_DATA_B beside them, and in clr the pixel read flags, the grant's
+live flag and the read data select. No path runs from ``rst_sync_n`` to
+those pins, so a reset falling between edges moves none of them. When ``rst_sync_n`` falls, cfg's
+out-of-reset flag clears at once and cfg refuses the access in progress at
+the next edge. An access granted in the cycle in which the reset falls is
+therefore carried out whole at the end of that cycle, and none is granted
+after it. ``rst_tbl_n`` falls on the second edge in reset and clears the
+port on the third, and the COLOR_DATA transfer held through the reset is
+refused after it as before.
+
+The stage enables, the pixel valid bits and the out-of-reset flag follow
+``rst_sync_n``, and the read flags and the refusal sample them. A reset
+that falls inside the setup time of the first edge can leave one of those
+flags undecided for that cycle, as the first stage of a synchronizer is.
+The entry and its data are held by then, so a waiting access is carried
+out whole one edge later or not at all, as the interface specification
+allows for a reset that falls near an edge.
+
+The RAM wrapper's KEEP_THROUGH_RESET marks the curve and 3D LUT RAMs. A bound
+checker fails a simulation when the pins of such a RAM change in a time step
+without a rising edge. The macro models check every macro in a netlist run,
+which carries no parameters.
 
 Monitor
 -------
