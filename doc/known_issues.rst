@@ -91,3 +91,13 @@ Weaknesses found by reasoning
   one clock edge into reset. A simulator that draws random start values
   after time 0 cannot apply an asynchronous reset that is already low
   without an edge.
+* The RAM pin checks count a change in the time step of a rising edge as
+  following that edge, so a reset that falls exactly on an edge is not
+  judged by them. The color reset tests drop ``rst_n`` between edges.
+* In a netlist run the macro models check the pins of every macro, because
+  a netlist carries no parameter to mark the RAMs that keep their contents.
+  A netlist test that drops ``rst_n`` between edges would therefore fail on
+  the transpose buffer and FIFO macros, whose contents a reset discards.
+  The netlist test applies its reset before the first edge. A run of
+  ``color_reset_phase`` on the RTL with every macro model checking flagged
+  only those macros, and ``rot90_small_linear`` none.
