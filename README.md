@@ -116,6 +116,7 @@ The reference model runs on its own and prints the expected frame CRC:
 | degamma then regamma | every 10-bit code within 1 LSB for sRGB, from code 13 up for gamma 2.4 | sRGB 0 LSB on every code, gamma 2.4 at most 1 LSB from code 13 up | `make model-check` |
 | identity tables | output equal to the stages off | equal for every stage combination, in the model (every code) and at the top level (every pixel and the CRC) | `make model-check`, `make test TEST=color_identity SEED=611` |
 | color table access during the window | waits only for cycles in which the table's RAMs are read for a pixel | every access completed in the cycle the rule gives; longest wait 4 cycles at cadence 33/50 and 66 at one pair every cycle | `make test TEST=color_wait SEED=651` |
+| color tables through a reset | no entry changes but a write that takes the RAMs in the cycle in which `rst_n` falls, and no table RAM pin moves between clock edges | 36 resets at 1 ps after an edge, at the falling edge and 1 ps before the next edge, against taken and waiting writes and reads of every table kind: every entry read back as written, no pin change between edges | `make test TEST=color_reset_phase SEED=663` (and 664) |
 | line and branch coverage | 90% | 99.6% of lines, 99.5% of branches; 57 of 57 cover points hit (every color stage combination with each set, refused accesses, table waits, clamped and rounded shifts, SHIFT writes in the cycle before, in and after a latch event, tile-crossing slabs and 4 KB splits among them), none waived | `make coverage` |
 | formal proofs | bank ownership, nothing lost or duplicated, mapping, tags; a table write never meets a pixel read of the same RAM, and the set in use cannot change inside a frame; the scatter under every bank shift | all proved in full (no bounded proof), the mapping for every row of the RGB and two-plane tables, the scatter for any shift of each bank | `make formal` |
 | mutants | 30, at most two waived | 58 rows: 40 killed, 17 proved equivalent, 1 waived (a reset value that is loaded before use, whose proof is too slow for CI) | `make mutants` |
