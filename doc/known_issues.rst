@@ -31,6 +31,40 @@ Limits of the fetch
   or up to 3 beats a row (LINEAR), so other seeds or a longer latency may
   underflow. Only seed 3 is run at full size.
 
+Late prefetch on a band deadline
+--------------------------------
+
+``shift_late_prefetch`` (seeds 742 and 743, both in
+``dv/tests/known_fail.list``) commits a setting whose window starts before
+the active latch line ``L``. Band 0 is overdue when the setting is applied,
+and the prefetch comes late, in the first cycle of line ``L + 1``, on the
+deadline of band 2 (seed 742) or band 1 (seed 743). The prefetch event
+itself agrees with the interface specification (Per-band shift).
+SHIFT_STATUS shows the word that completed before it, and not the one
+written in its own cycle (seed 742) or in the cycle after (seed 743). A
+deadline event in the same cycle would take the same word, so the test
+cannot tell whether it happened. The frame fails by underflow with
+INT_STATUS, UNDERFLOW_COUNT and ERR_INFO as specified, and the next frame
+is clean. The block differs from the specification in that frame as
+follows:
+
+* The window pairs of line ``L`` after the latch show BG_COLOR. The new
+  setting is active from the cycle after the latch (Shadow and active
+  copies) and these pairs have no data, so they must show FILL_COLOR. Fill
+  starts one line late, at the prefetch (seed 742: pair (0, 48) with DE in
+  cycle 76,721 shows 0x08040201, FILL_COLOR 0x3FF00000 expected).
+* No latch event follows the late prefetch in that frame. SHIFT_STATUS
+  keeps the prefetch event's word through the deadline events of the later
+  bands (band 4 at seed 742, bands 3 and 4 at seed 743), where each of them
+  must take the new word written before it, failed frame or not.
+* MIN_SLACK and FIRST_SLACK read 0x7FFF. Band 0 has missed its deadline, so
+  both must read -1 (Band slack).
+* Three reads are issued after the prefetch (the last accepted 23 cycles
+  after it at seed 742), although the frame has failed by then (Failures
+  and recovery).
+* The bound checkers of the monitor and the timing generator
+  (``a_due_line`` and ``a_due_lead``) fire in that frame.
+
 Sign-off
 --------
 
@@ -62,8 +96,6 @@ Weaknesses found by reasoning
   ``b + 2``. That event comes after band ``b``'s deadline, so it can only
   meet a copy not yet taken in a frame that has already failed, and the
   next frame's prefetch event rewrites both copies.
-* No directed test places a late prefetch on a band deadline, where only
-  the prefetch event happens. Such a frame fails by underflow in any case.
 * The testbench checks that no read of a band reaches AR before its event
   by address, so an early read of blocks that another latched band also
   needs would not be seen.

@@ -1261,6 +1261,7 @@ task automatic run_test(string name, int seed);
     "shift_latch_edge": test_shift_latch_edge(seed);
     "shift_axi_error": test_shift_axi_error(seed);
     "shift_underflow": test_shift_underflow(seed);
+    "shift_late_prefetch": test_shift_late_prefetch(seed);
     "shift_disable": test_shift_disable(seed);
     "shift_commit_checks": test_shift_commit_checks(seed);
     "shift_off": test_shift_off(seed);

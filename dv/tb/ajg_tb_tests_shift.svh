@@ -521,6 +521,225 @@ task automatic test_shift_underflow(int seed);
   shift_summary("shift_underflow", 0);
 endtask
 
+// LATE PREFETCH ON A BAND DEADLINE
+localparam int LATE_V_START = 10;
+localparam int LATE_LATCH_LINE = 2;
+localparam int LATE_PREFETCH_LINE = 6;
+
+// Two settings on one timing. The second has its lines before the first
+// one's latch line L, so it is applied at L and prefetches late, in the
+// first cycle of line L + 1, which is made the deadline of band `band`.
+// At cadence 2/3 with an odd number of slots a line, the first slot of an
+// odd line falls in its first cycle and that of an even line one cycle
+// later, so L is even and no slot meets the latch itself. The lines end in
+// a blank of over 50 cycles, so no pair is still in flight at the latch.
+function automatic void late_prefetch_settings(input int seed, input int band, output regfile_t first_regs,
+                                               output regfile_t second_regs);
+  regfile_t regs;
+  int shift_max = test_rng.range(8, 24);
+  int rot = seed % 2 ? 1 : 3;
+  bit mirror = test_rng.chance(50);
+  bit tiled = test_rng.chance(50);
+  int src_y = shift_max + test_rng.range(0, 20);
+  int src_x, win_y, latch, prefetch, first_win_y, v_active, half;
+
+  // 64 window lines in five bands, band 0 of 2 to 15 lines
+  regs = small_config(FMT_ARGB8888, tiled, rot, mirror);
+  do begin
+    src_x = shift_max + test_rng.range(0, 40);
+    set_shift_source(regs, FMT_ARGB8888, tiled, rot, mirror, shift_max, src_x, src_y, 64, 48);
+  end while (band_skip(regs) < 1 || band_skip(regs) > 14);
+
+  win_y = LATE_PREFETCH_LINE + SHIFT_LEAD - LATE_V_START + test_rng.range(0, 2);
+  latch = LATE_V_START + win_y + first_line_of_band(regs, band) - 1;
+  if (latch % 2 != 0) begin
+    win_y++;
+    latch++;
+  end
+  prefetch = latch + test_rng.range(1, 3);
+  first_win_y = prefetch + SHIFT_LEAD - LATE_V_START + test_rng.range(0, 3);
+  v_active = first_win_y + out_h(regs) + test_rng.range(0, 3);
+  half = 2 * test_rng.range(60, 80) + 1;
+  set_timing(regs, 2 * half, 0, 48 + 2 * test_rng.range(0, 7), LATE_V_START + v_active + test_rng.range(2, 6),
+             LATE_V_START, v_active, 2, 3, prefetch, latch);
+  regs[AJG_REG_WIN_X/4] = 0;
+
+  first_regs = regs;
+  first_regs[AJG_REG_WIN_Y/4] = first_win_y;
+  second_regs = regs;
+  second_regs[AJG_REG_WIN_Y/4] = win_y;
+  second_regs[AJG_REG_PREFETCH_LINE/4] = LATE_PREFETCH_LINE;
+  second_regs[AJG_REG_LATCH_LINE/4] = LATE_LATCH_LINE;
+  second_regs[AJG_REG_CTRL/4] = ctrl_value(0, 1);
+endfunction
+
+// Frame 2 takes the second setting at the first one's latch and fails,
+// because band 0's deadline has passed. Its late prefetch falls on the
+// deadline of band 1 (odd seeds) or band 2 (even seeds) and is the only
+// event in that cycle. SHIFT changes just before and just after it, and
+// before every later event. Frame 3 must be clean.
+task automatic test_shift_late_prefetch(int seed);
+  regfile_t first_regs, second_regs;
+  frame_report_t report;
+  longint first, next_first, latch, prefetch, deadline, first_slot, last_out, bursts, events[$];
+  bit [31:0] last, value, after, want[int];
+  int band = 2 - seed % 2;
+  int latch_line, shift_max, half, fill_y;
+  bit seen[int];
+
+  init_bench(seed, 600_000);
+  stop_after_errors();
+  mem.lat_min = 20;
+  mem.lat_max = 80;
+  mem.steal_pct = 20;
+  mem.arready_pct = 80;
+  late_prefetch_settings(seed, band, first_regs, second_regs);
+  shift_max = shift_limit(first_regs);
+  latch_line = first_regs[AJG_REG_LATCH_LINE/4];
+  half = first_regs[AJG_REG_H_TOTAL/4] / 2;
+  $display("shift_late_prefetch: %s", shift_setting(second_regs));
+  $display("shift_late_prefetch: H_TOTAL %0d H_ACTIVE %0d V_TOTAL %0d, first setting LATCH_LINE %0d PREFETCH_LINE %0d WIN_Y %0d, second LATCH_LINE %0d PREFETCH_LINE %0d WIN_Y %0d",
+           first_regs[AJG_REG_H_TOTAL/4], first_regs[AJG_REG_H_ACTIVE/4], first_regs[AJG_REG_V_TOTAL/4], latch_line,
+           first_regs[AJG_REG_PREFETCH_LINE/4], first_regs[AJG_REG_WIN_Y/4], second_regs[AJG_REG_LATCH_LINE/4],
+           second_regs[AJG_REG_PREFETCH_LINE/4], second_regs[AJG_REG_WIN_Y/4]);
+  fill_shift_image(first_regs, 0, seed);
+  fill_shift_image(second_regs, 1, seed + 7);
+  reg_write(AJG_REG_SHIFT, random_shift(shift_max));
+  start_block(first_regs);
+  fork
+    shift_writer(0, 1);
+  join_none
+  next_frame(report);
+  wait_writers();
+
+  // second setting, committed after the latch of frame 1
+  frame_start(1, first);
+  while (mon.frame_latch_cycle < first) @(posedge clk);
+  program_regs(second_regs);
+  reg_write(AJG_REG_CTRL, ctrl_value(1, 1));
+  commit_expect(1, "second setting");
+  fork
+    shift_writer(1, 1);
+  join_none
+  next_frame(report);
+  wait_writers();
+  reg_write(AJG_REG_INT_STATUS, 32'h7F);
+
+  // PREDICTION
+  frame_start(2, first);
+  bursts = mem.bursts_seen;
+  mon.fill_allowed = 1;
+  next_first = first + frame_cycles(second_regs);
+  latch = first + line_offset(first_regs, latch_line);
+  prefetch = first + line_offset(second_regs, latch_line + 1);
+  deadline = first + window_de_offset(second_regs, 0, first_line_of_band(second_regs, band)) - L_DEADLINE;
+  fill_y = latch_line - LATE_V_START;
+  first_slot = first + window_de_offset(second_regs, 0, fill_y - second_regs[AJG_REG_WIN_Y/4]) - L_DEADLINE;
+  last_out = first + slot_offset(first_regs, longint'(latch_line) * half - 1 -
+                                 (half - first_regs[AJG_REG_H_ACTIVE/4] / 2)) + L_DEADLINE + D_OUT;
+  shift_event_cycles(second_regs, first, latch_line, events);
+  $display("shift_late_prefetch: frame 2 from cycle %0d, latch %0d, first window slot %0d, late prefetch %0d, deadline of band %0d in %0d, band 0 deadline %0d, last pair before the latch leaves in %0d",
+           first, latch, first_slot, prefetch, band, deadline,
+           first + window_de_offset(second_regs, 0, 0) - L_DEADLINE, last_out);
+  foreach (events[i])
+    if (events[i] < 0) $display("shift_late_prefetch: band %0d has no event, the prefetch takes its cycle", i);
+    else if (events[i] < latch) $display("shift_late_prefetch: band %0d has no event, due in %0d", i, events[i]);
+    else $display("shift_late_prefetch: band %0d event in cycle %0d", i, events[i]);
+  if (deadline != prefetch || events[0] != prefetch || events[1] != prefetch || events[band + 1] != -1)
+    tb_error($sformatf("shift_late_prefetch: prefetch %0d and deadline %0d do not meet", prefetch, deadline));
+  if (first_slot != latch + 1 || last_out >= latch)
+    tb_error("shift_late_prefetch: a pair meets the latch");
+  if (first + window_de_offset(second_regs, 0, 0) - L_DEADLINE >= latch)
+    tb_error("shift_late_prefetch: band 0 is due after the latch");
+  if (events.size() != band_count(second_regs) || events.size() < band + 3)
+    tb_error($sformatf("shift_late_prefetch: %0d bands, no event after the missing one", events.size()));
+
+  // SHIFT around the prefetch event
+  // A new word from the frame start shows any event before the prefetch.
+  reg_write(AJG_REG_SHIFT, fresh_shift(shift_max, mon.shift_live));
+  wait_until(latch + 16);
+  foreach (events[i])
+    if (i >= mon.shift_plan.size() || mon.shift_plan[i] != events[i])
+      tb_error($sformatf("shift_late_prefetch: band %0d, monitor plans its event in %0d", i,
+                         i < mon.shift_plan.size() ? mon.shift_plan[i] : 0));
+  shift_status_check("frame 2, after the latch");
+  last = mon.shift_live;
+  value = fresh_shift(shift_max, last);
+  after = fresh_shift(shift_max, value);
+  apb.write_at(AJG_REG_SHIFT, value, prefetch - 2 + band % 2);
+  reg_write(AJG_REG_SHIFT, after);
+  if (apb.last_done != prefetch + band % 2)
+    tb_error($sformatf("shift_late_prefetch: second SHIFT write completed in %0d", apb.last_done));
+  $display("shift_late_prefetch: SHIFT %s completes in cycle %0d and %s in %0d", shift_text(value),
+           prefetch - 2 + band % 2, shift_text(after), apb.last_done);
+  want[0] = value;
+  want[1] = value;
+  last = after;
+  wait_until(prefetch + 4);
+  shift_status_check("frame 2, after the late prefetch");
+
+  // later events of the failed frame
+  for (int later = band + 2; later < events.size(); later++) begin
+    value = fresh_shift(shift_max, last);
+    apb.write_at(AJG_REG_SHIFT, value, cycle + 4 + test_rng.range(0, int'(events[later] - cycle) - 8));
+    want[later] = value;
+    last = value;
+    wait_until(events[later] + 2 + test_rng.range(0, 8));
+    shift_status_check($sformatf("frame 2, after the event of band %0d", later));
+  end
+
+  // FAILED FRAME
+  next_frame(report, 1);
+  $display("shift_late_prefetch: frame 2 fill from (%0d, %0d), DE %0d, INT_STATUS 0x%02h", report.out.fill_x,
+           report.out.fill_y, report.out.fill_de, report.int_status);
+  if (!report.out.fill || report.out.fill_x != 0 || report.out.fill_y != fill_y ||
+      report.out.fill_de != first_slot + L_DEADLINE)
+    tb_error($sformatf("frame 2: fill from (%0d, %0d) DE %0d, expected from (0, %0d) DE %0d", report.out.fill_x,
+                       report.out.fill_y, report.out.fill_de, fill_y, first_slot + L_DEADLINE));
+  if (!report.status[AJG_STATUS_FRAME_FAILED]) tb_error("frame 2: STATUS.FRAME_FAILED clear");
+  if (report.int_status[6:0] != ((1 << AJG_INT_FRAME_END) | (1 << AJG_INT_LATCHED) | (1 << AJG_INT_UNDERFLOW)))
+    tb_error($sformatf("frame 2: INT_STATUS 0x%02h, expected FRAME_END, LATCHED and UNDERFLOW", report.int_status));
+  if (report.min_slack != -1 || report.first_slack != -1)
+    tb_error($sformatf("frame 2: MIN_SLACK %0d FIRST_SLACK %0d, expected -1", report.min_slack, report.first_slack));
+  reg_expect(AJG_REG_UNDERFLOW_COUNT, 32'hFFFF, 1, "UNDERFLOW_COUNT after the failed frame");
+  reg_expect(AJG_REG_ERR_INFO, 32'hFFFF_FFFF, 0, "ERR_INFO after the failed frame");
+  shift_status_check("after the failed frame");
+  foreach (mon.shift_events[i]) begin
+    int event_band = mon.shift_events[i].band;
+    if (mon.shift_events[i].cycle < first || mon.shift_events[i].cycle >= next_first) continue;
+    seen[event_band] = 1;
+    if (!want.exists(event_band) || mon.shift_events[i].raw != want[event_band])
+      tb_error($sformatf("frame 2: the testbench latched %s for band %0d, the writes give %s",
+                         shift_text(mon.shift_events[i].raw), event_band,
+                         want.exists(event_band) ? shift_text(want[event_band]) : "no event"));
+  end
+  if (seen.num() != want.num() || seen.exists(band + 1))
+    tb_error($sformatf("frame 2: %0d bands latched SHIFT, expected %0d", seen.num(), want.num()));
+  wait_until(next_first);
+  $display("shift_late_prefetch: %0d reads in frame 2, the last accepted in cycle %0d", mem.bursts_seen - bursts,
+           mem.last_ar_cycle);
+  if (mem.bursts_seen != bursts) tb_error("frame 2: reads issued after the frame failed");
+  reg_write(AJG_REG_INT_STATUS, 32'h7F);
+  mon.fill_allowed = 0;
+
+  // NEXT FRAME
+  fork
+    shift_writer(3, 1);
+  join_none
+  next_frame(report);
+  wait_writers();
+  if (report.out.bad_pixels != 0 || report.out.crc_seen != report.out.crc_model)
+    tb_error($sformatf("frame 3: %0d wrong pairs, CRC 0x%08h, model 0x%08h", report.out.bad_pixels,
+                       report.out.crc_seen, report.out.crc_model));
+  if (report.int_status[AJG_INT_UNDERFLOW] || report.int_status[AJG_INT_AXI_ERROR])
+    tb_error($sformatf("frame 3: INT_STATUS 0x%02h", report.int_status));
+  if (report.min_slack < 0 || report.first_slack < 0)
+    tb_error($sformatf("frame 3: MIN_SLACK %0d FIRST_SLACK %0d", report.min_slack, report.first_slack));
+  reg_expect(AJG_REG_UNDERFLOW_COUNT, 32'hFFFF, 1, "UNDERFLOW_COUNT after the clean frame");
+  shift_events_expect(3, next_first, next_first + frame_cycles(active_regs), active_regs);
+  shift_summary("shift_late_prefetch", 0);
+endtask
+
 // ENABLE cleared in the window of a frame with a new shift for each band,
 // then idle, ENABLE again and two clean frames
 task automatic test_shift_disable(int seed);
