@@ -492,7 +492,12 @@ once a frame. The fetch of the frame's first band starts at prefetch, when
 the reads of a previous frame have drained. A commit whose new LATCH_LINE or
 PREFETCH_LINE lies before the active LATCH_LINE is still applied at the
 active latch, and prefetch then fires on the next line. If a band deadline
-has already passed by then, the frame fails by underflow.
+has already passed by then, the frame fails by underflow. When the new
+values put the first window line at or before the latch line, band 0 can no
+longer be fetched in time. The frame then fails in the latch cycle ``T``,
+and band 0 counts as having missed its deadline. Otherwise no deadline
+comes before the prefetch, and one that falls in the prefetch cycle itself
+fails the frame in that cycle.
 
 Frame lock
 ----------
