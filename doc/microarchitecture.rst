@@ -391,10 +391,24 @@ deadline is exactly ``AJG_L`` cycles before the DE of its first window slot.
    * - tgen_de_band_first
      - first window slot of a band's first window line
    * - tgen_de_band
-     - band of the current window line
+     - band of the last ``tgen_de_band_first``
    * - tgen_band_due, tgen_band_due_band, tgen_band_due_line
      - deadline of a band, its index and the frame line of its first
        window line
+
+The vertical flags of a line are formed during the line before it, from
+the copy active then. The line that starts in the latch cycle ``T`` would
+therefore keep the old copy's flags, so in ``T + 1`` tgen rebuilds them
+from the new copy. That cycle's slot and deadline look-ahead use the
+rebuilt flags directly, and the line's registers take them for the rest of
+the line. The rebuild also sets the line's position in the window, so a
+window that the new copy starts before the latch line gives the right band
+indices on the lines that follow. The horizontal flags are not rebuilt.
+
+The DE timeline does not carry the band index. One stage before the end it
+takes the index of the band's deadline, which falls in the cycle of the
+band's first slot. The next deadline comes at least a line, and so 64
+cycles, later.
 
 Per-band shift
 --------------

@@ -181,6 +181,7 @@ module ajg_tgen (
   reg tgen_frame_start_q;
   reg tgen_frame_end_q;
   reg tgen_latch_q;
+  reg tgen_apply_q;  // first cycle of a copy applied at the latch
   reg tgen_prefetch_q;
   reg tgen_band_due_q;
   reg [AJG_BAND_W-1:0] tgen_band_due_band_q;
@@ -189,7 +190,6 @@ module ajg_tgen (
   // DE TIMELINE
   reg [TGEN_PIPE_W-1:0] tgen_de_pipe_q;
   reg [AJG_BAND_W-1:0] tgen_de_band_q;
-  reg tgen_de_band_valid_q;
 
   // HORIZONTAL AND VERTICAL LIMITS
   reg [AJG_COORD_W-1:0] tgen_hs_m2_q;
@@ -263,22 +263,49 @@ module ajg_tgen (
   wire tgen_eq_w0_m1 = (tgen_slot_idx_q == tgen_w0_m1_q);
   wire tgen_eq_w1_m1 = (tgen_slot_idx_q == tgen_w1_m1_q);
 
+  // LATCH LINE FROM THE NEW COPY
+  // The line that starts in the latch cycle took its flags from the old
+  // copy. In the next cycle they are rebuilt from the new one, which drives
+  // that cycle directly and is registered for the rest of the line.
+  wire [TGEN_SUM_W-1:0] tgen_line_ext = {2'b00, tgen_line_q};
+  wire [TGEN_SUM_W-1:0] tgen_copy_end = {2'b00, cfg_v_active_start} + {2'b00, cfg_v_active};
+  wire [TGEN_SUM_W-1:0] tgen_copy_wv0 = {2'b00, cfg_v_active_start} + {2'b00, cfg_win_y};
+  wire [TGEN_SUM_W-1:0] tgen_copy_wv1 = tgen_copy_wv0 + {2'b00, cfg_out_h};
+  wire [TGEN_VPOS_W-1:0] tgen_copy_vpos = tgen_line_q[TGEN_VPOS_W-1:0]
+      - tgen_copy_wv0[TGEN_VPOS_W-1:0] + {{(TGEN_VPOS_W - 4) {1'b0}}, cfg_band_skip};
+  wire tgen_copy_act = (tgen_line_q >= cfg_v_active_start) && (tgen_line_ext < tgen_copy_end);
+  wire tgen_copy_first = (tgen_line_q == cfg_v_active_start);
+  wire tgen_copy_final = (tgen_line_ext + 15'd1 == tgen_copy_end);
+  wire tgen_copy_win = (tgen_line_ext >= tgen_copy_wv0) && (tgen_line_ext < tgen_copy_wv1);
+  wire tgen_copy_band_first = tgen_copy_win
+      && ((tgen_line_ext == tgen_copy_wv0) || (tgen_copy_vpos[3:0] == 4'd0));
+  wire tgen_copy_last = (tgen_line_next_q >= cfg_v_total);
+
+  // CURRENT LINE FLAGS
+  wire tgen_v_act = tgen_apply_q ? tgen_copy_act : tgen_v_act_q;
+  wire tgen_v_first = tgen_apply_q ? tgen_copy_first : tgen_v_first_q;
+  wire tgen_v_final = tgen_apply_q ? tgen_copy_final : tgen_v_final_q;
+  wire tgen_v_win = tgen_apply_q ? tgen_copy_win : tgen_v_win_q;
+  wire tgen_v_band_first = tgen_apply_q ? tgen_copy_band_first : tgen_v_band_first_q;
+  wire [AJG_BAND_W-1:0] tgen_v_band = tgen_apply_q ? tgen_copy_vpos[TGEN_VPOS_W-1:4]
+      : tgen_vpos_q[TGEN_VPOS_W-1:4];
+
   // BAND DEADLINE LOOK-AHEAD
   wire tgen_n_band_first = tgen_n_win_q && (tgen_n_win_first_q || (tgen_n_vpos_q[3:0] == 4'd0));
   wire tgen_due_wrap = tgen_slot && tgen_h_last_q;
-  wire tgen_due_here = tgen_slot ? (!tgen_h_last_q && tgen_eq_w0_m1 && tgen_v_band_first_q)
-                                 : (tgen_h_u0_q && tgen_v_band_first_q);
+  wire tgen_due_here = tgen_slot ? (!tgen_h_last_q && tgen_eq_w0_m1 && tgen_v_band_first)
+                                 : (tgen_h_u0_q && tgen_v_band_first);
   wire tgen_due_next = tgen_due_wrap && !tgen_v_last_q && tgen_w0_zero_q && tgen_n_band_first;
   wire tgen_due = tgen_run && tgen_slot_ahead && (tgen_due_here || tgen_due_next);
 
   // EARLY DE FLAGS
   wire [TGEN_DE_W-1:0] tgen_early_de;
-  assign tgen_early_de[TGEN_DE_BIT] = tgen_slot && tgen_h_act_q && tgen_v_act_q;
-  assign tgen_early_de[TGEN_WIN_BIT] = tgen_slot && tgen_h_win_q && tgen_v_win_q;
-  assign tgen_early_de[TGEN_LINE_FIRST_BIT] = tgen_slot && tgen_h_first_q && tgen_v_act_q;
-  assign tgen_early_de[TGEN_FRAME_FIRST_BIT] = tgen_slot && tgen_h_first_q && tgen_v_first_q;
-  assign tgen_early_de[TGEN_FRAME_LAST_BIT] = tgen_slot && tgen_h_final_q && tgen_v_final_q;
-  assign tgen_early_de[TGEN_BAND_FIRST_BIT] = tgen_slot && tgen_h_u0_q && tgen_v_band_first_q;
+  assign tgen_early_de[TGEN_DE_BIT] = tgen_slot && tgen_h_act_q && tgen_v_act;
+  assign tgen_early_de[TGEN_WIN_BIT] = tgen_slot && tgen_h_win_q && tgen_v_win;
+  assign tgen_early_de[TGEN_LINE_FIRST_BIT] = tgen_slot && tgen_h_first_q && tgen_v_act;
+  assign tgen_early_de[TGEN_FRAME_FIRST_BIT] = tgen_slot && tgen_h_first_q && tgen_v_first;
+  assign tgen_early_de[TGEN_FRAME_LAST_BIT] = tgen_slot && tgen_h_final_q && tgen_v_final;
+  assign tgen_early_de[TGEN_BAND_FIRST_BIT] = tgen_slot && tgen_h_u0_q && tgen_v_band_first;
 
   // LIMIT ARITHMETIC
   wire [TGEN_SUM_W-1:0] tgen_h_total_ext = {2'b00, cfg_h_total};
@@ -571,6 +598,16 @@ module ajg_tgen (
         tgen_v_win_q <= 1'b0;
         tgen_v_band_first_q <= 1'b0;
         tgen_v_last_q <= 1'b0;
+      end else if (tgen_apply_q) begin
+        tgen_v_act_q <= tgen_copy_act;
+        tgen_v_first_q <= tgen_copy_first;
+        tgen_v_final_q <= tgen_copy_final;
+        tgen_v_win_q <= tgen_copy_win;
+        tgen_v_band_first_q <= tgen_copy_band_first;
+        tgen_v_last_q <= tgen_copy_last;
+        if (tgen_copy_win) begin
+          tgen_vpos_q <= tgen_copy_vpos;
+        end
       end
     end
   end
@@ -583,6 +620,7 @@ module ajg_tgen (
       tgen_frame_start_q <= 1'b0;
       tgen_frame_end_q <= 1'b0;
       tgen_latch_q <= 1'b0;
+      tgen_apply_q <= 1'b0;
       tgen_prefetch_q <= 1'b0;
       tgen_band_due_q <= 1'b0;
       tgen_band_due_band_q <= {AJG_BAND_W{1'b0}};
@@ -591,6 +629,7 @@ module ajg_tgen (
       tgen_frame_start_q <= tgen_begin;
       tgen_frame_end_q <= tgen_frame_last;
       tgen_latch_q <= tgen_load_line && tgen_n_latch_q;
+      tgen_apply_q <= tgen_latch_q;
       tgen_prefetch_q <= tgen_prefetch_fire;
       if (tgen_begin) begin
         tgen_latched_q <= tgen_n_latch_q;
@@ -606,7 +645,7 @@ module ajg_tgen (
           tgen_band_due_band_q <= tgen_n_vpos_q[TGEN_VPOS_W-1:4];
           tgen_band_due_line_q <= tgen_line_next_q;
         end else begin
-          tgen_band_due_band_q <= tgen_vpos_q[TGEN_VPOS_W-1:4];
+          tgen_band_due_band_q <= tgen_v_band;
           tgen_band_due_line_q <= tgen_line_q;
         end
       end
@@ -614,27 +653,20 @@ module ajg_tgen (
   end
 
   // DE TIMELINE
-  // Flags travel AJG_L cycles; the band index is rebuilt from the band's
-  // first slot one stage before the end instead of being carried along.
+  // Flags travel AJG_L cycles. The band index is not carried along. It is
+  // taken from the deadline, which falls on the cycle of the band's first
+  // slot, one stage before the end. The next deadline is at least a line of
+  // 64 cycles later, so the register still holds it.
   wire tgen_pre_band_first = tgen_de_pipe_q[TGEN_PRE_LSB+TGEN_BAND_FIRST_BIT];
-  wire tgen_pre_frame_first = tgen_de_pipe_q[TGEN_PRE_LSB+TGEN_FRAME_FIRST_BIT];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tgen_de_pipe_q <= {TGEN_PIPE_W{1'b0}};
       tgen_de_band_q <= {AJG_BAND_W{1'b0}};
-      tgen_de_band_valid_q <= 1'b0;
     end else begin
       tgen_de_pipe_q <= {tgen_de_pipe_q[TGEN_PIPE_W-TGEN_DE_W-1:0], tgen_early_de};
       if (tgen_pre_band_first) begin
-        tgen_de_band_valid_q <= 1'b1;
-        if (tgen_de_band_valid_q && !tgen_pre_frame_first) begin
-          tgen_de_band_q <= tgen_de_band_q + {{(AJG_BAND_W - 1) {1'b0}}, 1'b1};
-        end else begin
-          tgen_de_band_q <= {AJG_BAND_W{1'b0}};
-        end
-      end else if (tgen_pre_frame_first) begin
-        tgen_de_band_valid_q <= 1'b0;
+        tgen_de_band_q <= tgen_band_due_band_q;
       end
     end
   end
