@@ -628,3 +628,11 @@ end of the frame. The flush follows the fill by the pop latency. ``mon_fill`` is
 the DE of a slot. Clearing ``cfg_enable`` fails the frame in the same way,
 with fill from the second cycle after the cycle in which ``cfg_enable`` is
 first seen low.
+
+A copy applied at the latch can put the window start at or before the
+latch line. mon compares the registered window start with ``tgen_line``
+two cycles after ``tgen_latch``, once the new values have reached it, and
+a cycle later fails the frame as a missed deadline of band 0. This sets the
+underflow, arms the fill from band 0 and records band 0's slack as -1, all
+before the first window slot of the line reaches the display and long
+before the prefetch, so the walker never starts the frame.

@@ -15,6 +15,7 @@ module ajg_mon (
     tgen_frame_start,
     tgen_frame_end,
     tgen_line,
+    tgen_latch,
     tgen_prefetch,
     tgen_band_due,
     tgen_band_due_band,
@@ -58,6 +59,7 @@ module ajg_mon (
   input tgen_frame_start;
   input tgen_frame_end;
   input [AJG_COORD_W-1:0] tgen_line;
+  input tgen_latch;
   input tgen_prefetch;
   input tgen_band_due;
   input [AJG_BAND_W-1:0] tgen_band_due_band;
@@ -104,6 +106,8 @@ module ajg_mon (
   reg mon_dis_frame_q;  // enable seen low in this frame
   reg mon_fail_q;
   reg mon_pref_q;
+  reg [1:0] mon_latch_q;  // latch seen, until the new window start is registered
+  reg mon_overdue_q;
   reg [MON_NEXT_W-1:0] mon_next_band_q;
   reg mon_ahead_q;  // the band after the next one is already done
   reg mon_underflow_q;
@@ -164,7 +168,10 @@ module ajg_mon (
   wire mon_due_done = (mon_next_band_q > mon_due_band)
       || (mon_ahead_q && (mon_after_next == mon_due_band))
       || (tbuf_band_done && (tbuf_band_done_band == tgen_band_due_band));
-  wire mon_miss = tgen_band_due && !mon_due_done;
+  // A copy applied at the latch can put the window start at or before the
+  // latch line. Band 0 is then lost, which counts as its missed deadline.
+  wire mon_miss = (tgen_band_due && !mon_due_done) || mon_overdue_q;
+  wire [AJG_BAND_W-1:0] mon_miss_band = mon_overdue_q ? {AJG_BAND_W{1'b0}} : tgen_band_due_band;
   wire mon_pop_empty = trd_pix_valid && trd_pix_empty;
   wire mon_pop_fail = mon_pop_empty && mon_pop_cur_q && !tgen_frame_start;
   wire mon_err = axr_err_valid && !axr_err_old && (mon_pref_q || tgen_prefetch);
@@ -236,6 +243,8 @@ module ajg_mon (
       mon_dis_frame_q <= 1'b0;
       mon_fail_q <= 1'b0;
       mon_pref_q <= 1'b0;
+      mon_latch_q <= 2'b00;
+      mon_overdue_q <= 1'b0;
       mon_next_band_q <= {MON_NEXT_W{1'b0}};
       mon_ahead_q <= 1'b0;
       mon_underflow_q <= 1'b0;
@@ -243,6 +252,8 @@ module ajg_mon (
       mon_arm_band_q <= {AJG_BAND_W{1'b0}};
     end else begin
       mon_underflow_q <= mon_first_underflow;
+      mon_latch_q <= {mon_latch_q[0], tgen_latch};
+      mon_overdue_q <= mon_latch_q[1] && ({1'b0, tgen_line} >= mon_base_q);
       if (tgen_frame_start) begin
         mon_dis_frame_q <= mon_dis_q;
         mon_fail_q <= mon_dis_q;
@@ -268,7 +279,7 @@ module ajg_mon (
         mon_arm_q <= 1'b0;
       end else if (mon_first_fail && (mon_miss || mon_err)) begin
         mon_arm_q <= 1'b1;
-        mon_arm_band_q <= mon_miss ? tgen_band_due_band : axr_err_band;
+        mon_arm_band_q <= mon_miss ? mon_miss_band : axr_err_band;
       end
     end
   end
@@ -322,7 +333,7 @@ module ajg_mon (
 
       // A missed band counts -1 and joins at the last stage.
       mon_miss_q <= mon_first_fail && mon_miss;
-      mon_miss_first_q <= (tgen_band_due_band == {AJG_BAND_W{1'b0}});
+      mon_miss_first_q <= (mon_miss_band == {AJG_BAND_W{1'b0}});
 
       if (tgen_frame_start) begin
         mon_min_q   <= MON_SLACK_NONE;

@@ -666,6 +666,7 @@ module ajg_top #(
       .tgen_frame_start   (tgen_frame_start),
       .tgen_frame_end     (tgen_frame_end),
       .tgen_line          (tgen_line),
+      .tgen_latch         (tgen_latch),
       .tgen_prefetch      (tgen_prefetch),
       .tgen_band_due      (tgen_band_due),
       .tgen_band_due_band (tgen_band_due_band),
