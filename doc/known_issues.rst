@@ -31,40 +31,6 @@ Limits of the fetch
   or up to 3 beats a row (LINEAR), so other seeds or a longer latency may
   underflow. Only seed 3 is run at full size.
 
-Late prefetch on a band deadline
---------------------------------
-
-``shift_late_prefetch`` (seeds 742 and 743, both in
-``dv/tests/known_fail.list``) commits a setting whose window starts before
-the active latch line ``L``. Band 0 is overdue when the setting is applied,
-and the prefetch comes late, in the first cycle of line ``L + 1``, on the
-deadline of band 2 (seed 742) or band 1 (seed 743). The prefetch event
-itself agrees with the interface specification (Per-band shift).
-SHIFT_STATUS shows the word that completed before it, and not the one
-written in its own cycle (seed 742) or in the cycle after (seed 743). A
-deadline event in the same cycle would take the same word, so the test
-cannot tell whether it happened. The frame fails by underflow with
-INT_STATUS, UNDERFLOW_COUNT and ERR_INFO as specified, and the next frame
-is clean. The block differs from the specification in that frame as
-follows:
-
-* The window pairs of line ``L`` after the latch show BG_COLOR. The new
-  setting is active from the cycle after the latch (Shadow and active
-  copies) and these pairs have no data, so they must show FILL_COLOR. Fill
-  starts one line late, at the prefetch (seed 742: pair (0, 48) with DE in
-  cycle 76,721 shows 0x08040201, FILL_COLOR 0x3FF00000 expected).
-* No latch event follows the late prefetch in that frame. SHIFT_STATUS
-  keeps the prefetch event's word through the deadline events of the later
-  bands (band 4 at seed 742, bands 3 and 4 at seed 743), where each of them
-  must take the new word written before it, failed frame or not.
-* MIN_SLACK and FIRST_SLACK read 0x7FFF. Band 0 has missed its deadline, so
-  both must read -1 (Band slack).
-* Three reads are issued after the prefetch (the last accepted 23 cycles
-  after it at seed 742), although the frame has failed by then (Failures
-  and recovery).
-* The bound checkers of the monitor and the timing generator
-  (``a_due_line`` and ``a_due_lead``) fire in that frame.
-
 Sign-off
 --------
 
@@ -92,6 +58,23 @@ Weaknesses found by reasoning
   ajg_clr) only on a clock edge, from a reset whose assertion is also
   synchronized, and it is not built yet.
 
+* The horizontal flags of the latch line are not rebuilt from a copy
+  applied at the latch, only its vertical ones. A commit that changes
+  H_ACTIVE_START, H_ACTIVE, H_TOTAL, WIN_X or OUT_W has the first slots of
+  that line judged with the old values, and through the running active and
+  window flags possibly the rest of the line. No test in the suite changes
+  them at a latch. A run outside the suite that moved H_ACTIVE_START from 0
+  to 2 at the latch of an active line gave an extra pair at the old slot 0
+  of that line.
+* A deadline in the cycle after the latch is not raised, because tgen
+  forms every deadline a cycle ahead from the copy active then. It takes a
+  copy that starts the window at or before the latch line, with a band
+  starting on that line and its first window slot in ``T + 1``. The frame
+  has already failed at the latch, so all that is lost is the shift latch
+  event of the next band when the band starting there is band 1 or later.
+  Runs of ``shift_late_prefetch`` outside the suite, with the latch moved
+  to such a line, showed that event missing, with the fill, slack and
+  reads of the frame as specified.
 * A band's pending shift copy is overwritten by the event of band
   ``b + 2``. That event comes after band ``b``'s deadline, so it can only
   meet a copy not yet taken in a frame that has already failed, and the
