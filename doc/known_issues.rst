@@ -97,14 +97,18 @@ Weaknesses found by reasoning
 * The reader's block windows and pair assembler (three 4 x 256-bit arrays)
   are still flops. They are read by two or three ports at once, which the
   platform's 1R1W register file cannot serve.
-* The setup margins are thin: ``make synth`` at full size gives +110.3 ps
-  with an ideal clock and +107.6 ps by the layout estimate, and ``make
-  pnr`` +27.7 ps at WC on an APB input path into the register block. The
-  worst path moves between units with small changes of the RTL, by up to
-  a few hundred picoseconds. A first version of the shifted scatter, with
-  the shift added in each lane, gave -81 ps and was replaced. The first
-  layout of this version missed BC hold by 3.6 ps on a RAM write-data pin
-  with a 10 ps repair margin, and passes with 20 ps.
+* The setup margins are thin: ``make synth`` at full size gives +129.4 ps
+  with an ideal clock and +39.9 ps by the layout estimate, on a path into
+  the scatter. ``make pnr`` gave +27.7 ps at WC on an APB input path into
+  the register block, and has not been run since the latch line rebuild. The
+  worst path moves between units with small changes of the RTL, by up to a
+  few hundred picoseconds. A first version of the shifted scatter, with the
+  shift added in each lane, gave -81 ps and was replaced. A first version of
+  the latch line rebuild, whose overdue compare fed the failure register
+  directly, gave -194 ps with an ideal clock on the walker's abort paths,
+  and the compare is now registered. The first layout of the shifted scatter
+  missed BC hold by 3.6 ps on a RAM write-data pin with a 10 ps repair
+  margin, and passes with 20 ps.
 * The color unit takes its enables in its first cycle of each stage. The
   specification does not say in which cycle a stage samples COLOR_CTRL,
   which cannot be seen, because no window pair is in the pipeline at the
