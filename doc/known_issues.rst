@@ -47,12 +47,27 @@ Sign-off
 Weaknesses found by reasoning
 -----------------------------
 
+* The horizontal flags of the latch line are not rebuilt from a copy
+  applied at the latch, only its vertical ones. A commit that changes
+  H_ACTIVE_START, H_ACTIVE, H_TOTAL, WIN_X or OUT_W has the first slots of
+  that line judged with the old values, and through the running active and
+  window flags possibly the rest of the line. No test in the suite changes
+  them at a latch. A run outside the suite that moved H_ACTIVE_START from 0
+  to 2 at the latch of an active line gave an extra pair at the old slot 0
+  of that line.
+* A deadline in the cycle after the latch is not raised, because tgen
+  forms every deadline a cycle ahead from the copy active then. It takes a
+  copy that starts the window at or before the latch line, with a band
+  starting on that line and its first window slot in ``T + 1``. The frame
+  has already failed at the latch, so all that is lost is the shift latch
+  event of the next band when the band starting there is band 1 or later.
+  Runs of ``shift_late_prefetch`` outside the suite, with the latch moved
+  to such a line, showed that event missing, with the fill, slack and
+  reads of the frame as specified.
 * A band's pending shift copy is overwritten by the event of band
   ``b + 2``. That event comes after band ``b``'s deadline, so it can only
   meet a copy not yet taken in a frame that has already failed, and the
   next frame's prefetch event rewrites both copies.
-* No directed test places a late prefetch on a band deadline, where only
-  the prefetch event happens. Such a frame fails by underflow in any case.
 * The testbench checks that no read of a band reaches AR before its event
   by address, so an early read of blocks that another latched band also
   needs would not be seen.
@@ -71,14 +86,18 @@ Weaknesses found by reasoning
 * The reader's block windows and pair assembler (three 4 x 256-bit arrays)
   are still flops. They are read by two or three ports at once, which the
   platform's 1R1W register file cannot serve.
-* The setup margins are thin: ``make synth`` at full size gives +110.3 ps
-  with an ideal clock and +107.6 ps by the layout estimate, and ``make
-  pnr`` +27.7 ps at WC on an APB input path into the register block. The
-  worst path moves between units with small changes of the RTL, by up to
-  a few hundred picoseconds. A first version of the shifted scatter, with
-  the shift added in each lane, gave -81 ps and was replaced. The first
-  layout of this version missed BC hold by 3.6 ps on a RAM write-data pin
-  with a 10 ps repair margin, and passes with 20 ps.
+* The setup margins are thin: ``make synth`` at full size gives +129.4 ps
+  with an ideal clock and +39.9 ps by the layout estimate, on a path into
+  the scatter. ``make pnr`` gave +27.7 ps at WC on an APB input path into
+  the register block, and has not been run since the latch line rebuild. The
+  worst path moves between units with small changes of the RTL, by up to a
+  few hundred picoseconds. A first version of the shifted scatter, with the
+  shift added in each lane, gave -81 ps and was replaced. A first version of
+  the latch line rebuild, whose overdue compare fed the failure register
+  directly, gave -194 ps with an ideal clock on the walker's abort paths,
+  and the compare is now registered. The first layout of the shifted scatter
+  missed BC hold by 3.6 ps on a RAM write-data pin with a 10 ps repair
+  margin, and passes with 20 ps.
 * The color unit takes its enables in its first cycle of each stage. The
   specification does not say in which cycle a stage samples COLOR_CTRL,
   which cannot be seen, because no window pair is in the pipeline at the
