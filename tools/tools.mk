@@ -6,8 +6,14 @@ PNR_BIN   ?= laypnr
 EQUIV_BIN ?= eqcheck
 
 # SIMULATION
+# Tests run side by side, one to a core, so each takes one thread for its
+# build and its run. More threads cost CPU time without making a small test
+# shorter.
+SIM_THREADS ?= 1
+
 # $(call sim_run,file lists,C sources,top,seed,parameters,plusargs[,randomized module])
-sim_run = $(SIM_BIN) sim $(foreach f,$(1),-F $(f)) $(2) --top $(3) --seed $(4) \
+sim_run = $(SIM_BIN) sim --threads $(SIM_THREADS) --build-threads $(SIM_THREADS) \
+	$(foreach f,$(1),-F $(f)) $(2) --top $(3) --seed $(4) \
 	--two-state=random:$(4) --two-state-module $(or $(7),ajg_top) \
 	$(foreach p,$(5),-G$(p)) $(6)
 
