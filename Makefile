@@ -16,16 +16,17 @@ RTL_F := rtl/ajg.f
 CHK_F := rtl/checkers/ajg_chk.f
 TB_F  := dv/tb.f
 REGRESS_LIST := dv/tests/regress.list
+EYE_LIST     := dv/tests/eye.list
 
 TEST ?= rot90_small
 SEED ?= 1
-LIST_MAX_LINE := $(shell awk -v t=$(TEST) '$$1 == t {print $$3; exit}' $(REGRESS_LIST) 2>/dev/null)
+LIST_MAX_LINE := $(shell awk -v t=$(TEST) '$$1 == t {print $$3; exit}' $(REGRESS_LIST) $(EYE_LIST) 2>/dev/null)
 MAX_LINE ?= $(if $(LIST_MAX_LINE),$(LIST_MAX_LINE),512)
 PLUSARGS ?=
 
 LINT_SIZES := 2160 512
 
-.PHONY: all check tool-check lint elab test unit regress model model-check clean
+.PHONY: all check tool-check lint elab test unit regress eye model model-check clean
 
 all: check
 
@@ -63,6 +64,10 @@ unit:
 
 regress:
 	@scripts/regress.sh $(REGRESS_LIST) $(JOBS)
+
+# Full-size frames for sign-off, outside CI
+eye:
+	@scripts/regress.sh $(EYE_LIST) $(JOBS)
 
 model: $(MODEL_BIN)
 

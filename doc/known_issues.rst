@@ -11,16 +11,18 @@ Limits of the fetch
 
 * NV12 and P010 at ROT 90 in LINEAR layout underflow at the eye timing
   (``eye_rot90_linear_nv12`` and ``eye_rot90_linear_p010``, seed 3, both in
-  ``dv/tests/known_fail.list``). A band takes one single-beat read for
-  every source row in each plane, about 3,240 reads against 2,160 for
-  ARGB8888, and 64 reads in flight at 200 to 700 cycles of latency fetch
-  it in about 17 lines of the 16 available. Band 0 fails with the 16-line
-  prefetch lead. A 24-line lead gives a first band slack of 7 lines, and
-  band 2 still fails. The reads in flight are fixed by the requirements,
-  whose LINEAR target names ARGB8888 only, and the interface
-  specification's programming notes give the line time such a frame
-  needs. TILE32 meets the eye target for both formats, and the frame fails
-  cleanly with fill as specified.
+  ``dv/tests/known_fail.list``). Their six-band runs in CI
+  (``eye_rot90_linear_nv12_bands6`` and ``eye_rot90_linear_p010_bands6``)
+  fail at band 0 in the same way and are listed there too. A band takes one
+  single-beat read for every source row in each plane, about 3,240 reads
+  against 2,160 for ARGB8888, and 64 reads in flight at 200 to 700 cycles of
+  latency fetch it in about 17 lines of the 16 available. Band 0 fails with
+  the 16-line prefetch lead. A 24-line lead gives a first band slack of 7
+  lines, and band 2 still fails. The reads in flight are fixed by the
+  requirements, whose LINEAR target names ARGB8888 only, and the interface
+  specification's programming notes give the line time such a frame needs.
+  TILE32 meets the eye target for both formats, and the frame fails cleanly
+  with fill as specified.
 * Two-plane TILE32 at ROT 90 with a one-column first band needs a prefetch
   lead of 22 lines (the programming note), where ARGB8888 needs 16.
 * The shifted LINEAR eye frame with a one-column first band
@@ -29,7 +31,7 @@ Limits of the fetch
   meet the targets (no underflow, first band at least 4 lines), but a
   shifted band reads about twice the blocks of an unshifted one (TILE32)
   or up to 3 beats a row (LINEAR), so other seeds or a longer latency may
-  underflow. Only seed 3 is run at full size.
+  underflow. Only seed 3 is run at full size, by ``make eye`` outside CI.
 
 Sign-off
 --------

@@ -5,13 +5,14 @@ set -uo pipefail
 list=${1:-dv/tests/regress.list}
 jobs=${2:-2}
 known=dv/tests/known_fail.list
-out=build/regress
+out=build/$(basename "$list" .list)
 rm -rf "$out"
 mkdir -p "$out"
+start=$SECONDS
 
 run_one() {
   local name=$1 seed=$2 max_line=$3
-  local log=build/regress/${1//\//_}_$2.log
+  local log=$out/${1//\//_}_$2.log
   local start=$SECONDS
   if [[ $name == unit/* ]]; then
     timeout 1800 make -s unit UNIT="${name#unit/}" SEED="$seed" > "$log" 2>&1
@@ -26,8 +27,11 @@ run_one() {
   echo "$verdict $name $seed $((SECONDS - start))s" > "$log.result"
 }
 export -f run_one
+export out
 
-grep -Ev '^\s*(#|$)' "$list" | xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _
+# The full-size builds run longest, so they start first.
+grep -Ev '^\s*(#|$)' "$list" | awk '{print ($3 == 2160 ? 0 : 1), $0}' | sort -s -k1,1n | cut -d' ' -f2- \
+  | xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _
 
 passed=0
 failed=0
@@ -55,5 +59,6 @@ if [[ $total -eq 0 ]]; then
   exit 1
 fi
 echo "$known_failed known failures listed in doc/known_issues.rst"
+echo "regress: $list in $((SECONDS - start)) s"
 echo "$passed passed, $failed failed"
 [[ $failed -eq 0 ]]

@@ -304,6 +304,34 @@ task automatic test_rot_small(int seed, int rot, bit mirror, bit tiled);
   clean_frames(3);
 endtask
 
+// FIRST BANDS OF A FULL-SIZE FRAME
+// With eye_bands set, a full-size test keeps its line timing, lead, PITCH
+// and plane offset, and its frame ends after that many bands. The window,
+// the active area and the frame lose the same number of lines, so the
+// blank lines after the active area stay as they were.
+int eye_bands = 0;
+bit eye_cut_done = 0;
+
+function automatic void eye_cut(ref regfile_t regs);
+  int lines, cut;
+  bit rising;
+  eye_cut_done = 1;
+  if (eye_bands == 0 || eye_bands >= band_count(regs)) return;
+  void'(band_first(regs, rising));
+  if (!rising) begin
+    tb_error("eye_cut: only a crop whose band 0 is at its low edge can be cut");
+    return;
+  end
+  lines = first_line_of_band(regs, eye_bands);
+  cut = out_h(regs) - lines;
+  $display("eye: first %0d of %0d bands, %0d window lines, V_ACTIVE %0d, V_TOTAL %0d", eye_bands, band_count(regs),
+           lines, regs[AJG_REG_V_ACTIVE/4] - cut, regs[AJG_REG_V_TOTAL/4] - cut);
+  if (transposed(regs)) regs[AJG_REG_SRC_W/4] = lines;
+  else regs[AJG_REG_SRC_H/4] = lines;
+  regs[AJG_REG_V_ACTIVE/4] = regs[AJG_REG_V_ACTIVE/4] - cut;
+  regs[AJG_REG_V_TOTAL/4] = regs[AJG_REG_V_TOTAL/4] - cut;
+endfunction
+
 // One eye frame: 2160 x 2160 at 90 degrees on 2200 x 2250 at cadence 33/50,
 // optionally through all three color stages on smooth tables in set A
 task automatic test_eye(int seed, bit tiled, int src_x, bit color = 0);
@@ -321,6 +349,7 @@ task automatic test_eye(int seed, bit tiled, int src_x, bit color = 0);
   for (int i = 0; i < REG_WORDS; i++) regs[i] = 0;
   set_source(regs, FMT_ARGB8888, tiled, 1, 0, src_x, 0, 2160, 2160);
   set_timing(regs, 2200, 20, 2160, 2250, 42, 2160, 33, 50, 42 - 16, 10);
+  eye_cut(regs);
   regs[AJG_REG_BG_COLOR/4] = 30'h0000_0040;
   regs[AJG_REG_FILL_COLOR/4] = 30'h3FF0_03FF;
   regs[AJG_REG_QOS_LEVEL/4] = 12'hF84;
@@ -1199,8 +1228,14 @@ task automatic test_underflow_count_clear(int seed);
 endtask
 
 // DISPATCH
+// A full-size test name with the suffix _bands6 runs that test's first six
+// bands.
 task automatic run_test(string name, int seed);
   int src_x = 0;
+  if (name.len() > 7 && name.substr(name.len() - 7, name.len() - 1) == "_bands6") begin
+    eye_bands = 6;
+    name = name.substr(0, name.len() - 8);
+  end
   case (name)
     "eye_rot90_tile32_argb_x3": src_x = 3;
     "eye_rot90_tile32_argb_x24": src_x = 24;
@@ -1271,5 +1306,6 @@ task automatic run_test(string name, int seed);
     "line_offset_carry": test_line_offset_carry(seed);
     default: tb_error($sformatf("no test named %s", name));
   endcase
+  if (eye_bands > 0 && !eye_cut_done) tb_error($sformatf("%s is not a full-size frame and cannot be cut to bands", name));
   wait_cycles(10);
 endtask

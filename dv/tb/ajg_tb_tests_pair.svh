@@ -522,6 +522,7 @@ function automatic regfile_t eye_linear_config(int src_x, int lead);
   regs[AJG_REG_FILL_COLOR/4] = 30'h3FF0_03FF;
   regs[AJG_REG_QOS_LEVEL/4] = 12'hF84;
   regs[AJG_REG_QOS_WM/4] = 16'h0410;
+  eye_cut(regs);
   return regs;
 endfunction
 

@@ -234,6 +234,7 @@ task automatic test_cast_nv12(int seed);
   for (int i = 0; i < REG_WORDS; i++) regs[i] = 0;
   set_yuv_source(regs, FMT_NV12, 0, 0, 0, 0, 0, 1920, 1080, 0);
   set_timing(regs, 2200, 192, 1920, 1125, 41, 1080, 33, 200, 41 - 16, 10);
+  eye_cut(regs);
   regs[AJG_REG_BG_COLOR/4] = 30'h0000_0040;
   regs[AJG_REG_FILL_COLOR/4] = 30'h3FF0_03FF;
   regs[AJG_REG_QOS_LEVEL/4] = 12'hF84;
@@ -279,6 +280,7 @@ task automatic test_eye_yuv(int seed, bit tiled, int fmt, int src_x = 0, int lea
   set_yuv_source(regs, fmt, tiled, 1, 0, src_x, 0, 2160, 2160, test_rng.range(0, 3));
   void'($value$plusargs("LEAD=%d", lead));
   set_timing(regs, 2200, 20, 2160, 2250, 42, 2160, 33, 50, 42 - lead, 10);
+  eye_cut(regs);
   regs[AJG_REG_BG_COLOR/4] = 30'h0000_0040;
   regs[AJG_REG_FILL_COLOR/4] = 30'h3FF0_03FF;
   regs[AJG_REG_QOS_LEVEL/4] = 12'hF84;
