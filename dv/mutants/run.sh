@@ -64,13 +64,13 @@ run_test() {
   fi
 }
 
-# Unit tests whose file list names the file, then the top-level tests,
-# smallest build and shortest run first.
+# Unit tests whose file list names the file or whose testbench is the
+# row's unit, then the top-level tests, smallest build and shortest run first.
 candidate_tests() {
-  local file=$1 unit_dir unit
+  local file=$1 row_unit=$2 unit_dir unit
   for unit_dir in dv/unit/*/; do
     unit=$(basename "$unit_dir")
-    if cat "$unit_dir"*.f 2> /dev/null | grep -q "/$file\$"; then
+    if [[ $unit == "$row_unit" ]] || cat "$unit_dir"*.f 2> /dev/null | grep -q "/$file\$"; then
       awk -v t="unit/$unit" '$1 == t {print $1, $2}' "$list"
     fi
   done
@@ -121,19 +121,19 @@ EOF
 
 # ONE ROW
 run_row() {
-  local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6 note=$7
-  local dir=$out/$id verdict tried=() name seed limit
+  local id=$1 unit=$2 file=$3 line=$4 old=$5 new=$6 test=$7 note=$8
+  local dir=$out/$id verdict tried=() name seed limit start=$SECONDS
   make_copy "$dir"
 
   local applied
   drawn_version "$id" "$file" > "$dir/drawn.v"
   if ! applied=$(apply_fault "$dir/$file" "$line" "$old" "$new" "$dir/drawn.v"); then
-    printf '%s\t%s\t%s\n' "$id" "" "not applied" > "$dir/result"
+    printf '%s\t%s\t%s\t%s\n' "$id" "" "not applied" "$((SECONDS - start))" > "$dir/result"
     return
   fi
   [[ $applied == "$line" ]] || echo "mutants: $id applied on line $applied of $file, drawn on line $line"
   if ! slang -q -F "$dir/rtl/ajg.f" --top ajg_top -G MAX_LINE=512 > "$dir/build.log" 2>&1; then
-    printf '%s\t%s\t%s\n' "$id" "" "build error" > "$dir/result"
+    printf '%s\t%s\t%s\t%s\n' "$id" "" "build error" "$((SECONDS - start))" > "$dir/result"
     return
   fi
 
@@ -145,7 +145,7 @@ run_row() {
   elif [[ $note == equivalent:* || $note == waived:* ]]; then
     tests=""
   else
-    tests=$(candidate_tests "$(basename "$file")")
+    tests=$(candidate_tests "$(basename "$file")" "$unit")
   fi
 
   local result=survived killer=""
@@ -182,7 +182,7 @@ run_row() {
   fi
 
   printf '%s\n' "${tried[@]}" > "$dir/tried"
-  printf '%s\t%s\t%s\n' "$id" "$killer" "$result" > "$dir/result"
+  printf '%s\t%s\t%s\t%s\n' "$id" "$killer" "$result" "$((SECONDS - start))" > "$dir/result"
 }
 
 # BASELINE
@@ -233,22 +233,29 @@ make_copy "$out/base"
     cat
   fi
 } < <(base_tests) | xargs -P "$jobs" -L 1 bash -c 'baseline_one "$@"' _ > "$out/base/results"
-echo "mutants: baseline $(grep -c '^PASS' "$out/base/results") of $(wc -l < "$out/base/results") tests pass unmutated"
+echo "mutants: baseline $(grep -c '^PASS' "$out/base/results") of $(wc -l < "$out/base/results") tests pass unmutated, $((SECONDS - start)) s"
 grep -v '^PASS' "$out/base/results" | sed 's/^/mutants: left out, /'
 
 # ROWS
 # Fields go through NUL separators because the old and new texts hold spaces.
-python3 - "$table" "${only[@]}" << 'EOF' | xargs -0 -P "$jobs" -n 7 bash -c 'run_row "$@"' _
+# Rows with an equivalence proof start first, because the proofs take
+# minutes where a test takes seconds.
+python3 - "$table" "${only[@]}" << 'EOF' | xargs -0 -P "$jobs" -n 8 bash -c 'run_row "$@"' _
+import os
 import sys
 
 only = sys.argv[2:]
+rows = []
 for text in open(sys.argv[1]).read().splitlines():
     if text.startswith("#") or text.startswith("id\t") or not text.strip():
         continue
     fields = (text.split("\t") + [""] * 9)[:9]
     if only and fields[0] not in only:
         continue
-    for value in (fields[0], fields[2], fields[3], fields[5], fields[6], fields[7], fields[8]):
+    rows.append(fields)
+rows.sort(key=lambda fields: not os.path.exists("dv/mutants/equiv/%s.eqy" % fields[0]))
+for fields in rows:
+    for value in (fields[0], fields[1], fields[2], fields[3], fields[5], fields[6], fields[7], fields[8]):
         sys.stdout.write(value + "\0")
 EOF
 
@@ -270,9 +277,10 @@ for index, text in enumerate(lines):
     if note.startswith("waived"):
         waivers += 1
     outcome = "not run"
+    seconds = ""
     path = os.path.join(out, fields[0], "result")
     if os.path.exists(path):
-        _, killer, outcome = (open(path).read().rstrip("\n").split("\t") + ["", ""])[:3]
+        _, killer, outcome, seconds = (open(path).read().rstrip("\n").split("\t") + ["", "", ""])[:4]
         if outcome == "killed":
             fields[7], fields[8] = killer, "killed"
         elif note:
@@ -286,20 +294,20 @@ for index, text in enumerate(lines):
     good = good or (outcome == "not run" and subset)
     if not good:
         status = 1
-    rows.append((fields, outcome))
+    rows.append((fields, outcome, seconds))
 
 with open(table, "w") as handle:
     handle.write("\n".join(lines) + "\n")
 
-for fields, outcome in rows:
+for fields, outcome, seconds in rows:
     note = " (%s)" % fields[8] if fields[8].startswith(("waived:", "equivalent:")) else ""
-    print("%-4s %-5s %-8s %-24s %s%s" % (fields[0], fields[1], fields[4], fields[7] or "-",
-                                         outcome, note))
+    print("%-4s %-5s %-8s %-24s %5s s %s%s" % (fields[0], fields[1], fields[4], fields[7] or "-",
+                                               seconds or "-", outcome, note))
 if waivers > 2:
     print("mutants: %d waivers, at most two are allowed" % waivers)
     status = 1
 counts = {}
-for fields, outcome in rows:
+for fields, outcome, seconds in rows:
     counts[outcome] = counts.get(outcome, 0) + 1
 print("mutants: " + ", ".join("%d %s" % (n, key) for key, n in sorted(counts.items())))
 sys.exit(status)
