@@ -30,7 +30,26 @@ LINT_SIZES := 2160 512
 
 all: check
 
-check: lint elab model-check regress coverage formal mutants
+# CI CHECKS
+# The proofs start first and run beside the other checks, because the
+# longest of them takes over ten minutes on one core. The regression comes
+# last, as its many short tests fill the cores to the end. Every check runs
+# even after another has failed, and the target fails if any did.
+CHECK_STAGES := lint elab model-check coverage mutants regress
+
+check:
+	@mkdir -p $(BUILD); start=$$SECONDS; failed=""; \
+	$(MAKE) --no-print-directory formal > $(BUILD)/check_formal.log 2>&1 & formal=$$!; \
+	for stage in $(CHECK_STAGES); do \
+	  begin=$$SECONDS; \
+	  $(MAKE) --no-print-directory $$stage || failed="$$failed $$stage"; \
+	  echo "check: $$stage in $$((SECONDS - begin)) s"; \
+	done; \
+	wait $$formal || failed="$$failed formal"; \
+	cat $(BUILD)/check_formal.log; \
+	echo "check: formal and every other check in $$((SECONDS - start)) s"; \
+	if [ -n "$$failed" ]; then echo "check: FAIL$$failed"; exit 1; fi; \
+	echo "check: PASS"
 
 # TOOLS
 tool-check:

@@ -1,8 +1,9 @@
 FORMAL_DIR   := $(ROOT)/formal
 FORMAL_BUILD := $(BUILD)/formal
-FORMAL_RUNS  := tbuf:prove tbuf:cover map:ml16 map:ml24 map:ml32 map:ml72 map:ml512 \
-	map:ml2160 tbw:prove tbw:cover tbw:prove_planar tbw:cover_planar axr:prove axr:cover \
-	clr:prove clr:cover cfg:prove cfg:cover
+# Longest first, so that the scatter proofs never start last
+FORMAL_RUNS  := tbw:prove_planar tbw:prove cfg:prove axr:prove tbw:cover_planar tbw:cover \
+	axr:cover cfg:cover tbuf:prove tbuf:cover clr:prove clr:cover map:ml16 map:ml24 map:ml32 \
+	map:ml72 map:ml512 map:ml2160
 FORMAL_RESULTS := $(foreach run,$(FORMAL_RUNS),$(FORMAL_BUILD)/$(subst :,_,$(run)).result)
 
 .PHONY: formal
@@ -13,11 +14,11 @@ FORMAL_RESULTS := $(foreach run,$(FORMAL_RUNS),$(FORMAL_BUILD)/$(subst :,_,$(run
 # fails the target.
 formal:
 	@mkdir -p $(FORMAL_BUILD) && rm -f $(FORMAL_RESULTS)
-	@$(MAKE) --no-print-directory -k -j $(JOBS) $(FORMAL_RESULTS) || true
-	@failed=0; for run in $(FORMAL_RESULTS); do \
+	@start=$$SECONDS; $(MAKE) --no-print-directory -k -j $(JOBS) $(FORMAL_RESULTS) || true; \
+	failed=0; for run in $(FORMAL_RESULTS); do \
 	  if [ -f $$run ]; then cat $$run; else echo "formal: $$run missing"; failed=1; fi; \
 	  grep -q ' PASS in ' $$run 2>/dev/null || failed=1; \
-	done; exit $$failed
+	done; echo "formal: $(words $(FORMAL_RUNS)) runs in $$((SECONDS - start)) s"; exit $$failed
 
 # File and task come from the result name, as file_task.
 $(FORMAL_BUILD)/%.result:
