@@ -5,11 +5,21 @@ COV_RUN      := $(COV_DIR)/run
 COV_MAX_LINE := 512
 COV_TIMEOUT  := 1800
 COV_SOURCES  := dv/coverage/coverpoints.sv
-COV_FLAGS    := --binary --timing --assert --coverage-line --coverage-user \
-	-Wno-fatal -Wno-lint -Wno-style --top-module tb -GMAX_LINE=$(COV_MAX_LINE) \
-	-MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
-# The C++ of the test library compiles for many minutes when optimized, while
-# the short tests run nearly as fast unoptimized, so the build uses -O0.
+COV_FLAGS    := --cc --exe --main --timing --assert --coverage-line --coverage-user \
+	-Wno-fatal -Wno-lint -Wno-style --top-module tb -GMAX_LINE=$(COV_MAX_LINE)
+
+# The RTL, the checkers and the model are compiled with -O1, which runs a
+# test as fast as -O2 (32 CPU seconds for rot90_small_linear, against 53
+# at -O0) and builds in half the time. The testbench's initial process,
+# with every test task in it, comes out as one C++ function in a file of
+# about 40 MB, which took over 18 CPU minutes at -O2 and 3 at -O0. Any
+# generated file over COV_BIG is therefore compiled first at -O0 and kept
+# (-o) by the optimized build. Code that runs once stays at -O0.
+COV_OPT := OPT_FAST=-O1 OPT_GLOBAL=-O1 OPT_SLOW=-O0
+COV_BIG := 8M
+
+# One seed of each test, the first in the list
+COV_TESTS = awk '$$3 == $(COV_MAX_LINE) && $$1 !~ /\// && !seen[$$1]++ {print $$1, $$2}' $(REGRESS_LIST)
 
 # A test passes when it exits 0 and prints its PASS line.
 cov_run_one = start=$$SECONDS; \
@@ -22,14 +32,19 @@ cov_run_one = start=$$SECONDS; \
 .PHONY: coverage
 
 coverage: $(MODEL_SRCS)
-	@rm -rf $(COV_RUN)
+	@rm -rf $(COV_RUN) $(COV_OBJ)
 	@mkdir -p $(COV_RUN)
 	@start=$$SECONDS; \
 	verilator $(COV_FLAGS) $(foreach f,$(RTL_F) $(CHK_F) $(TB_F),-F $(f)) $(COV_SOURCES) $(MODEL_SRCS) \
 	  --Mdir $(COV_OBJ) -j $(JOBS) -o Vtb > $(COV_DIR)/build.log 2>&1 \
 	  || { tail -n 40 $(COV_DIR)/build.log; exit 1; }; \
-	echo "coverage: testbench built in $$((SECONDS - start)) s"
-	@awk '$$3 == $(COV_MAX_LINE) && $$1 !~ /\// {print $$1, $$2}' $(REGRESS_LIST) > $(COV_RUN)/tests
+	big=$$(cd $(COV_OBJ) && find . -maxdepth 1 -name 'Vtb*.cpp' -size +$(COV_BIG) | sed 's#^\./##; s#\.cpp$$#.o#'); \
+	keep=$$(for object in $$big; do printf -- '-o %s ' $$object; done); \
+	{ if [ -n "$$big" ]; then $(MAKE) -C $(COV_OBJ) -f Vtb.mk OPT_FAST=-O0 $$big && rm -f $(COV_OBJ)/*.gch; fi \
+	  && $(MAKE) -C $(COV_OBJ) -f Vtb.mk -j $(JOBS) $(COV_OPT) $$keep; } >> $(COV_DIR)/build.log 2>&1 \
+	  || { tail -n 40 $(COV_DIR)/build.log; exit 1; }; \
+	echo "coverage: testbench built in $$((SECONDS - start)) s ($${big:-no file} at -O0)"
+	@$(COV_TESTS) > $(COV_RUN)/tests
 	@start=$$SECONDS; \
 	cd $(COV_RUN) && xargs -P $(JOBS) -L 1 bash -c '$(cov_run_one)' < tests; \
 	echo "coverage: $$(wc -l < tests) tests run in $$((SECONDS - start)) s"
