@@ -32,10 +32,9 @@ all: check
 
 # CI CHECKS
 # The proofs start first and run beside the other checks, because the
-# longest of them takes over ten minutes on one core. The regression comes
-# last, as its many short tests fill the cores to the end. Every check runs
-# even after another has failed, and the target fails if any did.
-CHECK_STAGES := lint elab model-check coverage mutants regress
+# longest of them takes over ten minutes on one core. Every check runs even
+# after another has failed, and the target fails if any did.
+CHECK_STAGES := lint elab model-check regress coverage mutants
 
 check:
 	@mkdir -p $(BUILD); start=$$SECONDS; failed=""; \

@@ -18,7 +18,8 @@ COV_FLAGS    := --cc --exe --main --timing --assert --coverage-line --coverage-u
 COV_OPT := OPT_FAST=-O1 OPT_GLOBAL=-O1 OPT_SLOW=-O0
 COV_BIG := 8M
 
-# One seed of each test, the first in the list
+# One seed of each test, the first in the list. When the regression has run,
+# its longest tests start first.
 COV_TESTS = awk '$$3 == $(COV_MAX_LINE) && $$1 !~ /\// && !seen[$$1]++ {print $$1, $$2}' $(REGRESS_LIST)
 
 # A test passes when it exits 0 and prints its PASS line.
@@ -44,7 +45,10 @@ coverage: $(MODEL_SRCS)
 	  && $(MAKE) -C $(COV_OBJ) -f Vtb.mk -j $(JOBS) $(COV_OPT) $$keep; } >> $(COV_DIR)/build.log 2>&1 \
 	  || { tail -n 40 $(COV_DIR)/build.log; exit 1; }; \
 	echo "coverage: testbench built in $$((SECONDS - start)) s ($${big:-no file} at -O0)"
-	@$(COV_TESTS) > $(COV_RUN)/tests
+	@$(COV_TESTS) > $(COV_RUN)/listed
+	@cat $(BUILD)/regress/*.result > $(COV_RUN)/regress_times 2> /dev/null; \
+	awk 'FILENAME == ARGV[1] {secs[$$2 " " $$3] = $$4 + 0; next} {print secs[$$1 " " $$2] + 0, $$0}' \
+	  $(COV_RUN)/regress_times $(COV_RUN)/listed | sort -s -k1,1nr | cut -d' ' -f2- > $(COV_RUN)/tests
 	@start=$$SECONDS; \
 	cd $(COV_RUN) && xargs -P $(JOBS) -L 1 bash -c '$(cov_run_one)' < tests; \
 	echo "coverage: $$(wc -l < tests) tests run in $$((SECONDS - start)) s"
