@@ -31,22 +31,20 @@ LINT_SIZES := 2160 512
 all: check
 
 # CI CHECKS
-# The proofs start first and run beside the other checks, because the
-# longest of them takes over ten minutes on one core. Every check runs even
-# after another has failed, and the target fails if any did.
-CHECK_STAGES := lint elab model-check regress coverage mutants
+# The proofs run on their own before the tests, longest first. Their
+# time-out counts wall time, and the longest takes 13 minutes on a core of
+# its own, so sharing the cores with the tests could run it out. Every check
+# runs even after another has failed, and the target fails if any did.
+CHECK_STAGES := lint elab model-check formal regress coverage mutants
 
 check:
-	@mkdir -p $(BUILD); start=$$SECONDS; failed=""; \
-	$(MAKE) --no-print-directory formal > $(BUILD)/check_formal.log 2>&1 & formal=$$!; \
+	@start=$$SECONDS; failed=""; \
 	for stage in $(CHECK_STAGES); do \
 	  begin=$$SECONDS; \
 	  $(MAKE) --no-print-directory $$stage || failed="$$failed $$stage"; \
 	  echo "check: $$stage in $$((SECONDS - begin)) s"; \
 	done; \
-	wait $$formal || failed="$$failed formal"; \
-	cat $(BUILD)/check_formal.log; \
-	echo "check: formal and every other check in $$((SECONDS - start)) s"; \
+	echo "check: every stage in $$((SECONDS - start)) s"; \
 	if [ -n "$$failed" ]; then echo "check: FAIL$$failed"; exit 1; fi; \
 	echo "check: PASS"
 
