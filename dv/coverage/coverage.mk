@@ -18,9 +18,15 @@ COV_FLAGS    := --cc --exe --main --timing --assert --coverage-line --coverage-u
 COV_OPT := OPT_FAST=-O1 OPT_GLOBAL=-O1 OPT_SLOW=-O0
 COV_BIG := 8M
 
-# One seed of each test, the first in the list. When the regression has run,
-# its longest tests start first.
-COV_TESTS = awk '$$3 == $(COV_MAX_LINE) && $$1 !~ /\// && !seen[$$1]++ {print $$1, $$2}' $(REGRESS_LIST)
+# One seed of each test, the first in the list, and the further seeds named
+# here. When the regression has run, its longest tests start first.
+# random_shift_small 701 draws single-plane formats only, so 702 is needed
+# for c_shift_rounded.
+COV_MORE_SEEDS := random_shift_small:702
+COV_TESTS = awk -v more="$(COV_MORE_SEEDS)" \
+	'BEGIN {n = split(more, names, " "); for (i = 1; i <= n; i++) wanted[names[i]] = 1} \
+	 $$3 == $(COV_MAX_LINE) && $$1 !~ /\// && (!seen[$$1]++ || ($$1 ":" $$2) in wanted) {print $$1, $$2}' \
+	$(REGRESS_LIST)
 
 # A test passes when it exits 0 and prints its PASS line.
 cov_run_one = start=$$SECONDS; \
