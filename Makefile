@@ -16,10 +16,11 @@ RTL_F := rtl/ajg.f
 CHK_F := rtl/checkers/ajg_chk.f
 TB_F  := dv/tb.f
 REGRESS_LIST := dv/tests/regress.list
+EYE_LIST     := dv/tests/eye.list
 
 TEST ?= rot90_small
 SEED ?= 1
-LIST_MAX_LINE := $(shell awk -v t=$(TEST) '$$1 == t {print $$3; exit}' $(REGRESS_LIST) 2>/dev/null)
+LIST_MAX_LINE := $(shell awk -v t=$(TEST) '$$1 == t {print $$3; exit}' $(REGRESS_LIST) $(EYE_LIST) 2>/dev/null)
 MAX_LINE ?= $(if $(LIST_MAX_LINE),$(LIST_MAX_LINE),512)
 # A test listed as ovl0/NAME runs NAME on the block built with OVERLAY = 0
 TEST_NAME := $(notdir $(TEST))
@@ -29,11 +30,27 @@ PLUSARGS ?=
 # Shipped builds, as MAX_LINE:OVERLAY
 LINT_BUILDS := 2160:1 512:1 512:0
 
-.PHONY: all check tool-check lint elab test unit regress model model-check clean
+.PHONY: all check tool-check lint elab test unit regress eye model model-check clean
 
 all: check
 
-check: lint elab model-check regress coverage formal mutants
+# CI CHECKS
+# The proofs run on their own before the tests, longest first. Their
+# time-out counts wall time, and the longest takes 13 minutes on a core of
+# its own, so sharing the cores with the tests could run it out. Every check
+# runs even after another has failed, and the target fails if any did.
+CHECK_STAGES := lint elab model-check formal regress coverage mutants
+
+check:
+	@start=$$SECONDS; failed=""; \
+	for stage in $(CHECK_STAGES); do \
+	  begin=$$SECONDS; \
+	  $(MAKE) --no-print-directory $$stage || failed="$$failed $$stage"; \
+	  echo "check: $$stage in $$((SECONDS - begin)) s"; \
+	done; \
+	echo "check: every stage in $$((SECONDS - start)) s"; \
+	if [ -n "$$failed" ]; then echo "check: FAIL$$failed"; exit 1; fi; \
+	echo "check: PASS"
 
 # TOOLS
 tool-check:
@@ -68,6 +85,10 @@ unit:
 
 regress:
 	@scripts/regress.sh $(REGRESS_LIST) $(JOBS)
+
+# Full-size frames for sign-off, outside CI
+eye:
+	@scripts/regress.sh $(EYE_LIST) $(JOBS)
 
 model: $(MODEL_BIN)
 

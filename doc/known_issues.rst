@@ -11,16 +11,18 @@ Limits of the fetch
 
 * NV12 and P010 at ROT 90 in LINEAR layout underflow at the eye timing
   (``eye_rot90_linear_nv12`` and ``eye_rot90_linear_p010``, seed 3, both in
-  ``dv/tests/known_fail.list``). A band takes one single-beat read for
-  every source row in each plane, about 3,240 reads against 2,160 for
-  ARGB8888, and 64 reads in flight at 200 to 700 cycles of latency fetch
-  it in about 17 lines of the 16 available. Band 0 fails with the 16-line
-  prefetch lead. A 24-line lead gives a first band slack of 7 lines, and
-  band 2 still fails. The reads in flight are fixed by the requirements,
-  whose LINEAR target names ARGB8888 only, and the interface
-  specification's programming notes give the line time such a frame
-  needs. TILE32 meets the eye target for both formats, and the frame fails
-  cleanly with fill as specified.
+  ``dv/tests/known_fail.list``). Their six-band runs in CI
+  (``eye_rot90_linear_nv12_bands6`` and ``eye_rot90_linear_p010_bands6``)
+  fail at band 0 in the same way and are listed there too. A band takes one
+  single-beat read for every source row in each plane, about 3,240 reads
+  against 2,160 for ARGB8888, and 64 reads in flight at 200 to 700 cycles of
+  latency fetch it in about 17 lines of the 16 available. Band 0 fails with
+  the 16-line prefetch lead. A 24-line lead gives a first band slack of 7
+  lines, and band 2 still fails. The reads in flight are fixed by the
+  requirements, whose LINEAR target names ARGB8888 only, and the interface
+  specification's programming notes give the line time such a frame needs.
+  TILE32 meets the eye target for both formats, and the frame fails cleanly
+  with fill as specified.
 * Two-plane TILE32 at ROT 90 with a one-column first band needs a prefetch
   lead of 22 lines (the programming note), where ARGB8888 needs 16.
 * The shifted LINEAR eye frame with a one-column first band
@@ -29,7 +31,7 @@ Limits of the fetch
   meet the targets (no underflow, first band at least 4 lines), but a
   shifted band reads about twice the blocks of an unshifted one (TILE32)
   or up to 3 beats a row (LINEAR), so other seeds or a longer latency may
-  underflow. Only seed 3 is run at full size.
+  underflow. Only seed 3 is run at full size, by ``make eye`` outside CI.
 
 Sign-off
 --------
@@ -47,23 +49,27 @@ Sign-off
 Weaknesses found by reasoning
 -----------------------------
 
-* A reset that falls within a few tens of picoseconds before a clock edge,
-  while a COLOR_DATA access is granted or waiting, clears the registers
-  that drive the table RAMs' enables, address and data in the middle of
-  the RAMs' setup window, so the RAMs can take a partial or misdirected
-  write. Simulation cannot show it, because its reset has no delay. The
-  interface specification therefore tells software to reload the tables
-  after a reset that met an access. The fix is to clear those registers
-  (the table port's state in ajg_cfg_color and the RAM read flags in
-  ajg_clr) only on a clock edge, from a reset whose assertion is also
-  synchronized, and it is not built yet.
-
+* The horizontal flags of the latch line are not rebuilt from a copy
+  applied at the latch, only its vertical ones. A commit that changes
+  H_ACTIVE_START, H_ACTIVE, H_TOTAL, WIN_X or OUT_W has the first slots of
+  that line judged with the old values, and through the running active and
+  window flags possibly the rest of the line. No test in the suite changes
+  them at a latch. A run outside the suite that moved H_ACTIVE_START from 0
+  to 2 at the latch of an active line gave an extra pair at the old slot 0
+  of that line.
+* A deadline in the cycle after the latch is not raised, because tgen
+  forms every deadline a cycle ahead from the copy active then. It takes a
+  copy that starts the window at or before the latch line, with a band
+  starting on that line and its first window slot in ``T + 1``. The frame
+  has already failed at the latch, so all that is lost is the shift latch
+  event of the next band when the band starting there is band 1 or later.
+  Runs of ``shift_late_prefetch`` outside the suite, with the latch moved
+  to such a line, showed that event missing, with the fill, slack and
+  reads of the frame as specified.
 * A band's pending shift copy is overwritten by the event of band
   ``b + 2``. That event comes after band ``b``'s deadline, so it can only
   meet a copy not yet taken in a frame that has already failed, and the
   next frame's prefetch event rewrites both copies.
-* No directed test places a late prefetch on a band deadline, where only
-  the prefetch event happens. Such a frame fails by underflow in any case.
 * The testbench checks that no read of a band reaches AR before its event
   by address, so an early read of blocks that another latched band also
   needs would not be seen.
@@ -82,14 +88,18 @@ Weaknesses found by reasoning
 * The reader's block windows and pair assembler (three 4 x 256-bit arrays)
   are still flops. They are read by two or three ports at once, which the
   platform's 1R1W register file cannot serve.
-* The setup margins are thin: ``make synth`` at full size gives +110.3 ps
-  with an ideal clock and +107.6 ps by the layout estimate, and ``make
-  pnr`` +27.7 ps at WC on an APB input path into the register block. The
-  worst path moves between units with small changes of the RTL, by up to
-  a few hundred picoseconds. A first version of the shifted scatter, with
-  the shift added in each lane, gave -81 ps and was replaced. The first
-  layout of this version missed BC hold by 3.6 ps on a RAM write-data pin
-  with a 10 ps repair margin, and passes with 20 ps.
+* The setup margins are thin: ``make synth`` at full size gives +129.4 ps
+  with an ideal clock and +39.9 ps by the layout estimate, on a path into
+  the scatter. ``make pnr`` gave +27.7 ps at WC on an APB input path into
+  the register block, and has not been run since the latch line rebuild. The
+  worst path moves between units with small changes of the RTL, by up to a
+  few hundred picoseconds. A first version of the shifted scatter, with the
+  shift added in each lane, gave -81 ps and was replaced. A first version of
+  the latch line rebuild, whose overdue compare fed the failure register
+  directly, gave -194 ps with an ideal clock on the walker's abort paths,
+  and the compare is now registered. The first layout of the shifted scatter
+  missed BC hold by 3.6 ps on a RAM write-data pin with a 10 ps repair
+  margin, and passes with 20 ps.
 * The color unit takes its enables in its first cycle of each stage. The
   specification does not say in which cycle a stage samples COLOR_CTRL,
   which cannot be seen, because no window pair is in the pipeline at the
@@ -102,3 +112,13 @@ Weaknesses found by reasoning
   one clock edge into reset. A simulator that draws random start values
   after time 0 cannot apply an asynchronous reset that is already low
   without an edge.
+* The RAM pin checks count a change in the time step of a rising edge as
+  following that edge, so a reset that falls exactly on an edge is not
+  judged by them. The color reset tests drop ``rst_n`` between edges.
+* In a netlist run the macro models check the pins of every macro, because
+  a netlist carries no parameter to mark the RAMs that keep their contents.
+  A netlist test that drops ``rst_n`` between edges would therefore fail on
+  the transpose buffer and FIFO macros, whose contents a reset discards.
+  The netlist test applies its reset before the first edge. A run of
+  ``color_reset_phase`` on the RTL with every macro model checking flagged
+  only those macros, and ``rot90_small_linear`` none.

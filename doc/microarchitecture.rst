@@ -1,11 +1,35 @@
 Microarchitecture
 =================
 
-The block runs on one clock and one reset. The reset synchronizer releases
-``rst_sync_n`` on the second rising edge after ``rst_n`` rises, and every
-unit is reset by it. This note is the contract between the units. What is
-seen at the ports and registers is specified in the interface specification
-(doc/interface.rst), which wins where the two disagree.
+The block runs on one clock and one reset input. This note is the contract
+between the units. What is seen at the ports and registers is specified in
+the interface specification (doc/interface.rst), which wins where the two
+disagree.
+
+The reset synchronizer makes two resets from ``rst_n``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - reset
+     - asserted
+     - released
+     - resets
+   * - ``rst_sync_n``
+     - when ``rst_n`` falls
+     - on the second rising edge after ``rst_n`` rises
+     - every unit
+   * - ``rst_tbl_n``
+     - on the second rising edge at which ``rst_n`` is low
+     - on the same edge as ``rst_sync_n``
+     - the registers behind the color table RAMs' pins, as a synchronous
+       reset
+
+Both outputs take their release from one first stage, so they always end
+on the same edge, and the two units that see both never come out of reset
+apart. The table RAMs keep their contents through a reset, so their
+enables, address and write data must change only on clock edges, which
+``rst_sync_n`` cannot give (see `Color stages`_).
 
 Pipeline constants
 ------------------
@@ -395,10 +419,24 @@ deadline is exactly ``AJG_L`` cycles before the DE of its first window slot.
    * - tgen_de_band_first
      - first window slot of a band's first window line
    * - tgen_de_band
-     - band of the current window line
+     - band of the last ``tgen_de_band_first``
    * - tgen_band_due, tgen_band_due_band, tgen_band_due_line
      - deadline of a band, its index and the frame line of its first
        window line
+
+The vertical flags of a line are formed during the line before it, from
+the copy active then. The line that starts in the latch cycle ``T`` would
+therefore keep the old copy's flags, so in ``T + 1`` tgen rebuilds them
+from the new copy. That cycle's slot and deadline look-ahead use the
+rebuilt flags directly, and the line's registers take them for the rest of
+the line. The rebuild also sets the line's position in the window, so a
+window that the new copy starts before the latch line gives the right band
+indices on the lines that follow. The horizontal flags are not rebuilt.
+
+The DE timeline does not carry the band index. One stage before the end it
+takes the index of the band's deadline, which falls in the cycle of the
+band's first slot. The next deadline comes at least a line, and so 64
+cycles, later.
 
 Per-band shift
 --------------
@@ -606,13 +644,40 @@ sets share each RAM, with the set in the top address bit.
 A table access from cfg writes the entry into both lanes' RAMs, and a
 degamma write also into the overlay's copies, or reads it from lane 0 of
 the base layer, in a cycle that cfg presents it (``cfg_tbl_req``) and that
-the stage's RAMs are not read for a pixel, and never in reset or in the first
-cycle after it (cfg presents an access no earlier than the second). clr raises
-``clr_tbl_grant`` in that cycle and returns read data on ``clr_tbl_rdata``
-in the next, muxed from lane 0's RAM outputs without a register. A pixel
-read of a stage is known a cycle ahead from the valid bit of the stage
-before the read, so a RAM never sees a table access and a pixel read in one
-cycle.
+the stage's RAMs are not read for a pixel, and never in the table reset or
+in the first cycle after it (cfg presents an access no earlier than the
+second). clr raises ``clr_tbl_grant`` in that cycle and returns read data
+on ``clr_tbl_rdata`` in the next, muxed from lane 0's RAM outputs without a
+register. A pixel read of a stage is known a cycle ahead from the valid bit
+of the stage before the read, so a RAM never sees a table access and a pixel
+read in one cycle.
+
+The registers behind the table RAMs' enables, write enables, addresses and
+write data are reset by ``rst_tbl_n``. In cfg these are the port state
+(busy, refused, read, write and write data), COLOR_TABLE and COLOR_INDEX,
+with COLOR_DATA_B beside them, and in clr the pixel read flags, the grant's
+live flag and the read data select. No path runs from ``rst_sync_n`` to
+those pins, so a reset falling between edges moves none of them. When ``rst_sync_n`` falls, cfg's
+out-of-reset flag clears at once and cfg refuses the access in progress at
+the next edge. An access granted in the cycle in which the reset falls is
+therefore carried out whole at the end of that cycle, and none is granted
+after it. ``rst_tbl_n`` falls on the second edge in reset and clears the
+port on the third, and the COLOR_DATA transfer held through the reset is
+refused after it as before.
+
+The stage enables, the pixel valid bits and the out-of-reset flag follow
+``rst_sync_n``, and the read flags and the refusal sample them. A reset
+that falls inside the setup time of the first edge can leave one of those
+flags undecided for that cycle, as the first stage of a synchronizer is.
+The entry and its data are held by then, so a waiting access is carried
+out whole one edge later or not at all, as the interface specification
+allows for a reset that falls near an edge.
+
+The RAM wrapper's KEEP_THROUGH_RESET marks the curve and 3D LUT RAMs, the
+overlay's degamma copies included. A bound
+checker fails a simulation when the pins of such a RAM change in a time step
+without a rising edge. The macro models check every macro in a netlist run,
+which carries no parameters.
 
 Second layer
 ------------
@@ -908,7 +973,9 @@ too late.
   register to its cycle 0, where it is ANDed with ``cfg_ovl_en``. Each lane
   has its own ``ajg_clr_blend``, which forms the weight in cycles 0 to 3
   beside degamma and blends in cycles 5 to 7. The overlay's degamma copies
-  are read with the base layer's read flag, so the grant rule is unchanged.
+  are read with the base layer's read flag and written with the base
+  copies' write enables, so the grant rule is unchanged and their pins,
+  like the base copies', follow ``rst_tbl_n`` alone.
   Regamma and the 3D LUT follow three cycles later than before, and their
   read flags still come from the valid bits before ``AJG_CLR_RG_READ`` and
   ``AJG_CLR_LUT_READ``. With OVERLAY = 0 the overlay copies, the delay of
@@ -979,3 +1046,11 @@ end of the frame. The flush follows the fill by the pop latency. ``mon_fill`` is
 the DE of a slot. Clearing ``cfg_enable`` fails the frame in the same way,
 with fill from the second cycle after the cycle in which ``cfg_enable`` is
 first seen low.
+
+A copy applied at the latch can put the window start at or before the
+latch line. mon compares the registered window start with ``tgen_line``
+two cycles after ``tgen_latch``, once the new values have reached it, and
+a cycle later fails the frame as a missed deadline of band 0. This sets the
+underflow, arms the fill from band 0 and records band 0's slack as -1, all
+before the first window slot of the line reaches the display and long
+before the prefetch, so the walker never starts the frame.

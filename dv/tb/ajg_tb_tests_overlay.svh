@@ -1137,17 +1137,19 @@ endtask
 // FULL-SIZE EYE FRAMES
 // The eye frame of test_eye with a full-window ARGB8888 TILE32 overlay,
 // aligned, at plane alpha 200 in coverage mode, and the 32-line lead. The
-// prefetch then falls on line 10, so the latch moves up to line 4.
+// prefetch then falls on line 10, so the latch moves up to line 4. The
+// rectangle covers the window after any cut to the first bands.
 function automatic regfile_t eye_overlay_config(int src_x);
   regfile_t regs;
   for (int i = 0; i < REG_WORDS; i++) regs[i] = 0;
   set_source(regs, FMT_ARGB8888, 1, 1, 0, src_x, 0, 2160, 2160);
   set_timing(regs, 2200, 20, 2160, 2250, 42, 2160, 33, 50, 42 - OVL_LEAD, EYE_SHIFT_LATCH);
+  eye_cut(regs);
   regs[AJG_REG_BG_COLOR/4] = 30'h0000_0040;
   regs[AJG_REG_FILL_COLOR/4] = 30'h3FF0_03FF;
   regs[AJG_REG_QOS_LEVEL/4] = 12'hF84;
   regs[AJG_REG_QOS_WM/4] = 16'h0410;
-  set_overlay(regs, FMT_ARGB8888, 1, 0, 200, 0, 0, 2160, 2160, 32, 0, OVL_BUF0);
+  set_overlay(regs, FMT_ARGB8888, 1, 0, 200, 0, 0, out_w(regs), out_h(regs), 32, 0, OVL_BUF0);
   ovl_make_aligned(regs);
   return regs;
 endfunction
@@ -1211,7 +1213,7 @@ task automatic test_eye_overlay_shift(int seed, int src_x);
   mem.steal_pct = 30;
   mem.arready_pct = 100;
   regs = eye_shift_config(1, src_x, EYE_SHIFT_MAX);
-  set_overlay(regs, FMT_ARGB8888, 1, 0, 200, 0, 0, 2160, 2160, 32, 0, OVL_BUF0);
+  set_overlay(regs, FMT_ARGB8888, 1, 0, 200, 0, 0, out_w(regs), out_h(regs), 32, 0, OVL_BUF0);
   ovl_make_aligned(regs);
   fill_shift_image(regs, 0, seed);
   fill_overlay(regs, seed);
