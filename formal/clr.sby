@@ -5,7 +5,7 @@ cover
 [options]
 prove: mode prove
 cover: mode cover
-cover: depth 16
+cover: depth 20
 timeout 300
 
 [engines]
