@@ -57,6 +57,18 @@ Weaknesses found by reasoning
   them at a latch. A run outside the suite that moved H_ACTIVE_START from 0
   to 2 at the latch of an active line gave an extra pair at the old slot 0
   of that line.
+* The overlay's rectangle flags of the latch line are not rebuilt either.
+  Their column and row limits are registered from the active copy two to
+  three cycles behind it, and the column flags are set by equality as the
+  window's are. A copy applied at the latch that starts its window at or
+  before the latch line and turns the overlay on or moves it therefore
+  gives that line's slots flags from the old copy, possibly for the whole
+  line. The frame has already failed at the latch and shows fill from that
+  line, so no pixel at the ports changes, but the timing generator
+  checker's ``a_ovl_at_de`` fails the simulation. No test in the suite
+  does this. Runs of ``shift_late_prefetch`` outside the suite (seeds 742
+  and 743) with a full-window overlay in the late copy failed that check
+  on 24 slots of the latch line and passed every other check.
 * A deadline in the cycle after the latch is not raised, because tgen
   forms every deadline a cycle ahead from the copy active then. It takes a
   copy that starts the window at or before the latch line, with a band
