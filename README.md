@@ -75,10 +75,11 @@ outside CI. The tools and which one runs each step are listed in
 
 | command | what it does |
 |---|---|
-| `make lint` | Verilator -Wall and slang on the MAX_LINE 2160 and 512 builds |
+| `make lint` | Verilator -Wall and slang on the MAX_LINE 2160 and 512 builds, and on the 512 build with OVERLAY = 0 |
 | `make elab` | synthesis read of the whole design: no latch, loop, undriven or multiply driven net |
 | `make test TEST=rot90_small_linear SEED=1` | one test of `dv/tests/regress.list` |
 | `make regress` | every test of the list, in parallel |
+| `make eye` | the full-size frames of `dv/tests/eye.list`, for sign-off outside CI |
 | `make model` | builds `model/ajg_ref` |
 | `make model-check` | the model's own checks (color matrix against double precision, ffmpeg rotation, CRC, the color stages against double precision and ffmpeg's lut3d, the per-band shift against moved crops) |
 | `make coverage` | line and branch coverage of the RTL over the small tests, and the test plan's cover points |
@@ -109,7 +110,7 @@ The reference model runs on its own and prints the expected frame CRC:
 | underflow, eye frame as above with degamma, regamma and the 3D LUT all on | none | none; minimum slack 9 lines, first band 9 lines, every pixel and the CRC match the model | `make test TEST=eye_rot90_tile32_argb_color SEED=3` |
 | underflow, eye frame, ROT 90, ARGB8888, SHIFT_EN with a new random shift within +-64 on both axes every band, prefetch 32 lines ahead, TILE32 as above | none, first band at least 4 lines | none; minimum slack 3 lines and first band 20 lines at SRC_X 64, 4 and 26 lines at SRC_X 79 (a one-column first band); 142,227 reads against 72,900 unshifted (`eye_rot90_tile32_argb`) | `make test TEST=eye_rot90_tile32_argb_shift SEED=3` (and `_x79`) |
 | same in LINEAR, latency 200 to 700 | none, first band at least 4 lines | none; minimum slack 4 lines and first band 20 lines at SRC_X 64, 1 and 21 lines at SRC_X 79 | `make test TEST=eye_rot90_linear_argb_shift SEED=3` (and `_x79`) |
-| DE to pixel output | equal in every mode, at most 40 cycles | 34 cycles on every line of every test, with the color stages on or off (50 from the slot's cadence cycle) | `make regress` |
+| DE to pixel output | equal in every mode, at most 40 cycles | 37 cycles on every line of every test of the regression, with the color stages and the overlay on or off, and in the OVERLAY = 0 build (53 from the slot's cadence cycle) | `make regress` |
 | color matrix of the model | within 1 LSB at 10 bits of double precision | within 1 LSB | `make model-check` |
 | 3D LUT of the model, four .cube tables | within 1 LSB at 10 bits of double-precision tetrahedral interpolation and of ffmpeg's lut3d (tetrahedral) | at most 0.63 LSB from double precision and 0.65 LSB from ffmpeg, compared at the same grid positions | `make model-check` |
 | degamma and regamma curves of the model, sRGB and gamma 2.4 | within 1 LSB at 10 bits of the double-precision curves | at most 0.42 LSB | `make model-check` |
