@@ -429,6 +429,11 @@ the line. The rebuild also sets the line's position in the window, so a
 window that the new copy starts before the latch line gives the right band
 indices on the lines that follow. The horizontal flags are not rebuilt.
 
+The slot test of each cycle is registered in the cycle before. It is
+formed from the three values the accumulator can take next, each summed
+with the cadence difference that is registered with it, so no adder lies
+between the accumulator and the enables of the line flags.
+
 The DE timeline does not carry the band index. One stage before the end it
 takes the index of the band's deadline, which falls in the cycle of the
 band's first slot. The next deadline comes at least a line, and so 64

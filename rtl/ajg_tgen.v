@@ -213,38 +213,53 @@ module ajg_tgen (
   wire tgen_start = (tgen_state_q == TGEN_STOP) && cfg_enable && cfg_valid;
 
   // CADENCE
-  // The cadence differences are registered, so the slot test and its
-  // look-ahead are each one two-input sum. A new cadence therefore takes
-  // effect a cycle after the rest of the active copy.
+  // The cadence differences are registered, so the look-ahead is one
+  // two-input sum. A new cadence therefore takes effect a cycle after the
+  // rest of the active copy.
   wire [TGEN_ACC_W-1:0] tgen_num_ext = {3'b000, cfg_cadence_num};
   wire [TGEN_ACC_W-1:0] tgen_den_ext = {3'b000, cfg_cadence_den};
+  wire [TGEN_ACC_W-1:0] tgen_over_next = tgen_num_ext - tgen_den_ext;
   reg [AJG_CAD_W-1:0] tgen_cad_num_q;
-  reg [TGEN_ACC_W-1:0] tgen_cad_over_q;  // NUM - DEN
+  reg [AJG_CAD_W-1:0] tgen_cad_over_q;  // NUM - DEN, low bits
   reg [TGEN_ACC_W-1:0] tgen_cad_idle_q;  // 2 NUM - DEN
   reg [TGEN_ACC_W-1:0] tgen_cad_slot_q;  // 2 NUM - 2 DEN
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tgen_cad_num_q  <= {AJG_CAD_W{1'b0}};
-      tgen_cad_over_q <= {TGEN_ACC_W{1'b0}};
+      tgen_cad_over_q <= {AJG_CAD_W{1'b0}};
       tgen_cad_idle_q <= {TGEN_ACC_W{1'b0}};
       tgen_cad_slot_q <= {TGEN_ACC_W{1'b0}};
     end else begin
       tgen_cad_num_q <= cfg_cadence_num;
-      tgen_cad_over_q <= tgen_num_ext - tgen_den_ext;
+      tgen_cad_over_q <= tgen_over_next[AJG_CAD_W-1:0];
       tgen_cad_idle_q <= {tgen_num_ext[TGEN_ACC_W-2:0], 1'b0} - tgen_den_ext;
       tgen_cad_slot_q <= {tgen_num_ext[TGEN_ACC_W-2:0], 1'b0} - {tgen_den_ext[TGEN_ACC_W-2:0], 1'b0};
     end
   end
 
   wire [TGEN_ACC_W-1:0] tgen_acc_ext = {3'b000, tgen_acc_q};
-  wire [TGEN_ACC_W-1:0] tgen_acc_over = tgen_acc_ext + tgen_cad_over_q;
-  wire [AJG_CAD_W-1:0] tgen_acc_sum = tgen_acc_q + tgen_cad_num_q;
   wire [TGEN_ACC_W-1:0] tgen_ahead_idle = tgen_acc_ext + tgen_cad_idle_q;
   wire [TGEN_ACC_W-1:0] tgen_ahead_slot = tgen_acc_ext + tgen_cad_slot_q;
-  wire tgen_slot = tgen_run && !tgen_acc_over[TGEN_ACC_W-1];
+  reg tgen_fits_q;  // acc + NUM >= DEN in this cycle
+  wire tgen_slot = tgen_run && tgen_fits_q;
   wire tgen_slot_ahead = tgen_slot ? !tgen_ahead_slot[TGEN_ACC_W-1]
                                    : !tgen_ahead_idle[TGEN_ACC_W-1];
+
+  // NEXT SLOT TEST
+  // The slot test is registered, because the slot fans out to every line
+  // flag enable. Each of the three next accumulator values is summed with
+  // the next cadence difference in parallel. The accumulator keeps only its
+  // low AJG_CAD_W bits, so a carry out of them takes 2^AJG_CAD_W off a sum.
+  wire [AJG_CAD_W:0] tgen_low_over = {1'b0, tgen_acc_q} + {1'b0, tgen_cad_over_q};
+  wire [AJG_CAD_W:0] tgen_low_sum = {1'b0, tgen_acc_q} + {1'b0, tgen_cad_num_q};
+  wire [TGEN_ACC_W-1:0] tgen_next_over = tgen_acc_ext + {3'b000, tgen_cad_over_q} + tgen_over_next;
+  wire [TGEN_ACC_W-1:0] tgen_next_sum = tgen_acc_ext + {3'b000, tgen_cad_num_q} + tgen_over_next;
+  wire tgen_fits_zero = !tgen_over_next[TGEN_ACC_W-1];
+  wire tgen_fits_over = !tgen_next_over[TGEN_ACC_W-1]
+      && !(tgen_low_over[AJG_CAD_W] && (tgen_next_over[TGEN_ACC_W-2:AJG_CAD_W] == 2'b00));
+  wire tgen_fits_sum = !tgen_next_sum[TGEN_ACC_W-1]
+      && !(tgen_low_sum[AJG_CAD_W] && (tgen_next_sum[TGEN_ACC_W-2:AJG_CAD_W] == 2'b00));
 
   // LINE AND FRAME BOUNDARIES
   wire tgen_line_end = tgen_slot && tgen_h_last_q;
@@ -521,6 +536,7 @@ module ajg_tgen (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tgen_acc_q <= {AJG_CAD_W{1'b0}};
+      tgen_fits_q <= 1'b1;
       tgen_slot_idx_q <= {AJG_COORD_W{1'b0}};
       tgen_h_last_q <= 1'b0;
       tgen_h_act_q <= 1'b0;
@@ -530,11 +546,14 @@ module ajg_tgen (
       tgen_h_final_q <= 1'b0;
     end else begin
       if (!tgen_run || tgen_frame_last) begin
-        tgen_acc_q <= {AJG_CAD_W{1'b0}};
+        tgen_acc_q  <= {AJG_CAD_W{1'b0}};
+        tgen_fits_q <= tgen_fits_zero;
       end else if (tgen_slot) begin
-        tgen_acc_q <= tgen_acc_over[AJG_CAD_W-1:0];
+        tgen_acc_q  <= tgen_low_over[AJG_CAD_W-1:0];
+        tgen_fits_q <= tgen_fits_over;
       end else begin
-        tgen_acc_q <= tgen_acc_sum;
+        tgen_acc_q  <= tgen_low_sum[AJG_CAD_W-1:0];
+        tgen_fits_q <= tgen_fits_sum;
       end
 
       if (tgen_begin || tgen_line_end) begin

@@ -5,6 +5,8 @@ module ajg_tgen_chk (
     input logic [ 1:0] cfg_lock_mode,
     input logic [12:0] cfg_h_total,
     input logic [12:0] cfg_v_total,
+    input logic [15:0] cfg_cadence_num,
+    input logic [15:0] cfg_cadence_den,
     input logic        frame_lock_out,
     input logic        tgen_running,
     input logic        tgen_locked,
@@ -30,6 +32,7 @@ module ajg_tgen_chk (
     input logic [ 1:0] tgen_gap_q,
     input logic        tgen_slot,
     input logic        tgen_frame_last,
+    input logic [15:0] tgen_acc_q,
     input logic [12:0] tgen_slot_idx_q,
     input logic [12:0] tgen_line_q,
     input logic [ 5:0] tgen_early_de,
@@ -76,6 +79,20 @@ module ajg_tgen_chk (
 
   a_slot_only_running :
   assert property (@(posedge clk) disable iff (!rst_n) tgen_slot |-> (tgen_state_q == RUN));
+
+  // The slot test is registered a cycle ahead. It must still follow the
+  // accumulator rule with the cadence of the cycle before.
+  logic [15:0] cadence_num_q;
+  logic [15:0] cadence_den_q;
+  always_ff @(posedge clk) begin
+    cadence_num_q <= cfg_cadence_num;
+    cadence_den_q <= cfg_cadence_den;
+  end
+
+  a_slot_cadence :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tgen_slot == ((tgen_state_q == RUN)
+      && ({1'b0, tgen_acc_q} + {1'b0, cadence_num_q} >= {1'b0, cadence_den_q})));
 
   // FRAME EVENTS
   a_start_after_gap :
