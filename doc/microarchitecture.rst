@@ -347,7 +347,9 @@ shift, ``walk_req_x`` and ``walk_req_y`` are the fetched positions, and
 Beat ``k`` of a request carries the bytes from ``walk_req_addr + 32 * k``.
 axr stores the descriptor with the tag and hands it back with every beat on
 ``axr_beat_*``, with ``axr_beat_index`` set to ``k``. Beats with SLVERR or
-DECERR are scattered and counted like any other.
+DECERR are scattered and counted like any other. The head of the beat
+queue is held in a register, loaded every cycle with the entry that the
+read pointer selects next, so ``axr_beat_*`` leave axr from flops.
 
 A read taken from the walker in or before the cycle of
 ``tgen_frame_start`` is old for every beat whose R handshake falls in that

@@ -545,6 +545,12 @@ module ajg_axr_formal (
     end
   end
 
+  // The head register holds the entry at the read pointer from the first
+  // clock edge on.
+  always_comb begin
+    if (settled) h_out_head : assert (u_axr.axr_out_head_q == u_axr.axr_out_mem[out_read]);
+  end
+
   for (genvar k = 0; k < 8; k++) begin : g_out_entry
     wire [297:0] entry = u_axr.axr_out_mem[3'(out_read+k)];
     always_comb begin

@@ -217,10 +217,13 @@ module ajg_axr (
   /* verilator lint_on UNUSEDSIGNAL */
 
   reg [AXR_OUT_ENTRY_W-1:0] axr_out_mem[0:AXR_OUT_DEPTH-1];
+  reg [AXR_OUT_ENTRY_W-1:0] axr_out_head_q;  // copy of the entry at the read pointer
   reg [AXR_OUT_PTR_W-1:0] axr_out_wr_ptr_q;
   reg [AXR_OUT_PTR_W-1:0] axr_out_rd_ptr_q;
   reg [AXR_OUT_CNT_W-1:0] axr_out_count_q;
   wire axr_out_pop;
+  wire [AXR_OUT_ENTRY_W-1:0] axr_out_entry;
+  wire [AXR_OUT_PTR_W-1:0] axr_out_rd_next;
   wire [AXR_OUT_ENTRY_W-1:0] axr_out_head;
   wire [AXR_POS_W-1:0] axr_out_pos;
 
@@ -551,11 +554,22 @@ module ajg_axr (
   assign axr_err_old   = axr_err_old_s2;
 
   // BEAT QUEUE
+  // The head register is loaded with the entry that the read pointer will
+  // select in the next cycle, taking a write to that entry as it happens.
+  // The beat fields then leave from flops, and the scatter's first stage
+  // does not wait for the read pointer's select.
+  assign axr_out_entry = {axr_desc_s2[AXR_POS_W-1:0], axr_index_s2, axr_resp_s2, axr_data_s2};
+  assign axr_out_rd_next = axr_out_rd_ptr_q + {{(AXR_OUT_PTR_W - 1) {1'b0}}, axr_out_pop};
+
   always @(posedge clk) begin
     if (axr_valid_s2) begin
-      axr_out_mem[axr_out_wr_ptr_q] <= {
-        axr_desc_s2[AXR_POS_W-1:0], axr_index_s2, axr_resp_s2, axr_data_s2
-      };
+      axr_out_mem[axr_out_wr_ptr_q] <= axr_out_entry;
+    end
+
+    if (axr_valid_s2 && (axr_out_wr_ptr_q == axr_out_rd_next)) begin
+      axr_out_head_q <= axr_out_entry;
+    end else begin
+      axr_out_head_q <= axr_out_mem[axr_out_rd_next];
     end
   end
 
@@ -581,7 +595,7 @@ module ajg_axr (
     end
   end
 
-  assign axr_out_head = axr_out_mem[axr_out_rd_ptr_q];
+  assign axr_out_head = axr_out_head_q;
   assign axr_out_pos = axr_out_head[AXR_OUT_ENTRY_W-1:AJG_LEN_W+2+AJG_BEAT_W];
 
   assign axr_beat_valid = axr_out_count_q != {AXR_OUT_CNT_W{1'b0}};
