@@ -420,7 +420,6 @@ module ajg_tbw (
 
   generate
     for (j = 0; j < LANES; j = j + 1) begin : g_lane_s2
-      wire [POS_W-1:0] band_coord = cfg_transposed ? tbw_x_s1[j] : tbw_y_s1[j];
       wire [POS_W-1:0] along = cfg_transposed ? tbw_y_s1[j] :
           tbw_pair_s1 ? {1'b0, tbw_x_s1[j][POS_W-1:1]} : tbw_x_s1[j];
       wire [REL_W-1:0] along_wide = {{(REL_W - POS_W) {1'b0}}, along};
@@ -428,28 +427,42 @@ module ajg_tbw (
       wire [REL_W-1:0] subtrahend = tbw_cfg_down_q ? along_wide : tbw_u_base_s1;
 
       // Chroma line k = c - 8g + 1 is kept from 0 to 9 (1 to 9 transposed).
-      wire [REL_W-1:0] band_offset = {{(REL_W - POS_W) {1'b0}}, band_coord} - tbw_band_base_s1;
-      wire group_hit = (band_offset[REL_W-1:4] == {(REL_W - 4) {1'b0}});
-      wire chroma_hit = (!band_offset[REL_W-1] && (band_offset[REL_W-2:0] <= CHROMA_LAST)) ||
-          ((&band_offset) && !cfg_transposed);
+      // The band offset, its hit and its line are formed for both
+      // orientations, and the orientation picks one of them last. This keeps
+      // its wide fan-out off the subtractors.
+      wire [REL_W-1:0] offset_x = {{(REL_W - POS_W) {1'b0}}, tbw_x_s1[j]} - tbw_band_base_s1;
+      wire [REL_W-1:0] offset_y = {{(REL_W - POS_W) {1'b0}}, tbw_y_s1[j]} - tbw_band_base_s1;
+      wire group_hit_x = (offset_x[REL_W-1:4] == {(REL_W - 4) {1'b0}});
+      wire group_hit_y = (offset_y[REL_W-1:4] == {(REL_W - 4) {1'b0}});
+      wire chroma_hit_x = !offset_x[REL_W-1] && (offset_x[REL_W-2:0] <= CHROMA_LAST);
+      wire chroma_hit_y = (!offset_y[REL_W-1] && (offset_y[REL_W-2:0] <= CHROMA_LAST)) ||
+          (&offset_y);
+      wire hit_x = tbw_chroma_s1 ? chroma_hit_x : group_hit_x;
+      wire hit_y = tbw_chroma_s1 ? chroma_hit_y : group_hit_y;
 
-      reg [3:0] line;
+      reg [3:0] line_x;
+      reg [3:0] line_y;
       always @(*) begin
         if (tbw_chroma_s1) begin
-          line = band_offset[3:0] + 1'b1;
-        end else if (tbw_pair_s1 && cfg_transposed) begin
-          line = {1'b0, band_offset[3:1]};
+          line_x = offset_x[3:0] + 1'b1;
+          line_y = offset_y[3:0] + 1'b1;
+        end else if (tbw_pair_s1) begin
+          line_x = {1'b0, offset_x[3:1]};
+          line_y = offset_y[3:0];
         end else begin
-          line = band_offset[3:0];
+          line_x = offset_x[3:0];
+          line_y = offset_y[3:0];
         end
       end
+
+      wire [3:0] line = cfg_transposed ? line_x : line_y;
 
       always @(posedge clk) begin
         tbw_rel_x_s2[j] <= {{(REL_W - POS_W) {1'b0}}, tbw_x_s1[j]} - tbw_origin_x_s1;
         tbw_rel_y_s2[j] <= {{(REL_W - POS_W) {1'b0}}, tbw_y_s1[j]} - tbw_origin_y_s1;
         tbw_u_s2[j] <= minuend - subtrahend;
         tbw_line_s2[j] <= line[2:0];
-        tbw_group_hit_s2[j] <= tbw_chroma_s1 ? chroma_hit : group_hit;
+        tbw_group_hit_s2[j] <= cfg_transposed ? hit_x : hit_y;
         tbw_line_base_s2[j] <= tbw_on_pair_stride ? tbw_pair_base[{tbw_chroma_s1, line}] :
             tbw_line_base[line];
         tbw_data_s2[j] <= tbw_data_s1[j];
