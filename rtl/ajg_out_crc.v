@@ -25,7 +25,7 @@ module ajg_out_crc (
   output [CRC_W-1:0] out_crc;
 
   // Bit i of the data is the i-th bit on the wire, LSB of byte 0 first.
-  function [CRC_W-1:0] crc_step;
+  function [CRC_W-1:0] crc_serial;
     input [CRC_W-1:0] crc_in;
     input [DATA_W-1:0] data;
     integer i;
@@ -35,7 +35,58 @@ module ajg_out_crc (
       for (i = 0; i < DATA_W; i = i + 1) begin
         crc = (crc >> 1) ^ ((crc[0] ^ data[i]) ? POLY : {CRC_W{1'b0}});
       end
-      crc_step = crc;
+      crc_serial = crc;
+    end
+  endfunction
+
+  // PARITY MASKS
+  // Bit b of a step is the parity of the state and data bits in mask b.
+  function [CRC_W*CRC_W-1:0] state_masks;
+    input integer bits;
+    integer b;
+    integer k;
+    reg [CRC_W-1:0] column;
+    begin
+      state_masks = {(CRC_W * CRC_W) {1'b0}};
+      for (k = 0; k < bits; k = k + 1) begin
+        column = crc_serial({{(CRC_W - 1) {1'b0}}, 1'b1} << k, {DATA_W{1'b0}});
+        for (b = 0; b < CRC_W; b = b + 1) begin
+          state_masks[b*CRC_W+k] = column[b];
+        end
+      end
+    end
+  endfunction
+
+  function [CRC_W*DATA_W-1:0] data_masks;
+    input integer bits;
+    integer b;
+    integer k;
+    reg [CRC_W-1:0] column;
+    begin
+      data_masks = {(CRC_W * DATA_W) {1'b0}};
+      for (k = 0; k < bits; k = k + 1) begin
+        column = crc_serial({CRC_W{1'b0}}, {{(DATA_W - 1) {1'b0}}, 1'b1} << k);
+        for (b = 0; b < CRC_W; b = b + 1) begin
+          data_masks[b*DATA_W+k] = column[b];
+        end
+      end
+    end
+  endfunction
+
+  localparam [CRC_W*CRC_W-1:0] STATE_MASKS = state_masks(CRC_W);
+  localparam [CRC_W*DATA_W-1:0] DATA_MASKS = data_masks(DATA_W);
+
+  // Each bit is a flat parity, because the synthesis kept the serial form
+  // as a deep chain of XOR gates.
+  function [CRC_W-1:0] crc_step;
+    input [CRC_W-1:0] crc_in;
+    input [DATA_W-1:0] data;
+    integer b;
+    begin
+      for (b = 0; b < CRC_W; b = b + 1) begin
+        crc_step[b] = ^(crc_in & STATE_MASKS[b*CRC_W+:CRC_W])
+            ^ ^(data & DATA_MASKS[b*DATA_W+:DATA_W]);
+      end
     end
   endfunction
 
