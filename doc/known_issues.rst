@@ -86,18 +86,30 @@ Weaknesses found by reasoning
 * The reader's block windows and pair assembler (three 4 x 256-bit arrays)
   are still flops. They are read by two or three ports at once, which the
   platform's 1R1W register file cannot serve.
-* The setup margins are thin: ``make synth`` at full size gives +129.4 ps
-  with an ideal clock and +39.9 ps by the layout estimate, on a path into
-  the scatter. ``make pnr`` gave +27.7 ps at WC on an APB input path into
-  the register block, and has not been run since the latch line rebuild. The
-  worst path moves between units with small changes of the RTL, by up to a
-  few hundred picoseconds. A first version of the shifted scatter, with the
-  shift added in each lane, gave -81 ps and was replaced. A first version of
-  the latch line rebuild, whose overdue compare fed the failure register
-  directly, gave -194 ps with an ideal clock on the walker's abort paths,
-  and the compare is now registered. The first layout of the shifted scatter
-  missed BC hold by 3.6 ps on a RAM write-data pin with a 10 ps repair
-  margin, and passes with 20 ps.
+* The setup margin by the layout estimate is thin. ``make synth`` at full
+  size gives +95.4 ps with an ideal clock, on the color matrix multiply of
+  the converter, and +7.8 ps by the layout estimate, on the abort fan-out
+  from mon into the walker's run iterators (+565 ps into the same registers
+  with an ideal clock). Synthesis trades spare time for area until its
+  estimate just meets the clock, so the worst estimated path stays within a
+  few tens of picoseconds of zero and moves between units with small
+  changes of the RTL. Asked to keep 4% of the period in hand, synthesis of
+  the same RTL met the clock with 103 ps to spare by its estimate.
+  ``make pnr`` gives +140.6 ps at WC, on an APB input path into the
+  register block.
+* After the latch line rebuild and the clock-edge reset of the color table
+  port, full-size synthesis gave -49.9 ps with an ideal clock, from the
+  cadence accumulator through the slot test into the line flag enables of
+  the timing generator, and -31.5 ps from the read pointer of the read
+  master's beat queue into the scatter's first stage. The slot test is now
+  registered a cycle ahead, and the queue head is held in a register. A
+  first version of the shifted scatter, with the shift added in each lane,
+  gave -81 ps and was replaced. A first version of the latch line rebuild,
+  whose overdue compare fed the failure register directly, gave -194 ps
+  with an ideal clock on the walker's abort paths, and the compare is now
+  registered. The first layout of the shifted scatter missed BC hold by
+  3.6 ps on a RAM write-data pin with a 10 ps repair margin, and passes
+  with 20 ps.
 * The color unit takes its enables in its first cycle of each stage. The
   specification does not say in which cycle a stage samples COLOR_CTRL,
   which cannot be seen, because no window pair is in the pipeline at the

@@ -120,9 +120,9 @@ The reference model runs on its own and prints the expected frame CRC:
 | line and branch coverage | 90% | 99.6% of lines, 99.5% of branches; 57 of 57 cover points hit (every color stage combination with each set, refused accesses, table waits, clamped and rounded shifts, SHIFT writes in the cycle before, in and after a latch event, tile-crossing slabs and 4 KB splits among them), none waived | `make coverage` |
 | formal proofs | bank ownership, nothing lost or duplicated, mapping, tags; a table write never meets a pixel read of the same RAM, and the set in use cannot change inside a frame; the scatter under every bank shift | all proved in full (no bounded proof), the mapping for every row of the RGB and two-plane tables, the scatter for any shift of each bank | `make formal` |
 | mutants | 30, at most two waived | 58 rows: 40 killed, 17 proved equivalent, 1 waived (a reset value that is loaded before use, whose proof is too slow for CI) | `make mutants` |
-| clock, full size (MAX_LINE 2160) | 450 MHz at the slow corner | met: worst setup slack +129.4 ps with an ideal clock and +39.9 ps by the synthesizer's layout estimate; 108,259 cells, 93 RAM macros (64 fakeram7_2048x39, 12 fakeram7_128x64, 12 fakeram7_256x32, 5 fakeregfile_32x46); the reader 19,684 cells and 3,313 um2, against 44,693 cells and 6,652 um2 with its flop FIFO; the color unit 21,690 cells | `make synth` |
-| layout at a 512-pixel maximum line | routed, no DRC, no negative slack at WC and BC, equivalent to the RTL | every net routed, no router DRC violation; setup +27.7 ps and hold +48.9 ps at WC, setup +700.0 ps and hold +6.9 ps at BC, every arc timed; each of the eleven units' synthesized netlists proved equal to its RTL (at most 64 s), and the routed netlist to the synthesized one | `make pnr` |
-| gate-level test | every control output known after reset from X, one top-level test passes | all nine control outputs known from the end of reset; rot90_small_linear seed 1 passes on the synthesized MAX_LINE 512 netlist | `make gls` |
+| clock, full size (MAX_LINE 2160) | 450 MHz at the slow corner | met: worst setup slack +95.4 ps with an ideal clock and +7.8 ps by the synthesizer's layout estimate (see the known issues); 111,530 cells, 93 RAM macros (64 fakeram7_2048x39, 12 fakeram7_128x64, 12 fakeram7_256x32, 5 fakeregfile_32x46); the reader 20,659 cells and 3,357 um2, against 44,693 cells and 6,652 um2 with its flop FIFO; the color unit 21,859 cells | `make synth` |
+| layout at a 512-pixel maximum line | routed, no DRC, no negative slack at WC and BC, equivalent to the RTL | every net routed, no router DRC violation; setup +140.6 ps and hold +36.0 ps at WC, setup +725.2 ps and hold +11.9 ps at BC, every arc timed; each of the eleven units' synthesized netlists proved equal to its RTL (at most 49 s), and the routed netlist to the synthesized one | `make pnr` |
+| gate-level test | every control output known after reset from X, one top-level test passes | all nine control outputs known from the first reset on; rot90_small_linear seed 1 passes on the synthesized MAX_LINE 512 netlist, with a delay of 34 cycles on every line of its three frames | `make gls` |
 | CI run time on 8 cores | about half an hour | not measured on an idle machine since the per-band shift. A clean-clone `.ci/run` on 8 cores shared with a layout, proofs and mutant runs took 89 min from the package installs to the end of the proofs (34 min of it coverage, 12 min the proofs), and `make mutants` alone in a clean clone 13 min; before the shift the whole run took 36 min on an idle machine | `.ci/run`, `make mutants` |
 
 ## Known issues
