@@ -347,7 +347,9 @@ shift, ``walk_req_x`` and ``walk_req_y`` are the fetched positions, and
 Beat ``k`` of a request carries the bytes from ``walk_req_addr + 32 * k``.
 axr stores the descriptor with the tag and hands it back with every beat on
 ``axr_beat_*``, with ``axr_beat_index`` set to ``k``. Beats with SLVERR or
-DECERR are scattered and counted like any other.
+DECERR are scattered and counted like any other. The head of the beat
+queue is held in a register, loaded every cycle with the entry that the
+read pointer selects next, so ``axr_beat_*`` leave axr from flops.
 
 A read taken from the walker in or before the cycle of
 ``tgen_frame_start`` is old for every beat whose R handshake falls in that
@@ -428,6 +430,11 @@ rebuilt flags directly, and the line's registers take them for the rest of
 the line. The rebuild also sets the line's position in the window, so a
 window that the new copy starts before the latch line gives the right band
 indices on the lines that follow. The horizontal flags are not rebuilt.
+
+The slot test of each cycle is registered in the cycle before. It is
+formed from the three values the accumulator can take next, each summed
+with the cadence difference that is registered with it, so no adder lies
+between the accumulator and the enables of the line flags.
 
 The DE timeline does not carry the band index. One stage before the end it
 takes the index of the band's deadline, which falls in the cycle of the
