@@ -69,10 +69,15 @@ Weaknesses found by reasoning
 * The testbench checks that no read of a band reaches AR before its event
   by address, so an early read of blocks that another latched band also
   needs would not be seen.
-* The CI run now exceeds the half-hour aim. The four shifted eye frames,
-  the longer scatter proofs and ten more mutant rows add to it, and a run
-  on a shared machine took 89 minutes up to the end of the proofs. It has
-  not been timed on an idle machine since.
+* The CI run exceeds the half-hour aim. On two cores of a machine shared
+  with other jobs, a clean-clone ``.ci/run`` reached the mutants after 63
+  minutes, and the whole run has not been timed end to end since the
+  full-size frames moved to ``make eye``. Coverage is the largest part,
+  because the Verilator build runs a test five to ten times slower than
+  the simulator: the APB driver's tasks are inlined at about 1,900 call
+  sites, and every cycle tests a nonblocking-assignment flag for each of
+  them. The equivalence proofs of the mutant rows and the scatter proofs
+  take most of the rest.
 * The mutant drawer skips the lines that the table records, but a row
   keeps the line number of the file as it stood when the row was drawn,
   so after edits the drawer can offer a line that a row already holds.

@@ -68,20 +68,22 @@ keep the run to minutes, and `make synth` synthesizes the full size.
 ## Running
 
 `make check` is what CI runs: lint, the synthesis read, the model checks,
-the regression, coverage, the formal proofs and the mutants. A release also
-passes `make synth`, `make pnr` and `make gls`, which take longer and run
-outside CI. The tools and which one runs each step are listed in
-`tools/README.rst`.
+the formal proofs, the regression, coverage and the mutants, in that
+order, and each check prints its own time. The closure of each feature and
+a release also pass `make eye`, and a release passes `make synth`,
+`make pnr` and `make gls`. These take longer and run outside CI. The tools
+and which one runs each step are listed in `tools/README.rst`.
 
 | command | what it does |
 |---|---|
 | `make lint` | Verilator -Wall and slang on the MAX_LINE 2160 and 512 builds |
 | `make elab` | synthesis read of the whole design: no latch, loop, undriven or multiply driven net |
-| `make test TEST=rot90_small_linear SEED=1` | one test of `dv/tests/regress.list` |
-| `make regress` | every test of the list, in parallel |
+| `make test TEST=rot90_small_linear SEED=1` | one test of `dv/tests/regress.list` or `dv/tests/eye.list` |
+| `make regress` | every test of `dv/tests/regress.list` in parallel, with the first six bands of each full-size frame (`_bands6`) |
+| `make eye` | the full-size eye and cast frames of `dv/tests/eye.list` in parallel, for sign-off; not run by CI |
 | `make model` | builds `model/ajg_ref` |
 | `make model-check` | the model's own checks (color matrix against double precision, ffmpeg rotation, CRC, the color stages against double precision and ffmpeg's lut3d, the per-band shift against moved crops) |
-| `make coverage` | line and branch coverage of the RTL over the small tests, and the test plan's cover points |
+| `make coverage` | line and branch coverage of the RTL over the first seed of each small test, and the test plan's cover points |
 | `make formal` | proofs of bank ownership, beat balance, the bank mapping, the scatter under every bank shift, the tag rings, the color table port and the color set in use |
 | `make mutants` | the table of deliberate test bugs in `dv/mutants/mutants.tsv`, each applied to a copy of the RTL and run against its test |
 | `make synth` | full-size synthesis (MAX_LINE 2160) and timing at the slow corner |
@@ -97,32 +99,37 @@ The reference model runs on its own and prints the expected frame CRC:
 
 ## Measured results
 
+The full-size frames (the eye and cast rows) are measured by `make eye`,
+which CI does not run. CI runs the first six bands of each of them (the
+`_bands6` tests of `make regress`), at full MAX_LINE and with the same
+timing, and checks the same targets over those bands.
+
 | target | requirement | measured | make target |
 |---|---|---|---|
-| underflow, eye frame, ROT 90, ARGB8888, TILE32, latency 200 to 1,500, 60% of R stolen | none | none; minimum slack 9 lines at SRC_X 0, 3 and 24 | `make test TEST=eye_rot90_tile32_argb SEED=3` (and `_x3`, `_x24`) |
-| underflow, same in LINEAR, latency 200 to 700 | none | none; minimum slack 4 lines, first band 5 lines | `make test TEST=eye_rot90_linear_argb SEED=3` |
-| first band slack, prefetch 16 lines ahead, TILE32 | at least 4 lines | 9 lines (10 at SRC_X 24) | `make test TEST=eye_rot90_tile32_argb SEED=3` |
-| underflow, eye frame, NV12 and P010, TILE32, as above | none | none; minimum slack 4 lines, first band 7 lines (2 and 3 lines minimum at SRC_X 47 with the 22-line lead of the programming note) | `make test TEST=eye_rot90_tile32_nv12 SEED=3` (and `_p010`, `_x47`) |
-| underflow, eye frame, NV12 and P010, LINEAR, latency 200 to 700 | none (not a stated target) | band 0 late with a 16-line lead; a band takes about 17 lines, see the known issues | `make test TEST=eye_rot90_linear_nv12 SEED=3` (and `_p010`) |
-| cast output, 1,920 x 1,080 NV12 at ROT 0, 1080p60 timing | no underflow, every pixel and the CRC | none; minimum slack 16 lines, every pixel and the CRC match the model | `make test TEST=cast_nv12_rot0 SEED=11` |
+| underflow, eye frame, ROT 90, ARGB8888, TILE32, latency 200 to 1,500, 60% of R stolen | none | none; minimum slack 9 lines at SRC_X 0, 3 and 24 | `make eye`: `eye_rot90_tile32_argb` seed 3 (and `_x3`, `_x24`); not run by CI |
+| underflow, same in LINEAR, latency 200 to 700 | none | none; minimum slack 4 lines, first band 5 lines | `make eye`: `eye_rot90_linear_argb` seed 3; not run by CI |
+| first band slack, prefetch 16 lines ahead, TILE32 | at least 4 lines | 9 lines (10 at SRC_X 24) | `make eye`: `eye_rot90_tile32_argb` seed 3; not run by CI |
+| underflow, eye frame, NV12 and P010, TILE32, as above | none | none; minimum slack 4 lines, first band 7 lines (2 and 3 lines minimum at SRC_X 47 with the 22-line lead of the programming note) | `make eye`: `eye_rot90_tile32_nv12` seed 3 (and `_p010`, `_x47`); not run by CI |
+| underflow, eye frame, NV12 and P010, LINEAR, latency 200 to 700 | none (not a stated target) | band 0 late with a 16-line lead; a band takes about 17 lines, see the known issues | `make eye`: `eye_rot90_linear_nv12` seed 3 (and `_p010`); not run by CI |
+| cast output, 1,920 x 1,080 NV12 at ROT 0, 1080p60 timing | no underflow, every pixel and the CRC | none; minimum slack 16 lines, every pixel and the CRC match the model | `make eye`: `cast_nv12_rot0` seed 11; not run by CI |
 | frame lock of two instances | lock within two frames, then first active pixels on the same cycle | locked from the slave's second frame in every case, at most 53,746 cycles (1.9 frames of 28,164) after the first pulse, then 0 cycles between the first active pairs of every locked frame; the same after a lost lock and after a reset of the master | `make test TEST=lock_pair SEED=13` (and 14, `lock_drop_recapture` 15 and 16, `lock_partner_reset` 17 and 18) |
-| underflow, eye frame as above with degamma, regamma and the 3D LUT all on | none | none; minimum slack 9 lines, first band 9 lines, every pixel and the CRC match the model | `make test TEST=eye_rot90_tile32_argb_color SEED=3` |
-| underflow, eye frame, ROT 90, ARGB8888, SHIFT_EN with a new random shift within +-64 on both axes every band, prefetch 32 lines ahead, TILE32 as above | none, first band at least 4 lines | none; minimum slack 3 lines and first band 20 lines at SRC_X 64, 4 and 26 lines at SRC_X 79 (a one-column first band); 142,227 reads against 72,900 unshifted (`eye_rot90_tile32_argb`) | `make test TEST=eye_rot90_tile32_argb_shift SEED=3` (and `_x79`) |
-| same in LINEAR, latency 200 to 700 | none, first band at least 4 lines | none; minimum slack 4 lines and first band 20 lines at SRC_X 64, 1 and 21 lines at SRC_X 79 | `make test TEST=eye_rot90_linear_argb_shift SEED=3` (and `_x79`) |
-| DE to pixel output | equal in every mode, at most 40 cycles | 34 cycles on every line of every test, with the color stages on or off (50 from the slot's cadence cycle) | `make regress` |
+| underflow, eye frame as above with degamma, regamma and the 3D LUT all on | none | none; minimum slack 9 lines, first band 9 lines, every pixel and the CRC match the model | `make eye`: `eye_rot90_tile32_argb_color` seed 3; not run by CI |
+| underflow, eye frame, ROT 90, ARGB8888, SHIFT_EN with a new random shift within +-64 on both axes every band, prefetch 32 lines ahead, TILE32 as above | none, first band at least 4 lines | none; minimum slack 3 lines and first band 20 lines at SRC_X 64, 4 and 26 lines at SRC_X 79 (a one-column first band); 142,227 reads against 72,900 unshifted (`eye_rot90_tile32_argb`) | `make eye`: `eye_rot90_tile32_argb_shift` seed 3 (and `_x79`); not run by CI |
+| same in LINEAR, latency 200 to 700 | none, first band at least 4 lines | none; minimum slack 4 lines and first band 20 lines at SRC_X 64, 1 and 21 lines at SRC_X 79 | `make eye`: `eye_rot90_linear_argb_shift` seed 3 (and `_x79`); not run by CI |
+| DE to pixel output | equal in every mode, at most 40 cycles | 34 cycles on every line of every test, with the color stages on or off (50 from the slot's cadence cycle) | `make regress`, `make eye` |
 | color matrix of the model | within 1 LSB at 10 bits of double precision | within 1 LSB | `make model-check` |
 | 3D LUT of the model, four .cube tables | within 1 LSB at 10 bits of double-precision tetrahedral interpolation and of ffmpeg's lut3d (tetrahedral) | at most 0.63 LSB from double precision and 0.65 LSB from ffmpeg, compared at the same grid positions | `make model-check` |
 | degamma and regamma curves of the model, sRGB and gamma 2.4 | within 1 LSB at 10 bits of the double-precision curves | at most 0.42 LSB | `make model-check` |
 | degamma then regamma | every 10-bit code within 1 LSB for sRGB, from code 13 up for gamma 2.4 | sRGB 0 LSB on every code, gamma 2.4 at most 1 LSB from code 13 up | `make model-check` |
 | identity tables | output equal to the stages off | equal for every stage combination, in the model (every code) and at the top level (every pixel and the CRC) | `make model-check`, `make test TEST=color_identity SEED=611` |
 | color table access during the window | waits only for cycles in which the table's RAMs are read for a pixel | every access completed in the cycle the rule gives; longest wait 4 cycles at cadence 33/50 and 66 at one pair every cycle | `make test TEST=color_wait SEED=651` |
-| line and branch coverage | 90% | 99.6% of lines, 99.5% of branches; 57 of 57 cover points hit (every color stage combination with each set, refused accesses, table waits, clamped and rounded shifts, SHIFT writes in the cycle before, in and after a latch event, tile-crossing slabs and 4 KB splits among them), none waived | `make coverage` |
+| line and branch coverage | 90% | 98.9% of lines, 99.5% of branches over the first seed of each small test and `random_shift_small` 702; 57 of 57 cover points hit (every color stage combination with each set, refused accesses, table waits, clamped and rounded shifts, SHIFT writes in the cycle before, in and after a latch event, tile-crossing slabs and 4 KB splits among them), none waived | `make coverage` |
 | formal proofs | bank ownership, nothing lost or duplicated, mapping, tags; a table write never meets a pixel read of the same RAM, and the set in use cannot change inside a frame; the scatter under every bank shift | all proved in full (no bounded proof), the mapping for every row of the RGB and two-plane tables, the scatter for any shift of each bank | `make formal` |
 | mutants | 30, at most two waived | 58 rows: 40 killed, 17 proved equivalent, 1 waived (a reset value that is loaded before use, whose proof is too slow for CI) | `make mutants` |
 | clock, full size (MAX_LINE 2160) | 450 MHz at the slow corner | met: worst setup slack +110.3 ps with an ideal clock and +107.6 ps by the synthesizer's layout estimate; 108,222 cells, 93 RAM macros (64 fakeram7_2048x39, 12 fakeram7_128x64, 12 fakeram7_256x32, 5 fakeregfile_32x46); the reader 19,684 cells and 3,313 um2, against 44,693 cells and 6,652 um2 with its flop FIFO; the color unit 21,690 cells | `make synth` |
 | layout at a 512-pixel maximum line | routed, no DRC, no negative slack at WC and BC, equivalent to the RTL | every net routed, no router DRC violation; setup +27.7 ps and hold +48.9 ps at WC, setup +700.0 ps and hold +6.9 ps at BC, every arc timed; each of the eleven units' synthesized netlists proved equal to its RTL (at most 64 s), and the routed netlist to the synthesized one | `make pnr` |
 | gate-level test | every control output known after reset from X, one top-level test passes | all nine control outputs known from the end of reset; rot90_small_linear seed 1 passes on the synthesized MAX_LINE 512 netlist | `make gls` |
-| CI run time on 8 cores | about half an hour | not measured on an idle machine since the per-band shift. A clean-clone `.ci/run` on 8 cores shared with a layout, proofs and mutant runs took 89 min from the package installs to the end of the proofs (34 min of it coverage, 12 min the proofs), and `make mutants` alone in a clean clone 13 min; before the shift the whole run took 36 min on an idle machine | `.ci/run`, `make mutants` |
+| CI run time | about half an hour | 2 cores of a machine shared with other jobs, clean clone, empty HOME: packages 6 s, lint, synthesis read and model checks 25 s, proofs 511 s, regression 559 s, coverage 2,706 s (one seed short of a cover point, since added); the mutants and the whole run have not yet been timed end to end on 2 or 8 cores after the full-size frames left CI | `.ci/run`: `make formal`, `make regress`, `make coverage` |
 
 ## Known issues
 
