@@ -70,9 +70,10 @@ Weaknesses found by reasoning
   by address, so an early read of blocks that another latched band also
   needs would not be seen.
 * The CI run exceeds the half-hour aim. On two cores of a machine shared
-  with other jobs, a clean-clone ``.ci/run`` reached the mutants after 63
-  minutes, and the whole run has not been timed end to end since the
-  full-size frames moved to ``make eye``. Coverage is the largest part,
+  with other jobs, a clean-clone ``.ci/run`` reached the mutants after 66
+  minutes, and ``make mutants`` took 26 minutes in a separate clean clone
+  on two cores, 91 minutes in all. It has not been timed end to end, nor
+  on eight cores, since the full-size frames moved to ``make eye``. Coverage is the largest part,
   because the Verilator build runs a test five to ten times slower than
   the simulator: the APB driver's tasks are inlined at about 1,900 call
   sites, and every cycle tests a nonblocking-assignment flag for each of

@@ -129,7 +129,7 @@ timing, and checks the same targets over those bands.
 | clock, full size (MAX_LINE 2160) | 450 MHz at the slow corner | met: worst setup slack +110.3 ps with an ideal clock and +107.6 ps by the synthesizer's layout estimate; 108,222 cells, 93 RAM macros (64 fakeram7_2048x39, 12 fakeram7_128x64, 12 fakeram7_256x32, 5 fakeregfile_32x46); the reader 19,684 cells and 3,313 um2, against 44,693 cells and 6,652 um2 with its flop FIFO; the color unit 21,690 cells | `make synth` |
 | layout at a 512-pixel maximum line | routed, no DRC, no negative slack at WC and BC, equivalent to the RTL | every net routed, no router DRC violation; setup +27.7 ps and hold +48.9 ps at WC, setup +700.0 ps and hold +6.9 ps at BC, every arc timed; each of the eleven units' synthesized netlists proved equal to its RTL (at most 64 s), and the routed netlist to the synthesized one | `make pnr` |
 | gate-level test | every control output known after reset from X, one top-level test passes | all nine control outputs known from the end of reset; rot90_small_linear seed 1 passes on the synthesized MAX_LINE 512 netlist | `make gls` |
-| CI run time | about half an hour | 2 cores of a machine shared with other jobs, clean clone, empty HOME: packages 6 s, lint, synthesis read and model checks 25 s, proofs 511 s, regression 559 s, coverage 2,706 s (one seed short of a cover point, since added); the mutants and the whole run have not yet been timed end to end on 2 or 8 cores after the full-size frames left CI | `.ci/run`: `make formal`, `make regress`, `make coverage` |
+| CI run time | about half an hour | 2 cores of a machine shared with other jobs (load 5 to 30 on its 8 cores), clean clone, empty HOME: packages 6 s, lint, synthesis read and model checks 37 s, proofs 717 s, regression 543 s, coverage 2,644 s, in one `.ci/run`, and the mutants 1,532 s (2,628 CPU seconds) in a separate clean clone on 2 cores, 91 min in all; 8 cores not measured after the full-size frames left CI | `.ci/run`: `make formal`, `make regress`, `make coverage`; `make mutants` |
 
 ## Known issues
 
