@@ -6,19 +6,22 @@ reads a linear or tiled frame buffer over AXI4, turns it by 0, 90, 180 or
 buffer, converts it to 30-bit RGB and streams two pixels per clock at
 450 MHz with a fixed pipeline delay, through an optional color pipeline
 (degamma, regamma and a 3D LUT). A shift latched for each band of 16
-output lines moves the source for late head-pose correction.
+output lines moves the source for late head-pose correction, and a second
+layer with per-pixel alpha is blended over a rectangle of the window.
 
 ```
  APB4 ──► ajg_cfg ◄──────── status, CRC, errors ──────────────┐
             │ active copy, latch                               │
             ▼                                                  │
- lock ◄──► ajg_tgen ── prefetch, deadlines, DE ──► ajg_trd, ajg_out, ajg_mon
+ lock ◄──► ajg_tgen ── prefetch, deadlines, DE ──► ajg_trd x2, ajg_out, ajg_mon
             band start ┌──────── bank free ◄──┐
                        ▼                       │
- AXI AR ◄── ajg_axr ◄─ ajg_walk       ajg_tbuf (2 banks x 8 sub-bank RAMs,
- AXI R  ──► ajg_axr ─► ajg_tbw ─────►  ownership, outstanding counts)
+ AXI AR ◄── ajg_axr ◄─ ajg_walk       ajg_tbuf (2 banks x 2 layers x 8 sub-bank
+ AXI R  ──► ajg_axr ─► ajg_tbw ─────►  RAMs, ownership, outstanding counts)
               ▲ QoS                        │ reads
-            ajg_mon ◄── slack, underflow ─ ajg_trd ─► ajg_cvt ─► ajg_clr ─► ajg_out ─► pixels
+            ajg_mon ◄── slack, underflow ─ ajg_trd ─► ajg_cvt ───────────┐
+                                           ajg_trd ─► ajg_cvt (overlay) ─┴► ajg_clr ─► ajg_out ─► pixels
+                                                                           (blend)
 ```
 
 The specification is `doc/interface.rst` (ports, registers, timing, formats,
@@ -28,8 +31,8 @@ The register header for software is `sw/ajg_regs.h`.
 
 ## Features
 
-Release 1.0, the color pipeline and the per-band shift. Working and tested
-at the top level:
+Release 1.0, the color pipeline, the per-band shift and the second layer.
+Working and tested at the top level:
 
 - ROT 0, 90, 180 and 270 with and without mirror, LINEAR and TILE32
   layouts, RGB565, ARGB8888, ARGB2101010, NV12 and P010, any crop origin,
@@ -58,6 +61,12 @@ at the top level:
   SHIFT_MAX and kept even for two-plane formats, with the fetch moved to
   the shifted crop and every pixel placed where its unshifted position
   goes; with SHIFT_EN clear the block behaves exactly as without it
+- second layer (overlay) in RGB565, ARGB8888 or ARGB2101010, LINEAR or
+  TILE32, over a rectangle of the window, fetched on the base layer's band
+  grid with the same rotation and mirror, its own RAM set in each bank,
+  reader and converter, and blended in linear light with per-pixel alpha
+  times a plane alpha, in coverage or premultiplied mode; the OVERLAY
+  parameter leaves it out of a build with the same pipeline delay
 - the reader's look-ahead FIFO and every table in RAM macros (1RW RAMs
   for the transpose buffer and the color tables, a 1R1W register file for
   the FIFO)
