@@ -542,15 +542,27 @@ Latch and prefetch
 The latch is the first cycle of line LATCH_LINE. Prefetch is the first
 cycle of the first line at or after PREFETCH_LINE that follows the latch,
 once a frame. The fetch of the frame's first band starts at prefetch, when
-the reads of a previous frame have drained. A commit whose new LATCH_LINE or
-PREFETCH_LINE lies before the active LATCH_LINE is still applied at the
-active latch, and prefetch then fires on the next line. If a band deadline
-has already passed by then, the frame fails by underflow. When the new
-values put the first window line at or before the latch line, band 0 can no
-longer be fetched in time. The frame then fails in the latch cycle ``T``,
-and band 0 counts as having missed its deadline. Otherwise no deadline
-comes before the prefetch, and one that falls in the prefetch cycle itself
-fails the frame in that cycle.
+the reads of a previous frame have drained.
+
+The line that starts at the latch is judged wholly by the new copy. Its
+number of slots, which of its slots are active, lie in the window or lie
+inside the overlay rectangle, the ``pix_line_start`` and
+``pix_frame_start`` of its pairs and its position in the window all follow
+the new values. Only its slot cycles follow the old cadence until
+``T + 2``. This holds for a slot in ``T`` itself as
+well. Slot 0 of the line falls there when the cadence makes ``T`` a slot,
+and its pair is judged by the new copy although the new values are active
+only from ``T + 1``. The lines before the latch keep the old copy.
+
+A commit whose new LATCH_LINE or PREFETCH_LINE lies before the active
+LATCH_LINE is still applied at the active latch, and prefetch then fires on
+the next line. If a band deadline has already passed by then, the frame
+fails by underflow. When the new values put the first window line at or
+before the latch line, band 0 can no longer be fetched in time. The frame
+then fails in the latch cycle ``T``, band 0 counts as having missed its
+deadline, and FILL_COLOR starts at the first window slot of the latch line.
+Otherwise no deadline comes before the prefetch, and one that falls in the
+prefetch cycle itself fails the frame in that cycle.
 
 Frame lock
 ----------

@@ -433,7 +433,25 @@ from the new copy. That cycle's slot and deadline look-ahead use the
 rebuilt flags directly, and the line's registers take them for the rest of
 the line. The rebuild also sets the line's position in the window, so a
 window that the new copy starts before the latch line gives the right band
-indices on the lines that follow. The horizontal flags are not rebuilt.
+indices on the lines that follow.
+
+The horizontal flags follow the slot index by equality with slot limits
+that take one to four register stages from the copy, so the limits hold
+the new copy only from ``T + 5``. From ``T + 1`` to ``T + 4`` tgen forms the
+flags of the current and of the next slot from the new copy instead, and
+the slot flag registers load them. The line has had at most five slots by
+then, so the limits are needed only up to pixel 12. Each is summed on four
+bits and saturates at 15, which keeps the compares exact with no adder
+wider than five bits. The equality compares take over in ``T + 5``, when
+the flag registers already hold the new copy's flags.
+
+A slot in ``T`` itself was made from the old copy. In ``T + 1`` it is in
+the first stage of the DE delay line, and its flags are replaced there by
+the new copy's flags for slot 0, 15 cycles before its DE. Its band
+deadline cannot be replaced, because a deadline is the slot cycle itself
+and is decided a cycle ahead. A deadline that the new copy places in ``T``
+or ``T + 1`` is therefore not raised. Such a window starts at or before the
+latch line, so the frame has failed at the latch already.
 
 The slot test of each cycle is registered in the cycle before. It is
 formed from the three values the accumulator can take next, each summed
@@ -824,12 +842,20 @@ too late.
 * tgen forms ``tgen_de_ovl`` a cycle after the slot and carries it down
   the rest of the DE delay line, which keeps it off the cadence path. It is
   the window flag of the delay line's first stage with a column flag of the
-  slot for each pixel and a row flag of the slot's line. The column flags
-  are set and cleared by equality with registered slot limits, as the
-  window's flag is, and the row flag compares the line with two registered
-  limits. With ``A = H_ACTIVE_START + WIN_X + OVL_X`` and ``B = A +
-  OVL_W``, pixel 0 of slot ``s`` is inside for ``ceil(A / 2) <= s <
-  ceil(B / 2)`` and pixel 1 for ``floor(A / 2) <= s < floor(B / 2)``.
+  slot for each pixel, and four stages later a row flag of the slot's line.
+  The column flags are set and cleared by equality with registered slot
+  limits, as the window's flag is, and on the latch line they are rebuilt
+  with the other horizontal flags. With ``A = H_ACTIVE_START + WIN_X +
+  OVL_X`` and ``B = A + OVL_W``, pixel 0 of slot ``s`` is inside for
+  ``ceil(A / 2) <= s < ceil(B / 2)`` and pixel 1 for ``floor(A / 2) <= s <
+  floor(B / 2)``. The row flag compares the line with two limits that hold
+  a copy applied at the latch from ``T + 4``, so applying it four stages
+  after the slot gives every slot of the latch line the new copy's rows. A
+  toggle that changes at every line start tags the slots, and the row flag
+  of the last line of each tag is kept for the slots of the line before
+  that are still in the first stages. The row flags are written only while
+  the generator runs, because the line counter is cleared at the frame end,
+  before the next frame's first line changes the tag.
 * walk runs a third plane iterator (``ajg_walk_plane``) for the overlay with
   the overlay's surface, the footprint as its crop and the offset as its
   shift. It takes the luma band range ``16g`` to ``16g + 15``, clamps it to

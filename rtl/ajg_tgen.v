@@ -138,7 +138,22 @@ module ajg_tgen (
   localparam TGEN_PIPE_W = TGEN_DE_W * AJG_L;
   localparam TGEN_OUT_LSB = TGEN_DE_W * (AJG_L - 1);
   localparam TGEN_PRE_LSB = TGEN_DE_W * (AJG_L - 2);
-  localparam TGEN_OVL_PIPE_W = 2 * (AJG_L - 1);  // overlay flags, from the second stage on
+
+  // HORIZONTAL FLAGS OF A SLOT FROM THE NEW COPY
+  localparam TGEN_HF_W = 7;
+  localparam TGEN_HF_ACT = 0;
+  localparam TGEN_HF_WIN = 1;
+  localparam TGEN_HF_U0 = 2;
+  localparam TGEN_HF_FIRST = 3;
+  localparam TGEN_HF_FINAL = 4;
+  localparam TGEN_HF_OVL0 = 5;
+  localparam TGEN_HF_OVL1 = 6;
+  localparam TGEN_LATE_W = 3;  // T + 2 to T + 4, until the registered slot limits hold the new copy
+
+  // OVERLAY DELAY LINE
+  localparam TGEN_OVL_EARLY = 4;  // stages before the row flag is applied
+  localparam TGEN_OVL_EARLY_W = 3 * TGEN_OVL_EARLY;  // column flags and line tag
+  localparam TGEN_OVL_PIPE_W = 2 * (AJG_L - 1 - TGEN_OVL_EARLY);
 
   // SEQUENCER AND LOCK
   reg [TGEN_ST_W-1:0] tgen_state_q;
@@ -197,6 +212,7 @@ module ajg_tgen (
   reg tgen_frame_end_q;
   reg tgen_latch_q;
   reg tgen_apply_q;  // first cycle of a copy applied at the latch
+  reg [TGEN_LATE_W-1:0] tgen_apply_late_q;
   reg tgen_prefetch_q;
   reg tgen_band_due_q;
   reg [AJG_BAND_W-1:0] tgen_band_due_band_q;
@@ -314,8 +330,9 @@ module ajg_tgen (
 
   // LATCH LINE FROM THE NEW COPY
   // The line that starts in the latch cycle took its flags from the old
-  // copy. In the next cycle they are rebuilt from the new one, which drives
-  // that cycle directly and is registered for the rest of the line.
+  // copy. In the next cycle its vertical flags are rebuilt from the new one,
+  // which drives that cycle directly and is registered for the rest of the
+  // line.
   wire [TGEN_SUM_W-1:0] tgen_line_ext = {2'b00, tgen_line_q};
   wire [TGEN_SUM_W-1:0] tgen_copy_end = {2'b00, cfg_v_active_start} + {2'b00, cfg_v_active};
   wire [TGEN_SUM_W-1:0] tgen_copy_wv0 = {2'b00, cfg_v_active_start} + {2'b00, cfg_win_y};
@@ -330,6 +347,59 @@ module ajg_tgen (
       && ((tgen_line_ext == tgen_copy_wv0) || (tgen_copy_vpos[3:0] == 4'd0));
   wire tgen_copy_last = (tgen_line_next_q >= cfg_v_total);
 
+  // Its horizontal flags come from the new copy until the registered slot
+  // limits hold it, in T + 1 to T + 4. The line has had at most five slots by
+  // then, so the limits are needed only up to pixel 12. Each is summed on
+  // four bits and saturates at 15, which keeps the compares exact.
+  function [3:0] near_sum;
+    input [3:0] base;
+    input [AJG_COORD_W-1:0] value;
+    reg [4:0] sum;
+    begin
+      sum = {1'b0, base} + {1'b0, value[3:0]};
+      near_sum = ((value[AJG_COORD_W-1:4] != {(AJG_COORD_W - 4) {1'b0}}) || (sum > 5'd14)) ? 4'd15
+          : sum[3:0];
+    end
+  endfunction
+
+  function [TGEN_HF_W-1:0] slot_flags;
+    input [2:0] slot;
+    input [3:0] act_start;
+    input [3:0] act_end;
+    input [3:0] win_start;
+    input [3:0] win_end;
+    input [3:0] ovl_start;
+    input [3:0] ovl_end;
+    reg [4:0] pixel;
+    begin
+      pixel = {1'b0, slot, 1'b0};
+      slot_flags[TGEN_HF_ACT] = ({1'b0, act_start} <= pixel) && ({1'b0, act_end} > pixel);
+      slot_flags[TGEN_HF_WIN] = ({1'b0, win_start} <= pixel) && ({1'b0, win_end} > pixel);
+      slot_flags[TGEN_HF_U0] = ({1'b0, win_start} == pixel);
+      slot_flags[TGEN_HF_FIRST] = ({1'b0, act_start} == pixel);
+      slot_flags[TGEN_HF_FINAL] = ({1'b0, act_end} == pixel + 5'd2);
+      slot_flags[TGEN_HF_OVL0] = ({1'b0, ovl_start} <= pixel) && ({1'b0, ovl_end} > pixel);
+      slot_flags[TGEN_HF_OVL1] = ({1'b0, ovl_start} <= pixel + 5'd1) && ({1'b0, ovl_end} > pixel + 5'd1);
+    end
+  endfunction
+
+  wire [3:0] tgen_near_act_start = near_sum(4'd0, cfg_h_active_start);
+  wire [3:0] tgen_near_act_end = near_sum(tgen_near_act_start, cfg_h_active);
+  wire [3:0] tgen_near_win_start = near_sum(tgen_near_act_start, cfg_win_x);
+  wire [3:0] tgen_near_win_end = near_sum(tgen_near_win_start, cfg_out_w);
+  wire [3:0] tgen_near_ovl_start = near_sum(tgen_near_win_start, cfg_ovl_x);
+  wire [3:0] tgen_near_ovl_end = near_sum(tgen_near_ovl_start, cfg_ovl_w);
+  wire [2:0] tgen_slot_low = tgen_slot_idx_q[2:0];
+
+  wire [TGEN_HF_W-1:0] tgen_copy_zero = slot_flags(3'd0, tgen_near_act_start, tgen_near_act_end,
+      tgen_near_win_start, tgen_near_win_end, tgen_near_ovl_start, tgen_near_ovl_end);
+  wire [TGEN_HF_W-1:0] tgen_copy_here = slot_flags(tgen_slot_low, tgen_near_act_start, tgen_near_act_end,
+      tgen_near_win_start, tgen_near_win_end, tgen_near_ovl_start, tgen_near_ovl_end);
+  wire [TGEN_HF_W-1:0] tgen_copy_after = slot_flags(tgen_slot_low + 3'd1, tgen_near_act_start,
+      tgen_near_act_end, tgen_near_win_start, tgen_near_win_end, tgen_near_ovl_start, tgen_near_ovl_end);
+  wire [TGEN_HF_W-1:0] tgen_copy_next = tgen_slot ? tgen_copy_after : tgen_copy_here;
+  wire tgen_rebuild = tgen_apply_q || (tgen_apply_late_q != {TGEN_LATE_W{1'b0}});
+
   // CURRENT LINE FLAGS
   wire tgen_v_act = tgen_apply_q ? tgen_copy_act : tgen_v_act_q;
   wire tgen_v_first = tgen_apply_q ? tgen_copy_first : tgen_v_first_q;
@@ -339,22 +409,45 @@ module ajg_tgen (
   wire [AJG_BAND_W-1:0] tgen_v_band = tgen_apply_q ? tgen_copy_vpos[TGEN_VPOS_W-1:4]
       : tgen_vpos_q[TGEN_VPOS_W-1:4];
 
+  // CURRENT SLOT FLAGS
+  wire tgen_h_act = tgen_apply_q ? tgen_copy_here[TGEN_HF_ACT] : tgen_h_act_q;
+  wire tgen_h_win = tgen_apply_q ? tgen_copy_here[TGEN_HF_WIN] : tgen_h_win_q;
+  wire tgen_h_u0 = tgen_apply_q ? tgen_copy_here[TGEN_HF_U0] : tgen_h_u0_q;
+  wire tgen_h_first = tgen_apply_q ? tgen_copy_here[TGEN_HF_FIRST] : tgen_h_first_q;
+  wire tgen_h_final = tgen_apply_q ? tgen_copy_here[TGEN_HF_FINAL] : tgen_h_final_q;
+  wire tgen_h_ovl0 = tgen_apply_q ? tgen_copy_here[TGEN_HF_OVL0] : tgen_h_ovl0_q;
+  wire tgen_h_ovl1 = tgen_apply_q ? tgen_copy_here[TGEN_HF_OVL1] : tgen_h_ovl1_q;
+
   // BAND DEADLINE LOOK-AHEAD
   wire tgen_n_band_first = tgen_n_win_q && (tgen_n_win_first_q || (tgen_n_vpos_q[3:0] == 4'd0));
   wire tgen_due_wrap = tgen_slot && tgen_h_last_q;
-  wire tgen_due_here = tgen_slot ? (!tgen_h_last_q && tgen_eq_w0_m1 && tgen_v_band_first)
-                                 : (tgen_h_u0_q && tgen_v_band_first);
+  wire tgen_u0_after = tgen_rebuild ? tgen_copy_after[TGEN_HF_U0] : tgen_eq_w0_m1;
+  wire tgen_due_here = tgen_slot ? (!tgen_h_last_q && tgen_u0_after && tgen_v_band_first)
+                                 : (tgen_h_u0 && tgen_v_band_first);
   wire tgen_due_next = tgen_due_wrap && !tgen_v_last_q && tgen_w0_zero_q && tgen_n_band_first;
   wire tgen_due = tgen_run && tgen_slot_ahead && (tgen_due_here || tgen_due_next);
 
   // EARLY DE FLAGS
   wire [TGEN_DE_W-1:0] tgen_early_de;
-  assign tgen_early_de[TGEN_DE_BIT] = tgen_slot && tgen_h_act_q && tgen_v_act;
-  assign tgen_early_de[TGEN_WIN_BIT] = tgen_slot && tgen_h_win_q && tgen_v_win;
-  assign tgen_early_de[TGEN_LINE_FIRST_BIT] = tgen_slot && tgen_h_first_q && tgen_v_act;
-  assign tgen_early_de[TGEN_FRAME_FIRST_BIT] = tgen_slot && tgen_h_first_q && tgen_v_first;
-  assign tgen_early_de[TGEN_FRAME_LAST_BIT] = tgen_slot && tgen_h_final_q && tgen_v_final;
-  assign tgen_early_de[TGEN_BAND_FIRST_BIT] = tgen_slot && tgen_h_u0_q && tgen_v_band_first;
+  assign tgen_early_de[TGEN_DE_BIT] = tgen_slot && tgen_h_act && tgen_v_act;
+  assign tgen_early_de[TGEN_WIN_BIT] = tgen_slot && tgen_h_win && tgen_v_win;
+  assign tgen_early_de[TGEN_LINE_FIRST_BIT] = tgen_slot && tgen_h_first && tgen_v_act;
+  assign tgen_early_de[TGEN_FRAME_FIRST_BIT] = tgen_slot && tgen_h_first && tgen_v_first;
+  assign tgen_early_de[TGEN_FRAME_LAST_BIT] = tgen_slot && tgen_h_final && tgen_v_final;
+  assign tgen_early_de[TGEN_BAND_FIRST_BIT] = tgen_slot && tgen_h_u0 && tgen_v_band_first;
+
+  // A slot in T itself was made from the old copy. Its flags are replaced in
+  // T + 1, when it is in the first stage of the DE delay line. The line
+  // started in T, so the index is 1 here exactly when T held a slot.
+  wire tgen_fix_slot = tgen_apply_q && tgen_slot_idx_q[0];
+  wire [TGEN_DE_W-1:0] tgen_fix_de;
+  assign tgen_fix_de[TGEN_DE_BIT] = tgen_copy_zero[TGEN_HF_ACT] && tgen_copy_act;
+  assign tgen_fix_de[TGEN_WIN_BIT] = tgen_copy_zero[TGEN_HF_WIN] && tgen_copy_win;
+  assign tgen_fix_de[TGEN_LINE_FIRST_BIT] = tgen_copy_zero[TGEN_HF_FIRST] && tgen_copy_act;
+  assign tgen_fix_de[TGEN_FRAME_FIRST_BIT] = tgen_copy_zero[TGEN_HF_FIRST] && tgen_copy_first;
+  assign tgen_fix_de[TGEN_FRAME_LAST_BIT] = tgen_copy_zero[TGEN_HF_FINAL] && tgen_copy_final;
+  assign tgen_fix_de[TGEN_BAND_FIRST_BIT] = tgen_copy_zero[TGEN_HF_U0] && tgen_copy_band_first;
+  wire [TGEN_DE_W-1:0] tgen_de_first = tgen_fix_slot ? tgen_fix_de : tgen_de_pipe_q[TGEN_DE_W-1:0];
 
   // LIMIT ARITHMETIC
   wire [TGEN_SUM_W-1:0] tgen_h_total_ext = {2'b00, cfg_h_total};
@@ -627,6 +720,18 @@ module ajg_tgen (
         tgen_h_final_q <= tgen_ha1_one_q;
         tgen_h_ovl0_q <= tgen_o0_zero_q;
         tgen_h_ovl1_q <= tgen_o1_zero_q;
+      end else if (tgen_rebuild) begin
+        if (tgen_slot) begin
+          tgen_slot_idx_q <= tgen_slot_idx_q + {{(AJG_COORD_W - 1) {1'b0}}, 1'b1};
+          tgen_h_last_q <= tgen_eq_hs_m2;
+        end
+        tgen_h_act_q <= tgen_copy_next[TGEN_HF_ACT];
+        tgen_h_win_q <= tgen_copy_next[TGEN_HF_WIN];
+        tgen_h_u0_q <= tgen_copy_next[TGEN_HF_U0];
+        tgen_h_first_q <= tgen_copy_next[TGEN_HF_FIRST];
+        tgen_h_final_q <= tgen_copy_next[TGEN_HF_FINAL];
+        tgen_h_ovl0_q <= tgen_copy_next[TGEN_HF_OVL0];
+        tgen_h_ovl1_q <= tgen_copy_next[TGEN_HF_OVL1];
       end else if (tgen_slot) begin
         tgen_slot_idx_q <= tgen_slot_idx_q + {{(AJG_COORD_W - 1) {1'b0}}, 1'b1};
         tgen_h_last_q <= tgen_eq_hs_m2;
@@ -706,6 +811,7 @@ module ajg_tgen (
       tgen_frame_end_q <= 1'b0;
       tgen_latch_q <= 1'b0;
       tgen_apply_q <= 1'b0;
+      tgen_apply_late_q <= {TGEN_LATE_W{1'b0}};
       tgen_prefetch_q <= 1'b0;
       tgen_band_due_q <= 1'b0;
       tgen_band_due_band_q <= {AJG_BAND_W{1'b0}};
@@ -715,6 +821,7 @@ module ajg_tgen (
       tgen_frame_end_q <= tgen_frame_last;
       tgen_latch_q <= tgen_load_line && tgen_n_latch_q;
       tgen_apply_q <= tgen_latch_q;
+      tgen_apply_late_q <= {tgen_apply_late_q[TGEN_LATE_W-2:0], tgen_apply_q};
       tgen_prefetch_q <= tgen_prefetch_fire;
       if (tgen_begin) begin
         tgen_latched_q <= tgen_n_latch_q;
@@ -749,7 +856,7 @@ module ajg_tgen (
       tgen_de_pipe_q <= {TGEN_PIPE_W{1'b0}};
       tgen_de_band_q <= {AJG_BAND_W{1'b0}};
     end else begin
-      tgen_de_pipe_q <= {tgen_de_pipe_q[TGEN_PIPE_W-TGEN_DE_W-1:0], tgen_early_de};
+      tgen_de_pipe_q <= {tgen_de_pipe_q[TGEN_PIPE_W-TGEN_DE_W-1:TGEN_DE_W], tgen_de_first, tgen_early_de};
       if (tgen_pre_band_first) begin
         tgen_de_band_q <= tgen_band_due_band_q;
       end
@@ -757,23 +864,45 @@ module ajg_tgen (
   end
 
   // OVERLAY FLAGS
-  // They join the DE timeline a stage late, from its window flag, the slot's column flags and
-  // a row flag of the slot's line, which keeps them off the cadence path.
+  // The window flag of the delay line's first stage and the slot's column
+  // flags join a cycle after the slot, which keeps them off the cadence path.
+  // The row flag of the slot's line is applied TGEN_OVL_EARLY stages later,
+  // so that on the latch line it is formed from row limits that already hold
+  // the new copy. A toggle tags the lines, and the row flag of the last line
+  // of each tag is kept for the slots still before that stage.
+  reg tgen_line_odd_q;
+  reg tgen_ovl_odd_q;  // tag of the slot's line
   reg [1:0] tgen_ovl_slot_q;
-  reg tgen_ovl_row_q;  // line of the slot in the rectangle's rows
+  reg [1:0] tgen_ovl_rows_q;  // line in the rectangle's rows, for each tag
+  reg [TGEN_OVL_EARLY_W-1:0] tgen_ovl_early_q;
   reg [TGEN_OVL_PIPE_W-1:0] tgen_ovl_pipe_q;
 
-  wire [1:0] tgen_ovl_first = {2{tgen_de_pipe_q[TGEN_WIN_BIT] && tgen_ovl_row_q}} & tgen_ovl_slot_q;
+  wire [1:0] tgen_ovl_cols = tgen_fix_slot ? {tgen_copy_zero[TGEN_HF_OVL1], tgen_copy_zero[TGEN_HF_OVL0]}
+      : tgen_ovl_slot_q;
+  wire [2:0] tgen_ovl_first = {tgen_ovl_odd_q, {2{tgen_de_first[TGEN_WIN_BIT]}} & tgen_ovl_cols};
+  wire [2:0] tgen_ovl_late = tgen_ovl_early_q[TGEN_OVL_EARLY_W-1-:3];
+  wire [1:0] tgen_ovl_masked = {2{tgen_ovl_rows_q[tgen_ovl_late[2]]}} & tgen_ovl_late[1:0];
+  wire tgen_ovl_row = cfg_ovl_en && (tgen_line_ext >= tgen_ov0_q) && (tgen_line_ext < tgen_ov1_q);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tgen_ovl_slot_q <= 2'b00;
-      tgen_ovl_row_q  <= 1'b0;
-      tgen_ovl_pipe_q <= {TGEN_OVL_PIPE_W{1'b0}};
+      tgen_line_odd_q  <= 1'b0;
+      tgen_ovl_odd_q   <= 1'b0;
+      tgen_ovl_slot_q  <= 2'b00;
+      tgen_ovl_rows_q  <= 2'b00;
+      tgen_ovl_early_q <= {TGEN_OVL_EARLY_W{1'b0}};
+      tgen_ovl_pipe_q  <= {TGEN_OVL_PIPE_W{1'b0}};
     end else begin
-      tgen_ovl_slot_q <= {tgen_h_ovl1_q, tgen_h_ovl0_q};
-      tgen_ovl_row_q <= cfg_ovl_en && (tgen_line_ext >= tgen_ov0_q) && (tgen_line_ext < tgen_ov1_q);
-      tgen_ovl_pipe_q <= {tgen_ovl_pipe_q[TGEN_OVL_PIPE_W-3:0], tgen_ovl_first};
+      tgen_line_odd_q <= tgen_line_odd_q ^ tgen_load_line;
+      tgen_ovl_odd_q <= tgen_line_odd_q;
+      tgen_ovl_slot_q <= {tgen_h_ovl1, tgen_h_ovl0};
+      // Only while running, because the line counter is cleared at the
+      // frame end before the tag changes.
+      if (tgen_run) begin
+        tgen_ovl_rows_q[tgen_line_odd_q] <= tgen_ovl_row;
+      end
+      tgen_ovl_early_q <= {tgen_ovl_early_q[TGEN_OVL_EARLY_W-4:0], tgen_ovl_first};
+      tgen_ovl_pipe_q <= {tgen_ovl_pipe_q[TGEN_OVL_PIPE_W-3:0], tgen_ovl_masked};
     end
   end
 
