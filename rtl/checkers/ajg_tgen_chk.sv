@@ -26,6 +26,7 @@ module ajg_tgen_chk (
     input logic        tgen_de_win,
     input logic        tgen_de_line_first,
     input logic        tgen_de_frame_first,
+    input logic        tgen_de_frame_last,
     input logic        tgen_de_band_first,
     input logic [ 7:0] tgen_de_band,
     input logic [ 2:0] tgen_state_q,
@@ -35,15 +36,22 @@ module ajg_tgen_chk (
     input logic [15:0] tgen_acc_q,
     input logic [12:0] tgen_slot_idx_q,
     input logic [12:0] tgen_line_q,
-    input logic [ 5:0] tgen_early_de,
     input logic        tgen_latched_q,
+    input logic        tgen_apply_q,
+    input logic        tgen_rebuild,
+    input logic        tgen_fix_slot,
     input logic        tgen_hold_expired_q,
     input logic        tgen_seen_q,
     input logic        tgen_decide_q,
     input logic [12:0] cfg_h_active_start,
+    input logic [12:0] cfg_h_active,
     input logic [12:0] cfg_v_active_start,
+    input logic [12:0] cfg_v_active,
     input logic [12:0] cfg_win_x,
     input logic [12:0] cfg_win_y,
+    input logic [12:0] cfg_out_w,
+    input logic [12:0] cfg_out_h,
+    input logic [ 3:0] cfg_band_skip,
     input logic        cfg_ovl_en,
     input logic [12:0] cfg_ovl_x,
     input logic [12:0] cfg_ovl_y,
@@ -128,13 +136,6 @@ module ajg_tgen_chk (
       (tgen_frame_start || tgen_line_start) |-> tgen_running);
 
   // DE TIMELINE
-  a_de_delay :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      warm |-> {tgen_de_band_first, tgen_de_frame_first, tgen_de_line_first, tgen_de_win, tgen_de}
-      == $past(
-      {tgen_early_de[5], tgen_early_de[3:0]}, AJG_L
-  ));
-
   a_due_lead :
   assert property (@(posedge clk) disable iff (!rst_n)
       (warm && tgen_band_due) |-> ##AJG_L (tgen_de_band_first && (tgen_de_band == $past(
@@ -144,33 +145,75 @@ module ajg_tgen_chk (
   a_win_is_active :
   assert property (@(posedge clk) disable iff (!rst_n) tgen_de_win |-> tgen_de);
 
-  // OVERLAY RECTANGLE
-  // The window position of the slot's pixels is rebuilt from the slot index and the line when
-  // the slot is made, and only window slots can be inside.
+  // SLOT FLAGS
+  // A slot is judged by the copy active in the cycle after it. That is the
+  // copy of its own cycle, except for a slot in the latch cycle, which the
+  // new copy judges along with the rest of its line.
+  logic        slot_d;
+  logic [12:0] slot_idx_d;
+  logic [12:0] line_d;
+  always_ff @(posedge clk) begin
+    slot_d <= tgen_slot;
+    slot_idx_d <= tgen_slot_idx_q;
+    line_d <= tgen_line_q;
+  end
+
+  int slot_x;
+  int slot_y;
   int slot_u;
   int slot_v;
+  logic expect_act;
+  logic expect_win;
+  logic [5:0] expect_de;
   logic [1:0] expect_ovl;
 
-  assign slot_u = 2 * int'(tgen_slot_idx_q) - int'(cfg_h_active_start) - int'(cfg_win_x);
-  assign slot_v = int'(tgen_line_q) - int'(cfg_v_active_start) - int'(cfg_win_y);
+  assign slot_x = 2 * int'(slot_idx_d) - int'(cfg_h_active_start);
+  assign slot_y = int'(line_d) - int'(cfg_v_active_start);
+  assign slot_u = slot_x - int'(cfg_win_x);
+  assign slot_v = slot_y - int'(cfg_win_y);
 
   always_comb begin
+    expect_act = slot_d && slot_x >= 0 && slot_x < int'(cfg_h_active) && slot_y >= 0
+        && slot_y < int'(cfg_v_active);
+    expect_win = expect_act && slot_u >= 0 && slot_u < int'(cfg_out_w) && slot_v >= 0
+        && slot_v < int'(cfg_out_h);
+    expect_de[0] = expect_act;
+    expect_de[1] = expect_win;
+    expect_de[2] = expect_act && slot_x == 0;
+    expect_de[3] = expect_act && slot_x == 0 && slot_y == 0;
+    expect_de[4] = expect_act && slot_x + 2 == int'(cfg_h_active) && slot_y + 1 == int'(cfg_v_active);
+    expect_de[5] = expect_win && slot_u == 0 && (slot_v == 0 || (slot_v + int'(cfg_band_skip)) % 16 == 0);
     for (int i = 0; i < 2; i++) begin
-      expect_ovl[i] = cfg_ovl_en && tgen_early_de[1] && slot_u + i >= int'(cfg_ovl_x)
+      expect_ovl[i] = cfg_ovl_en && expect_win && slot_u + i >= int'(cfg_ovl_x)
           && slot_u + i < int'(cfg_ovl_x) + int'(cfg_ovl_w) && slot_v >= int'(cfg_ovl_y)
           && slot_v < int'(cfg_ovl_y) + int'(cfg_ovl_h);
     end
   end
 
-  // Only slots carry a pair, and every other cycle expects none.
-  a_ovl_at_de :
-  assert property (@(posedge clk) disable iff (!rst_n) warm |-> tgen_de_ovl == $past(
-      tgen_slot ? expect_ovl : 2'b00, AJG_L
+  a_de_flags :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      warm |-> {tgen_de_band_first, tgen_de_frame_last, tgen_de_frame_first, tgen_de_line_first, tgen_de_win,
+      tgen_de} == $past(
+      expect_de, AJG_L - 1
   ));
+
+  // OVERLAY RECTANGLE
+  a_ovl_at_de :
+  assert property (@(posedge clk) disable iff (!rst_n) warm |-> tgen_de_ovl == $past(expect_ovl, AJG_L - 1));
 
   a_ovl_in_window :
   assert property (@(posedge clk) disable iff (!rst_n)
       tgen_de_ovl != 2'b00 |-> tgen_de && tgen_de_win && cfg_ovl_en);
+
+  // LATCH LINE
+  // The new copy's horizontal flags are formed for the first five slots of
+  // the line only.
+  a_rebuild_early :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tgen_rebuild |-> tgen_slot_idx_q <= 13'd4 && (!tgen_apply_q || tgen_slot_idx_q <= 13'd1));
+
+  c_latch_slot_fixed :
+  cover property (@(posedge clk) disable iff (!rst_n) tgen_fix_slot);
 
   // SHIFT LATCH EVENTS
   // A late prefetch can fall on the deadline of band 1 or later. Its own event is then the only
