@@ -268,12 +268,7 @@ module ajg_out_monitor #(
   function automatic void step_timing(longint c);
     longint num = active_regs[AJG_REG_CADENCE_NUM/4];
     longint den = active_regs[AJG_REG_CADENCE_DEN/4];
-    int half = active_regs[AJG_REG_H_TOTAL/4] / 2;
-    int h_start = active_regs[AJG_REG_H_ACTIVE_START/4];
-    int h_active = active_regs[AJG_REG_H_ACTIVE/4];
-    int v_start = active_regs[AJG_REG_V_ACTIVE_START/4];
-    int v_active = active_regs[AJG_REG_V_ACTIVE/4];
-    int v_total = active_regs[AJG_REG_V_TOTAL/4];
+    int half, h_start, h_active, v_start, v_active, v_total;
     bit latch_now = 0;
 
     if (line_begins) begin
@@ -290,6 +285,29 @@ module ajg_out_monitor #(
     end
     line_begins = 0;
 
+    // Latch: the shadow values standing in this cycle, active from the next.
+    // The latch line is judged by them as a whole, a slot in this cycle
+    // included, while the cadence of this cycle is the old one.
+    if (latch_now) begin
+      latch_count++;
+      last_latch_cycle = c;
+      frame_latched = 1;
+      frame_latch_cycle = c;
+      frame_latch_line = active_regs[AJG_REG_LATCH_LINE/4];
+      if (pending) begin
+        pending = 0;
+        apply_copy(shadow);
+        if (verbose) $display("[%0d] latch applies commit, BUF_SEL %0d", c, shadow[AJG_REG_CTRL/4][1]);
+      end
+      shift_event_cycles(active_regs, frame_first, frame_latch_line, shift_plan);
+    end
+
+    half = active_regs[AJG_REG_H_TOTAL/4] / 2;
+    h_start = active_regs[AJG_REG_H_ACTIVE_START/4];
+    h_active = active_regs[AJG_REG_H_ACTIVE/4];
+    v_start = active_regs[AJG_REG_V_ACTIVE_START/4];
+    v_active = active_regs[AJG_REG_V_ACTIVE/4];
+    v_total = active_regs[AJG_REG_V_TOTAL/4];
     if (acc + num >= den) begin
       int x = 2 * slot - h_start;
       if (line >= v_start && line < v_start + v_active && 2 * slot >= h_start && 2 * slot < h_start + h_active) begin
@@ -325,21 +343,6 @@ module ajg_out_monitor #(
       end
     end else begin
       acc = acc + num;
-    end
-
-    // Latch: the shadow values standing in this cycle, active from the next
-    if (latch_now) begin
-      latch_count++;
-      last_latch_cycle = c;
-      frame_latched = 1;
-      frame_latch_cycle = c;
-      frame_latch_line = active_regs[AJG_REG_LATCH_LINE/4];
-      if (pending) begin
-        pending = 0;
-        apply_copy(shadow);
-        if (verbose) $display("[%0d] latch applies commit, BUF_SEL %0d", c, shadow[AJG_REG_CTRL/4][1]);
-      end
-      shift_event_cycles(active_regs, frame_first, frame_latch_line, shift_plan);
     end
   endfunction
 
