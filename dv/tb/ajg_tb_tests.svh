@@ -1195,6 +1195,164 @@ task automatic test_window_at_slot0(int seed);
   clean_frames(3);
 endtask
 
+// LATCH LINE MOVES
+localparam int MOVE_LATCH_LINE = 40;
+localparam int MOVE_V_START = 2;  // the latch line is active
+localparam int MOVE_CROP = 64;  // both buffers hold a 64 x 64 crop image from (0, 0)
+
+// A setting on the shared timing with the active area, the window and the
+// crop moved. H_ACTIVE stays, so the lines before the latch carry as many
+// pairs as the new setting gives, and the frame CRC is the model's.
+function automatic regfile_t move_setting(regfile_t regs, int h_start, int win_x, int width);
+  regs[AJG_REG_H_ACTIVE_START/4] = h_start;
+  regs[AJG_REG_WIN_X/4] = win_x;
+  if (transposed(regs)) regs[AJG_REG_SRC_H/4] = width;
+  else regs[AJG_REG_SRC_W/4] = width;
+  return regs;
+endfunction
+
+// An even position that differs from `last`, near the line start or away
+// from it
+function automatic int move_position(int last, bit near);
+  int position;
+  do position = near ? 2 * test_rng.range(0, 6) : 2 * test_rng.range(7, 16); while (position == last);
+  return position;
+endfunction
+
+// Last pair of the line before the latch leaves before the latch cycle
+function automatic void move_blank_check(const ref regfile_t regs, input longint first, input string what);
+  longint half = regs[AJG_REG_H_TOTAL/4] / 2;
+  longint last_slot = (MOVE_LATCH_LINE - 1) * half +
+                      (regs[AJG_REG_H_ACTIVE_START/4] + regs[AJG_REG_H_ACTIVE/4]) / 2 - 1;
+  longint last_out = first + slot_offset(regs, last_slot) + L_DEADLINE + D_OUT;
+  longint latch = first + line_offset(regs, MOVE_LATCH_LINE);
+  if (last_out >= latch)
+    tb_error($sformatf("latch_line_move: %s, a pair of line %0d leaves in %0d, after the latch in %0d", what,
+                       MOVE_LATCH_LINE - 1, last_out, latch));
+endfunction
+
+// Three settings, each committed after the latch of the frame before and
+// moving H_ACTIVE_START, WIN_X and OUT_W on an active latch line, whose
+// first frame keeps its setting at the latch. The second starts its active area at pixel 0 or 2, so the new copy must judge
+// the latch line from its first slot. The third puts the window on the latch
+// line, so that frame fails there and shows FILL_COLOR from the first
+// window slot of the latch line on. It also turns on a small overlay near
+// the start of the window, whose rows hold the latch line on most seeds.
+// Odd seeds run at cadence 1/1, where slot 0 falls in the latch cycle
+// itself, even seeds at 1/2, where it falls in the next. Seeds 1 mod 4
+// start the third window at slot 0.
+task automatic test_latch_line_move(int seed);
+  regfile_t base, first_regs, second_regs, third_regs, image;
+  frame_report_t report;
+  longint first, next_first, bursts, fill_de;
+  int rot, fill_y, latch_v, ovl_y, widths[3], starts[3], wins[3];
+  bit mirror, tiled;
+
+  init_bench(seed, 600_000);
+  mem.lat_min = 20;
+  mem.lat_max = 80;
+  mem.steal_pct = 20;
+  rot = test_rng.range(0, 3);
+  mirror = test_rng.chance(50);
+  tiled = test_rng.chance(50);
+  base = small_config(FMT_ARGB8888, tiled, rot, mirror);
+  base[AJG_REG_PITCH/4] = pitch_for(MOVE_CROP, 4, tiled);
+  base[AJG_REG_V_TOTAL/4] = 110;
+  base[AJG_REG_V_ACTIVE_START/4] = MOVE_V_START;
+  base[AJG_REG_V_ACTIVE/4] = 104;
+  base[AJG_REG_WIN_Y/4] = 60;
+  base[AJG_REG_LATCH_LINE/4] = MOVE_LATCH_LINE;
+  base[AJG_REG_PREFETCH_LINE/4] = MOVE_LATCH_LINE + 4;
+  base[AJG_REG_CADENCE_NUM/4] = 1;
+  base[AJG_REG_CADENCE_DEN/4] = seed % 2 ? 1 : 2;
+
+  foreach (widths[i]) widths[i] = 2 * test_rng.range(20, 32);
+  while (widths[1] == widths[0]) widths[1] = 2 * test_rng.range(20, 32);
+  while (widths[2] == widths[1]) widths[2] = 2 * test_rng.range(20, 32);
+  starts[1] = seed % 4 == 1 ? 2 : 2 * test_rng.range(0, 1);
+  wins[1] = seed % 4 == 1 ? 2 : 2 * test_rng.range(0, 6);
+  starts[0] = move_position(starts[1], test_rng.chance(50));
+  wins[0] = move_position(wins[1], test_rng.chance(50));
+  starts[2] = seed % 4 == 1 ? 0 : move_position(starts[1], test_rng.chance(50));
+  wins[2] = seed % 4 == 1 ? 0 : move_position(wins[1], test_rng.chance(50));
+  first_regs = move_setting(base, starts[0], wins[0], widths[0]);
+  second_regs = move_setting(base, starts[1], wins[1], widths[1]);
+  second_regs[AJG_REG_CTRL/4] = ctrl_value(0, 1);
+  third_regs = move_setting(base, starts[2], wins[2], widths[2]);
+  third_regs[AJG_REG_LATCH_LINE/4] = 1;
+  third_regs[AJG_REG_PREFETCH_LINE/4] = 2;
+  third_regs[AJG_REG_WIN_Y/4] = test_rng.range(2 + OVL_LEAD - MOVE_V_START, MOVE_LATCH_LINE - MOVE_V_START);
+  latch_v = MOVE_LATCH_LINE - MOVE_V_START - third_regs[AJG_REG_WIN_Y/4];
+  ovl_y = test_rng.chance(75) ? test_rng.range(0, latch_v) : test_rng.range(latch_v + 1, latch_v + 8);
+  set_overlay(third_regs, FMT_ARGB8888, tiled, 0, 128, test_rng.range(0, 7), ovl_y, test_rng.range(1, 9),
+              test_rng.range(ovl_y <= latch_v ? latch_v - ovl_y + 1 : 1, out_h(third_regs) - ovl_y), 0, 0);
+  $display("latch_line_move: ROT %0d MIRROR %0d %s, cadence 1/%0d, H_ACTIVE_START, WIN_X, OUT_W %0d %0d %0d, then %0d %0d %0d, then %0d %0d %0d with WIN_Y %0d",
+           rot * 90, mirror, tiled ? "TILE32" : "LINEAR", base[AJG_REG_CADENCE_DEN/4],
+           first_regs[AJG_REG_H_ACTIVE_START/4], first_regs[AJG_REG_WIN_X/4], out_w(first_regs),
+           second_regs[AJG_REG_H_ACTIVE_START/4], second_regs[AJG_REG_WIN_X/4], out_w(second_regs),
+           third_regs[AJG_REG_H_ACTIVE_START/4], third_regs[AJG_REG_WIN_X/4], out_w(third_regs),
+           third_regs[AJG_REG_WIN_Y/4]);
+  $display("latch_line_move: third setting with %s, latch line at window line %0d", ovl_setting(third_regs),
+           latch_v);
+
+  image = first_regs;
+  image[AJG_REG_SRC_W/4] = MOVE_CROP;
+  image[AJG_REG_SRC_H/4] = MOVE_CROP;
+  fill_image(image, 0, seed);
+  fill_image(image, 1, seed + 7);
+  fill_overlay(third_regs, seed + 11);
+  start_block(first_regs);
+
+  // frame 1: the second setting at its latch
+  frame_start(0, first);
+  while (mon.frame_latch_cycle < first) @(posedge clk);
+  program_regs(second_regs);
+  reg_write(AJG_REG_CTRL, ctrl_value(1, 1));
+  commit_expect(1, "second setting");
+  next_frame(report);
+  frame_start(1, first);
+  move_blank_check(first_regs, first, "frame 1");
+  while (mon.frame_latch_cycle < first) @(posedge clk);
+  if (active_regs[AJG_REG_H_ACTIVE_START/4] != second_regs[AJG_REG_H_ACTIVE_START/4])
+    tb_error("latch_line_move: frame 1 did not take the second setting at its latch");
+  program_regs(third_regs);
+  reg_write(AJG_REG_CTRL, ctrl_value(1, 0));
+  commit_expect(1, "third setting");
+  next_frame(report);
+
+  // frame 2: the third setting, with its window on the latch line
+  frame_start(2, first);
+  move_blank_check(second_regs, first, "frame 2");
+  bursts = mem.bursts_seen;
+  mon.fill_allowed = 1;
+  while (mon.frame_latch_cycle < first) @(posedge clk);
+  program_regs(first_regs);
+  commit_expect(1, "first setting again");
+  fill_y = MOVE_LATCH_LINE - MOVE_V_START;
+  fill_de = first + window_de_offset(third_regs, 0, fill_y - third_regs[AJG_REG_WIN_Y/4]);
+  next_first = first + frame_cycles(third_regs);
+  next_frame(report, 1);
+  $display("latch_line_move: frame 2 fill from (%0d, %0d), DE %0d, expected (%0d, %0d), DE %0d, INT_STATUS 0x%02h",
+           report.out.fill_x, report.out.fill_y, report.out.fill_de, third_regs[AJG_REG_WIN_X/4], fill_y, fill_de,
+           report.int_status);
+  if (!report.out.fill || report.out.fill_x != third_regs[AJG_REG_WIN_X/4] || report.out.fill_y != fill_y ||
+      report.out.fill_de != fill_de)
+    tb_error("latch_line_move: frame 2 does not fill from the first window slot of the latch line");
+  if (!report.status[AJG_STATUS_FRAME_FAILED]) tb_error("latch_line_move: frame 2 STATUS.FRAME_FAILED clear");
+  if (!report.int_status[AJG_INT_UNDERFLOW]) tb_error("latch_line_move: frame 2 INT_STATUS.UNDERFLOW clear");
+  if (report.min_slack != -1 || report.first_slack != -1)
+    tb_error($sformatf("latch_line_move: frame 2 MIN_SLACK %0d FIRST_SLACK %0d, expected -1", report.min_slack,
+                       report.first_slack));
+  wait_until(next_first);
+  if (mem.bursts_seen != bursts) tb_error("latch_line_move: frame 2 issued reads");
+  reg_write(AJG_REG_INT_STATUS, 32'h7F);
+  mon.fill_allowed = 0;
+
+  // frame 3: the first setting again, from the third one's latch line
+  next_frame(report);
+  reg_expect(AJG_REG_UNDERFLOW_COUNT, 32'hFFFF, 1, "UNDERFLOW_COUNT after the clean frame");
+endtask
+
 // UNDERFLOW_COUNT cleared by a write after an underflow, twice
 task automatic test_underflow_count_clear(int seed);
   regfile_t regs;
@@ -1279,6 +1437,7 @@ task automatic run_test(string name, int seed);
     "reset_first_access": test_reset_first_access(seed);
     "qos_levels": test_qos_levels(seed);
     "window_at_slot0": test_window_at_slot0(seed);
+    "latch_line_move": test_latch_line_move(seed);
     "underflow_count_clear": test_underflow_count_clear(seed);
     "axi_error_old_frame": test_axi_error_old_frame(seed);
     "err_info_clear_edge": test_err_info_clear_edge(seed);
@@ -1305,6 +1464,7 @@ task automatic run_test(string name, int seed);
     "shift_axi_error": test_shift_axi_error(seed);
     "shift_underflow": test_shift_underflow(seed);
     "shift_late_prefetch": test_shift_late_prefetch(seed);
+    "shift_late_prefetch_overlay": test_shift_late_prefetch(seed, 1);
     "shift_disable": test_shift_disable(seed);
     "shift_commit_checks": test_shift_commit_checks(seed);
     "shift_off": test_shift_off(seed);

@@ -577,8 +577,10 @@ endfunction
 // because band 0's deadline has passed. Its late prefetch falls on the
 // deadline of band 1 (odd seeds) or band 2 (even seeds) and is the only
 // event in that cycle. SHIFT changes just before and just after it, and
-// before every later event. Frame 3 must be clean.
-task automatic test_shift_late_prefetch(int seed);
+// before every later event. Frame 3 must be clean. With `overlay` set, the
+// second setting also turns on an overlay over the whole window, which
+// covers the latch line of frame 2.
+task automatic test_shift_late_prefetch(int seed, bit overlay = 0);
   regfile_t first_regs, second_regs;
   frame_report_t report;
   longint first, next_first, latch, prefetch, deadline, first_slot, last_out, bursts, events[$];
@@ -594,6 +596,11 @@ task automatic test_shift_late_prefetch(int seed);
   mem.steal_pct = 20;
   mem.arready_pct = 80;
   late_prefetch_settings(seed, band, first_regs, second_regs);
+  if (overlay) begin
+    set_overlay(second_regs, FMT_ARGB8888, test_rng.chance(50), 0, test_rng.range(1, 254), 0, 0, out_w(second_regs),
+                out_h(second_regs), test_rng.range(0, 40), test_rng.range(0, 40));
+    $display("shift_late_prefetch: second setting with %s", ovl_setting(second_regs));
+  end
   shift_max = shift_limit(first_regs);
   latch_line = first_regs[AJG_REG_LATCH_LINE/4];
   half = first_regs[AJG_REG_H_TOTAL/4] / 2;
@@ -604,6 +611,7 @@ task automatic test_shift_late_prefetch(int seed);
            second_regs[AJG_REG_PREFETCH_LINE/4], second_regs[AJG_REG_WIN_Y/4]);
   fill_shift_image(first_regs, 0, seed);
   fill_shift_image(second_regs, 1, seed + 7);
+  if (overlay) fill_overlay(second_regs, seed + 11);
   reg_write(AJG_REG_SHIFT, random_shift(shift_max));
   start_block(first_regs);
   fork
