@@ -49,35 +49,19 @@ Sign-off
 Weaknesses found by reasoning
 -----------------------------
 
-* The horizontal flags of the latch line are not rebuilt from a copy
-  applied at the latch, only its vertical ones. A commit that changes
-  H_ACTIVE_START, H_ACTIVE, H_TOTAL, WIN_X or OUT_W has the first slots of
-  that line judged with the old values, and through the running active and
-  window flags possibly the rest of the line. No test in the suite changes
-  them at a latch. A run outside the suite that moved H_ACTIVE_START from 0
-  to 2 at the latch of an active line gave an extra pair at the old slot 0
-  of that line.
-* The overlay's rectangle flags of the latch line are not rebuilt either.
-  Their column and row limits are registered from the active copy two to
-  three cycles behind it, and the column flags are set by equality as the
-  window's are. A copy applied at the latch that starts its window at or
-  before the latch line and turns the overlay on or moves it therefore
-  gives that line's slots flags from the old copy, possibly for the whole
-  line. The frame has already failed at the latch and shows fill from that
-  line, so no pixel at the ports changes, but the timing generator
-  checker's ``a_ovl_at_de`` fails the simulation. No test in the suite
-  does this. Runs of ``shift_late_prefetch`` outside the suite (seeds 742
-  and 743) with a full-window overlay in the late copy failed that check
-  on 24 slots of the latch line and passed every other check.
-* A deadline in the cycle after the latch is not raised, because tgen
-  forms every deadline a cycle ahead from the copy active then. It takes a
-  copy that starts the window at or before the latch line, with a band
-  starting on that line and its first window slot in ``T + 1``. The frame
-  has already failed at the latch, so all that is lost is the shift latch
-  event of the next band when the band starting there is band 1 or later.
-  Runs of ``shift_late_prefetch`` outside the suite, with the latch moved
-  to such a line, showed that event missing, with the fill, slack and
-  reads of the frame as specified.
+* A deadline in the latch cycle ``T`` or in ``T + 1`` is not raised,
+  because tgen forms every deadline a cycle ahead from the copy active
+  then. It takes a copy that starts the window at or before the latch line,
+  with a band starting on that line and its first window slot in ``T`` or
+  ``T + 1``. The frame has already failed at the latch, so all that is lost
+  is the shift latch event of the next band when the band starting there is
+  band 1 or later. The band's first window slot then also carries the
+  band index of the last deadline raised before it. mon reads that index
+  only to start the fill, which the failure at the latch has armed from
+  band 0, so the fill is not moved. Runs of ``shift_late_prefetch`` outside
+  the suite, with the latch moved to such a line, showed the event missing,
+  with the fill, slack and reads of the frame as specified. No test in the
+  suite places a band's first window slot in ``T`` or ``T + 1``.
 * A band's pending shift copy is overwritten by the event of band
   ``b + 2``. That event comes after band ``b``'s deadline, so it can only
   meet a copy not yet taken in a frame that has already failed, and the
