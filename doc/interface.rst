@@ -548,11 +548,11 @@ The line that starts at the latch is judged wholly by the new copy. Its
 number of slots, which of its slots are active, lie in the window or lie
 inside the overlay rectangle, the ``pix_line_start`` and
 ``pix_frame_start`` of its pairs and its position in the window all follow
-the new values. Only its slot cycles follow the old cadence until
-``T + 2``. This holds for a slot in ``T`` itself as
-well. Slot 0 of the line falls there when the cadence makes ``T`` a slot,
-and its pair is judged by the new copy although the new values are active
-only from ``T + 1``. The lines before the latch keep the old copy.
+the new values, and only the cadence is the old one until ``T + 2``. A slot
+in ``T`` itself is judged by the new copy too, although the new values are
+active only from ``T + 1``. This is slot 0 of the line, which falls in
+``T`` when the cadence makes ``T`` a slot. The lines before the latch keep
+the old copy.
 
 A commit whose new LATCH_LINE or PREFETCH_LINE lies before the active
 LATCH_LINE is still applied at the active latch, and prefetch then fires on
