@@ -176,17 +176,23 @@ module ajg_pair_monitor #(
   function automatic void step_timing(longint c);
     longint num = current_regs[AJG_REG_CADENCE_NUM/4];
     longint den = current_regs[AJG_REG_CADENCE_DEN/4];
-    int half = current_regs[AJG_REG_H_TOTAL/4] / 2;
-    int h_start = current_regs[AJG_REG_H_ACTIVE_START/4];
-    int h_active = current_regs[AJG_REG_H_ACTIVE/4];
-    int v_start = current_regs[AJG_REG_V_ACTIVE_START/4];
-    int v_active = current_regs[AJG_REG_V_ACTIVE/4];
-    int v_total = current_regs[AJG_REG_V_TOTAL/4];
-    bit latch_now = 0;
+    int half, h_start, h_active, v_start, v_active, v_total;
 
-    if (line_begins) latch_now = line == current_regs[AJG_REG_LATCH_LINE/4];
+    // The latch line is judged by the new copy, a slot in the latch cycle
+    // included, while the cadence of this cycle is the old one.
+    if (line_begins && line == current_regs[AJG_REG_LATCH_LINE/4] && pending) begin
+      pending = 0;
+      apply_copy(shadow);
+      if (verbose) $display("[%0d] partner latch applies commit", c);
+    end
     line_begins = 0;
 
+    half = current_regs[AJG_REG_H_TOTAL/4] / 2;
+    h_start = current_regs[AJG_REG_H_ACTIVE_START/4];
+    h_active = current_regs[AJG_REG_H_ACTIVE/4];
+    v_start = current_regs[AJG_REG_V_ACTIVE_START/4];
+    v_active = current_regs[AJG_REG_V_ACTIVE/4];
+    v_total = current_regs[AJG_REG_V_TOTAL/4];
     if (acc + num >= den) begin
       if (line >= v_start && line < v_start + v_active && 2 * slot >= h_start && 2 * slot < h_start + h_active) begin
         pair_t pair;
@@ -209,12 +215,6 @@ module ajg_pair_monitor #(
       end
     end else begin
       acc = acc + num;
-    end
-
-    if (latch_now && pending) begin
-      pending = 0;
-      apply_copy(shadow);
-      if (verbose) $display("[%0d] partner latch applies commit", c);
     end
   endfunction
 
