@@ -206,8 +206,7 @@ module ajg_tgen_chk (
       tgen_de_ovl != 2'b00 |-> tgen_de && tgen_de_win && cfg_ovl_en);
 
   // LATCH LINE
-  // The new copy's horizontal flags are formed for the first five slots of
-  // the line only.
+  // The new copy's horizontal flags are formed for slots 0 to 5 only.
   a_rebuild_early :
   assert property (@(posedge clk) disable iff (!rst_n)
       tgen_rebuild |-> tgen_slot_idx_q <= 13'd4 && (!tgen_apply_q || tgen_slot_idx_q <= 13'd1));
