@@ -236,13 +236,27 @@ module ajg_cfg_color (
     end
   end
 
+  // TABLE WRITE DATA
+  // The copy on the table RAMs loads from the held copy, never from its own output, whose net
+  // reaches every table RAM and is slow before buffering. Synthesis must not merge the two.
+  reg [AJG_LUT_ENTRY_W-1:0] cfg_tbl_wdata_q;
+
+  (* keep *)
+  always @(posedge clk) begin
+    if (!rst_tbl_n) begin
+      cfg_tbl_wdata_q <= {AJG_LUT_ENTRY_W{1'b0}};
+    end else begin
+      cfg_tbl_wdata_q <= cfg_port_start ? cfg_port_wdata_d : cfg_port_wdata_q;
+    end
+  end
+
   assign cfg_tbl_req = cfg_port_busy_q && !cfg_port_refuse_q;
   assign cfg_tbl_write = cfg_port_write_q;
   assign cfg_tbl_sel = cfg_table_sel_q;
   assign cfg_tbl_set = cfg_table_set_q;
   assign cfg_tbl_index = cfg_table_lut ? {cfg_index_b_q, cfg_index_g_q, cfg_index_r} :
       {{INDEX_PAD_W{1'b0}}, cfg_index_point_q};
-  assign cfg_tbl_wdata = cfg_port_wdata_q;
+  assign cfg_tbl_wdata = cfg_tbl_wdata_q;
 
   // INDEX STEP
   wire [POINT_W-1:0] cfg_point_last = cfg_table_rg ? RG_LAST : DG_LAST;
