@@ -970,7 +970,7 @@ too late.
   alpha travels with the pixel to stage 8. RGB pixels pass stages 3 to 5 of
   the matrix through ``ajg_cvt_unpremult``, one per pixel, which looks up
   the reciprocal of ``a10[9:2]`` in stage 3, multiplies each 10-bit
-  component by the three 9-bit parts of the 27-bit reciprocal in stage 4,
+  component by the four 7-bit parts of the 27-bit reciprocal in stage 4,
   and adds the parts, rounds, shifts and limits to 1023 in stage 5. It
   passes the components unchanged when ``cfg_premult`` is clear. The
   reciprocal ROM (``ajg_cvt_recip``) holds ``ceil(255 * 2^19 / a)`` and 0

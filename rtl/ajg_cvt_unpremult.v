@@ -17,8 +17,9 @@ module ajg_cvt_unpremult (
   localparam ALPHA8_W = 8;  // table index, the top bits of the widened alpha
   localparam RECIP_W = 27;
   localparam PROD_W = COMP_W + RECIP_W;
-  localparam RECIP_PART_W = 9;  // the reciprocal is multiplied in parts
-  localparam RECIP_PARTS = RECIP_W / RECIP_PART_W;
+  localparam RECIP_PART_W = 7;  // the reciprocal is multiplied in parts
+  localparam RECIP_PARTS = (RECIP_W + RECIP_PART_W - 1) / RECIP_PART_W;
+  localparam RECIP_PAD_W = RECIP_PARTS * RECIP_PART_W - RECIP_W;
   localparam PART_W = COMP_W + RECIP_PART_W;
   localparam PARTS_W = RECIP_PARTS * PART_W;
   localparam [PROD_W-1:0] ROUND = 1 << (AJG_UNPREMULT_SHIFT - 1);
@@ -42,11 +43,11 @@ module ajg_cvt_unpremult (
   );
 
   reg [AJG_COLOR_W-1:0] cvt_rgb_s3;
-  reg [RECIP_W-1:0] cvt_recip_s3;
+  reg [RECIP_PARTS*RECIP_PART_W-1:0] cvt_recip_s3;
 
   always @(posedge clk) begin
     cvt_rgb_s3   <= cvt_rgb_s2;
-    cvt_recip_s3 <= cvt_recip;
+    cvt_recip_s3 <= {{RECIP_PAD_W{1'b0}}, cvt_recip};
   end
 
   // STAGE 4 MULTIPLY
