@@ -15,12 +15,17 @@ class ReportError(Exception):
 
 
 # Paths are counted to the unit that holds their end. Ports, the reset
-# synchronizer and wiring between units count as the top level.
+# synchronizer and wiring between units count as the top level. An instance
+# inside a generate block has the block's name in front (g_overlay.u_trd_ovl).
 def unit_of(name):
-    first = re.split(r"[./]", name, maxsplit=1)[0]
-    if first in UNITS:
-        return first
+    for unit in UNITS:
+        if name.startswith(unit) and name[len(unit):len(unit) + 1] in ("/", "."):
+            return unit
     return "top"
+
+
+def width():
+    return max(len(unit) for unit in UNITS + ["start unit"])
 
 
 def read_summary(path):
@@ -68,12 +73,12 @@ def print_paths(paths, check, corner):
     if not by_unit:
         raise ReportError(f"no {check} paths at {corner}")
     print(f"\nWorst {check} paths at {corner} by end unit")
-    print(f"  {'unit':<8} {'start unit':<10} {'slack':>8}  start -> end")
+    print(f"  {'unit':<{width()}} {'start unit':<{width()}} {'slack':>8}  start -> end")
     order = sorted(by_unit, key=lambda u: min(p[2] for p in by_unit[u]))
     for unit in order:
         for path in sorted(by_unit[unit], key=lambda p: p[2])[:PATHS_PER_UNIT]:
             _, _, slack, start, end = path
-            print(f"  {unit:<8} {unit_of(start):<10} {slack:8.1f}  {start} -> {end}")
+            print(f"  {unit:<{width()}} {unit_of(start):<{width()}} {slack:8.1f}  {start} -> {end}")
 
 
 def count_drc(path, log):
@@ -124,11 +129,11 @@ def report_synth(build):
         for label, worst in (("ideal", ideal), ("estimate", estimate)):
             if unit in worst:
                 _, _, slack, start, end = worst[unit]
-                print(f"  {unit:<8} {label:<9} {slack:8.1f}  {start} -> {end}")
+                print(f"  {unit:<{width()}} {label:<9} {slack:8.1f}  {start} -> {end}")
             elif label == "ideal":
-                print(f"  {unit:<8} {label:<9} {'none':>8}  no timed endpoint")
+                print(f"  {unit:<{width()}} {label:<9} {'none':>8}  no timed endpoint")
             else:
-                print(f"  {unit:<8} {label:<9} {'-':>8}")
+                print(f"  {unit:<{width()}} {label:<9} {'-':>8}")
 
     near = sorted((p for p in paths if p[0] in ("setup", "estimate") and p[2] < NEAR_SLACK),
                   key=lambda p: (unit_of(p[4]), p[0], p[2]))

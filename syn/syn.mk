@@ -13,10 +13,11 @@ SYNTH_MAX_LINE := 2160
 PNR_MAX_LINE   := 512
 
 # Each unit keeps its module and ports through synthesis and is proved
-# alone. Units in SYN_SIZED_UNITS take the top's MAX_LINE.
+# alone. Units in SYN_SIZED_UNITS take the top's MAX_LINE. The overlay's
+# reader and converter are second instances of ajg_trd and ajg_cvt.
 SYN_UNITS       := ajg_cfg ajg_tgen ajg_walk ajg_axr ajg_tbw ajg_tbuf ajg_trd ajg_cvt ajg_clr ajg_out ajg_mon
 SYN_SIZED_UNITS := ajg_cfg ajg_tbw ajg_tbuf ajg_trd
-SYN_INSTANCES   := $(patsubst ajg_%,u_%,$(SYN_UNITS))
+SYN_INSTANCES   := $(patsubst ajg_%,u_%,$(SYN_UNITS)) g_overlay.u_trd_ovl g_overlay.u_cvt_ovl
 
 # Slow corner, regular Vt, as the layout's WC corner. The macros' libraries
 # are in ns and serve every corner. They come after the cells, because the
@@ -81,19 +82,24 @@ pnr:
 
 # EQUIVALENCE
 # Each unit module of the synthesized netlist is proved against its own RTL,
-# and the top module against the RTL top with the units as black boxes. The
+# and the top module against the RTL top with the units as black boxes. A
+# unit whose instances came out unlike is written in variants (ajg_cvt and
+# ajg_cvt$1, job ajg_cvt.1), and each variant gets its own proof. The list is
+# read from the netlist, which must hold every unit and nothing else. The
 # routed netlist, which the layout flattens, is then proved against the whole
 # synthesized netlist. The checker refuses inputs in its own working folder,
 # so each job keeps them one level below.
-SYN_ROUTED     := $(SYN_RESULTS)/6_final.v
-SYN_EQUIV_JOBS := $(addprefix synth/,$(SYN_UNITS) $(SYN_TOP)) routed/$(SYN_TOP)
+SYN_ROUTED := $(SYN_RESULTS)/6_final.v
 
 pnr-equiv:
 	@rm -rf $(SYN_EQUIV) && mkdir -p $(SYN_EQUIV)
-	@$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix $(SYN_EQUIV)/,$(addsuffix /status,$(SYN_EQUIV_JOBS))) || true
-	@status=0; \
+	@units=$$($(SYN_DIR)/split_modules.py --units $(SYN_PNR)/synth/$(SYN_TOP).v $(SYN_TOP) $(SYN_UNITS)) \
+	  || { echo "equivalence: FAIL (unit list)"; exit 1; }; \
+	jobs="$$(printf 'synth/%s ' $$units $(SYN_TOP)) routed/$(SYN_TOP)"; \
+	$(MAKE) --no-print-directory -k -j$(JOBS) $$(printf '$(SYN_EQUIV)/%s/status ' $$jobs) || true; \
+	status=0; \
 	printf '%-8s %-10s %6s %6s\n' netlist module exit time; \
-	for job in $(SYN_EQUIV_JOBS); do \
+	for job in $$jobs; do \
 	  read code seconds < $(SYN_EQUIV)/$$job/status 2>/dev/null || { code=none; seconds=-; }; \
 	  printf '%-8s %-10s %6s %5ss\n' $$(dirname $$job) $$(basename $$job) $$code $$seconds; \
 	  [ "$$code" = 0 ] || status=1; \
@@ -102,14 +108,14 @@ pnr-equiv:
 	else echo "equivalence: FAIL (logs in $(SYN_EQUIV))"; fi; \
 	exit $$status
 
-# One unit, or the top with the units as boxes, against its RTL
+# One unit or variant, or the top with the units as boxes, against its RTL
 $(SYN_EQUIV)/synth/%/status:
 	@mkdir -p $(@D)/in
 	@$(SYN_DIR)/split_modules.py $(SYN_PNR)/synth/$(SYN_TOP).v $* $(@D)/in/net.v
-	@$(call synth_ref,$(SYN_RTL)/$(notdir $(RTL_F)),$*,$(if $(filter $*,$(SYN_TOP) $(SYN_SIZED_UNITS)),MAX_LINE=$(PNR_MAX_LINE)),$(SYN_DEFINES),$(SYN_WC_LIBS),$(@D)/in/ref.v,$(if $(filter $*,$(SYN_TOP)),$(SYN_UNITS))) \
+	@$(call synth_ref,$(SYN_RTL)/$(notdir $(RTL_F)),$(basename $*),$(if $(filter $(basename $*),$(SYN_TOP) $(SYN_SIZED_UNITS)),MAX_LINE=$(PNR_MAX_LINE)),$(SYN_DEFINES),$(SYN_WC_LIBS),$(@D)/in/ref.v,$(if $(filter $*,$(SYN_TOP)),$(SYN_UNITS))) \
 	  > $(@D)/ref.log 2>&1
 	@start=$$(date +%s); \
-	( $(call equiv_run,$(@D),$*,$(SYN_WC_LIBS),rst_n) ) > $(@D)/run.log 2>&1; \
+	( $(call equiv_run,$(@D),$(basename $*),$(SYN_WC_LIBS),rst_n) ) > $(@D)/run.log 2>&1; \
 	echo $$? $$(( $$(date +%s) - start )) > $@
 
 # The routed netlist against the synthesized one. The reference run only
