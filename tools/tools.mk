@@ -55,7 +55,10 @@ PNR_FLOW_VARS = OPENROAD_EXE=$(PNR_EXE)
 # EQUIVALENCE
 # The checker refuses inputs in its own working folder, so they sit one
 # level below it, and it reads the RAM macros' pins from the reference's
-# list of boxes. Only exit 0 is a pass.
+# list of boxes. Only exit 0 is a pass. The proofs run JOBS at a time, with
+# EQUIV_THREADS threads each.
+EQUIV_THREADS ?= 2
+
 equiv_head = echo "verilog_design1_top: '$(2)'"; \
 	echo "verilog_design2_top: '$(2)'"; \
 	echo "liberty_files: [$(subst $(space),$(comma) ,$(strip $(3)))]"; \
@@ -66,7 +69,7 @@ equiv_head = echo "verilog_design1_top: '$(2)'"; \
 	echo "controls: plain"; \
 	echo "report_json: report.json"; \
 	echo "log_file: equiv.log"; \
-	echo "threads: 2"
+	echo "threads: $(EQUIV_THREADS)"
 
 # $(call equiv_run,folder,top,libraries,reset): proves in/net.v against the
 # RTL reference in/ref.v. The synthesis stages describe the whole flat design
