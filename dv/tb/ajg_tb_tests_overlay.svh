@@ -1134,6 +1134,402 @@ task automatic test_ovl_disabled_build(int seed);
   clean_frames(2);
 endtask
 
+// OVERLAY READS BY BAND
+typedef struct {
+  longint addr;
+  int     beats;
+} ovl_burst_t;
+
+// Overlay bursts taken on AR while the log is on
+bit ovl_burst_logging = 0;
+ovl_burst_t ovl_bursts[$];
+
+always @(posedge clk)
+  if (ovl_burst_logging && axi_arvalid === 1'b1 && axi_arready === 1'b1 && axi_araddr >= OVL_BUF0 &&
+      axi_araddr < OVL_BUF0 + OVL_REGION)
+    ovl_bursts.push_back('{axi_araddr, int'(axi_arlen) + 1});
+
+// The blocks that a read of one band may hold, marked with the band's bit:
+// each block with an overlay element the band shows (LINEAR), or each block
+// of a micro-tile that holds one (TILE32)
+function automatic void ovl_band_allowed(const ref regfile_t regs, input int band, ref longint bands_of[longint]);
+  bit tiled = regs[AJG_REG_OVL_LAYOUT/4][0];
+  int tile_bytes = 16 * element_bytes(regs[AJG_REG_OVL_FMT/4], 0);
+  for (int v = first_line_of_band(regs, band); v < out_h(regs) && band_of_line(regs, v) == band; v++)
+    for (int u = 0; u < out_w(regs); u++) begin
+      int x, y;
+      longint start;
+      if (!ovl_inside(regs, u, v)) continue;
+      ovl_source(regs, u, v, x, y);
+      if (!tiled) start = ovl_element_address(regs, x, y) / 32 * 32;
+      else start = ovl_element_address(regs, x - x % 4, y - y % 4);
+      for (int offset = 0; offset < (tiled ? tile_bytes : 32); offset += 32) begin
+        if (!bands_of.exists(start + offset)) bands_of[start + offset] = 0;
+        bands_of[start + offset] |= 64'(1) << band;
+      end
+    end
+endfunction
+
+// Checks the logged bursts that lie in [low, high) against the overlay of
+// one register set: every burst within the blocks of one band, and for an
+// aligned overlay no block allowed to two bands. Returns the beats read.
+// The arguments are taken by value, because Verilator refuses a function
+// with ref arguments that reaches package state.
+function automatic int ovl_check_bursts(regfile_t regs, ovl_burst_t bursts[$], longint low, longint high,
+                                        string what, output int band_blocks);
+  longint bands_of[longint];
+  int beats = 0, wrong = 0, shared = 0;
+
+  for (int b = 0; b < band_count(regs); b++) ovl_band_allowed(regs, b, bands_of);
+  band_blocks = 0;
+  foreach (bands_of[block]) begin
+    band_blocks += $countones(bands_of[block]);
+    if ($countones(bands_of[block]) > 1) shared++;
+  end
+  if (ovl_aligned(regs) && shared > 0)
+    tb_error($sformatf("%s: %0d blocks belong to two bands of an aligned overlay", what, shared));
+
+  foreach (bursts[i]) begin
+    longint common = -1;
+    if (bursts[i].addr < low || bursts[i].addr >= high) continue;
+    beats += bursts[i].beats;
+    for (int k = 0; k < bursts[i].beats; k++) begin
+      longint block = bursts[i].addr + 32 * k;
+      common &= bands_of.exists(block) ? bands_of[block] : 0;
+    end
+    if (common == 0) begin
+      if (wrong == 0)
+        tb_error($sformatf("%s: overlay read of 0x%010h, %0d beats, lies in the blocks of no single band", what,
+                           bursts[i].addr, bursts[i].beats));
+      wrong++;
+    end
+  end
+  if (wrong > 1) tb_error($sformatf("%s: %0d overlay reads outside the blocks of one band", what, wrong));
+  return beats;
+endfunction
+
+// Every overlay format and layout, one a seed, in each of the eight
+// orientations, one a frame. The crop stays put and is off the band grid
+// at both ends, the window turns with it, and each frame reads its own
+// overlay buffer, so the reads of each frame are checked band by band.
+task automatic test_ovl_orientations(int seed);
+  regfile_t settings[8];
+  frame_report_t report;
+  longint first;
+  int ovl_fmt = seed % 3;
+  bit ovl_tiled = (seed / 3) % 2;
+  bit base_tiled = seed % 2;
+  int starts[5] = '{3, 5, 7, 11, 13};
+  int src_x, src_y;
+
+  init_bench(seed, 1_500_000);
+  stop_after_errors();
+  src_x = starts[test_rng.range(0, 4)];
+  src_y = starts[test_rng.range(0, 4)];
+  mem.lat_min = 20;
+  mem.lat_max = 120;
+  mem.steal_pct = 30;
+  mem.arready_pct = 70;
+
+  for (int f = 0; f < 8; f++) begin
+    int rot = f % 4;
+    bit mirror = 1'(f / 4);
+    bit premult = 1'(f % 2);
+    bit aligned = 1'((f + f / 4 + seed) % 2);
+    int ow, oh, w, h;
+    regfile_t regs;
+
+    regs = ovl_small_config(FMT_ARGB8888, base_tiled, rot, mirror);
+    set_source(regs, FMT_ARGB8888, base_tiled, rot, mirror, src_x, src_y, 56, 40);
+    regs[AJG_REG_V_ACTIVE/4] = 64;
+    regs[AJG_REG_V_TOTAL/4] = OVL_FIRST_LINE + 66;
+    regs[AJG_REG_COLOR_CTRL/4] = premult ? 32'h3 : 32'h0;
+    ow = out_w(regs);
+    oh = out_h(regs);
+    w = test_rng.range(ow / 3, ow);
+    h = test_rng.range(oh / 3, oh);
+    set_overlay(regs, ovl_fmt, ovl_tiled, premult, plane_alpha_of(1 + (f / 2) % 2), test_rng.range(0, ow - w),
+                test_rng.range(0, oh - h), w, h, test_rng.range(0, 40), test_rng.range(0, 40),
+                OVL_BUF0 + 64'(f) * 32'h1_0000);
+    if (aligned) ovl_make_aligned(regs);
+    settings[f] = regs;
+    fill_overlay(regs, seed + f);
+  end
+  fill_image(settings[0], 0, seed);
+  load_set(0, TABLES_SMOOTH);
+  $display("ovl_orientations: %s", setting_text(settings[0]));
+
+  ovl_bursts.delete();
+  ovl_burst_logging = 1;
+  start_block(settings[0]);
+  for (int f = 0; f < 8; f++) begin
+    frame_start(f, first);
+    wait_until(latch_cycle_of(first) + 2);
+    $display("ovl_orientations: frame %0d, ROT %0d MIRROR %0d, %s", f, 90 * (f % 4), f / 4,
+             ovl_setting(active_regs));
+    if (active_regs[AJG_REG_ROT/4] != settings[f][AJG_REG_ROT/4] ||
+        ovl_base(active_regs) != ovl_base(settings[f]) ||
+        active_regs[AJG_REG_OVL_CTRL/4] != settings[f][AJG_REG_OVL_CTRL/4])
+      tb_error($sformatf("ovl_orientations: frame %0d does not run its setting", f));
+    if (f < 7) begin
+      program_regs(settings[f+1]);
+      commit_expect(1, $sformatf("orientation of frame %0d", f + 1));
+    end
+    next_frame(report);
+  end
+  ovl_burst_logging = 0;
+
+  for (int f = 0; f < 8; f++) begin
+    int beats, band_blocks;
+    string what = $sformatf("ovl_orientations: frame %0d", f);
+    beats = ovl_check_bursts(settings[f], ovl_bursts, ovl_base(settings[f]), ovl_base(settings[f]) + 32'h1_0000,
+                             what, band_blocks);
+    $display("%s, %s, %0d overlay beats, %0d blocks allowed over its %0d bands", what,
+             ovl_aligned(settings[f]) ? "aligned" : "unaligned", beats, band_blocks, band_count(settings[f]));
+    if (beats == 0) tb_error($sformatf("%s: no overlay read", what));
+  end
+endtask
+
+// Overlay enable, rectangle, overlay buffer and base buffer, each alone and
+// all at once, changed by a COMMIT that completes in T - 1 (shown in that
+// frame) and by one that completes in T (shown in the next). Every frame
+// is checked against its expected setting, and frames with OVL_EN clear
+// must read nothing of the overlay.
+typedef struct {
+  bit enable;
+  int rect;
+  bit ovl_buf;
+  bit base_buf;
+  int plane_alpha;
+} ovl_edge_state_t;
+
+typedef struct {
+  string what;
+  bit at_latch;  // COMMIT in T, else in T - 1
+  ovl_edge_state_t next;
+} ovl_edge_step_t;
+
+task automatic ovl_edge_expect(int frame, ovl_edge_state_t want, int rects[2][4]);
+  bit [31:0] ctrl = active_regs[AJG_REG_OVL_CTRL/4];
+  longint buffer = want.ovl_buf ? OVL_BUF1 : OVL_BUF0;
+  if (ctrl[AJG_OVL_CTRL_EN] != want.enable || ctrl[AJG_OVL_CTRL_ALPHA_MSB:AJG_OVL_CTRL_ALPHA_LSB] != want.plane_alpha ||
+      active_regs[AJG_REG_OVL_X/4] != rects[want.rect][0] || active_regs[AJG_REG_OVL_Y/4] != rects[want.rect][1] ||
+      active_regs[AJG_REG_OVL_W/4] != rects[want.rect][2] || active_regs[AJG_REG_OVL_H/4] != rects[want.rect][3] ||
+      ovl_base(active_regs) != buffer || active_regs[AJG_REG_CTRL/4][AJG_CTRL_BUF_SEL] != want.base_buf)
+    tb_error($sformatf("ovl_commit_edge: frame %0d runs %s, base buffer %0d; expected OVL_EN %0d PLANE_ALPHA %0d rectangle %0d, overlay buffer %0d, base buffer %0d",
+                       frame, ovl_setting(active_regs), active_regs[AJG_REG_CTRL/4][AJG_CTRL_BUF_SEL], want.enable,
+                       want.plane_alpha, want.rect, want.ovl_buf, want.base_buf));
+endtask
+
+task automatic ovl_edge_write(ovl_edge_state_t state, int rects[2][4]);
+  longint buffer = state.ovl_buf ? OVL_BUF1 : OVL_BUF0;
+  reg_write(AJG_REG_OVL_CTRL, ovl_ctrl_value(state.enable, 0, state.plane_alpha));
+  reg_write(AJG_REG_OVL_X, rects[state.rect][0]);
+  reg_write(AJG_REG_OVL_Y, rects[state.rect][1]);
+  reg_write(AJG_REG_OVL_W, rects[state.rect][2]);
+  reg_write(AJG_REG_OVL_H, rects[state.rect][3]);
+  reg_write(AJG_REG_OVL_BASE_LO, buffer[31:0]);
+  reg_write(AJG_REG_CTRL, ctrl_value(1, state.base_buf));
+endtask
+
+// Runs the frame and checks its overlay reads against OVL_EN
+task automatic ovl_edge_frame(int frame, ovl_edge_state_t want, int rects[2][4]);
+  frame_report_t report;
+  ovl_edge_expect(frame, want, rects);
+  next_frame(report);
+  if (want.enable != (ovl_region_reads != 0))
+    tb_error($sformatf("ovl_commit_edge: frame %0d with OVL_EN %0d read the overlay buffers %0d times", frame,
+                       want.enable, ovl_region_reads));
+  $display("ovl_commit_edge: frame %0d, OVL_EN %0d PLANE_ALPHA %0d rectangle %0d, overlay buffer %0d, base buffer %0d, %0d overlay reads",
+           frame, want.enable, want.plane_alpha, want.rect, want.ovl_buf, want.base_buf, ovl_region_reads);
+endtask
+
+task automatic test_ovl_commit_edge(int seed);
+  regfile_t regs, shown;
+  longint first, latch;
+  int rects[2][4];
+  int alpha;
+  ovl_edge_state_t state, off, all;
+  ovl_edge_step_t steps[$];
+  int frame = 1;
+  bit [31:0] status;
+
+  init_bench(seed, 3_000_000);
+  stop_after_errors();
+  mem.lat_min = 20;
+  mem.lat_max = 80;
+  mem.steal_pct = 20;
+  alpha = test_rng.range(1, 254);
+  regs = ovl_small_config(FMT_ARGB8888, seed % 2, seed % 4, (seed / 4) % 2);
+  rects[0] = '{test_rng.range(0, 10), test_rng.range(0, 8), 30, 20};
+  rects[1] = '{out_w(regs) - 25, out_h(regs) - 15, 25, 15};
+  set_overlay(regs, test_rng.range(0, 2), test_rng.chance(50), 0, 255, rects[0][0], rects[0][1], rects[0][2],
+              rects[0][3], test_rng.range(0, 30), test_rng.range(0, 30), OVL_BUF0, 96);
+  fill_image(regs, 0, seed);
+  fill_image(regs, 1, seed + 1000);
+  for (int buffer = 0; buffer < 2; buffer++)
+    for (int r = 0; r < 2; r++) begin
+      shown = regs;
+      shown[AJG_REG_OVL_BASE_LO/4] = buffer ? OVL_BUF1[31:0] : OVL_BUF0[31:0];
+      shown[AJG_REG_OVL_X/4] = rects[r][0];
+      shown[AJG_REG_OVL_Y/4] = rects[r][1];
+      shown[AJG_REG_OVL_W/4] = rects[r][2];
+      shown[AJG_REG_OVL_H/4] = rects[r][3];
+      fill_overlay(shown, seed + 7 * buffer);
+    end
+  regs[AJG_REG_OVL_CTRL/4][AJG_OVL_CTRL_EN] = 0;
+  $display("ovl_commit_edge: %s, %s", setting_text(regs), ovl_setting(regs));
+
+  // each change alone, then all at once, at both edges
+  off = '{0, 0, 0, 0, 255};
+  all = '{1, 1, 1, 1, alpha};
+  state = off;
+  steps.push_back('{"OVL_EN set", 0, '{1, 0, 0, 0, 255}});
+  steps.push_back('{"OVL_EN cleared", 0, off});
+  steps.push_back('{"OVL_EN set", 1, '{1, 0, 0, 0, 255}});
+  steps.push_back('{"rectangle", 0, '{1, 1, 0, 0, 255}});
+  steps.push_back('{"rectangle", 1, '{1, 0, 0, 0, 255}});
+  steps.push_back('{"overlay buffer", 0, '{1, 0, 1, 0, 255}});
+  steps.push_back('{"overlay buffer", 1, '{1, 0, 0, 0, 255}});
+  steps.push_back('{"base buffer", 0, '{1, 0, 0, 1, 255}});
+  steps.push_back('{"base buffer", 1, '{1, 0, 0, 0, 255}});
+  steps.push_back('{"OVL_EN cleared", 1, off});
+  steps.push_back('{"all on", 0, all});
+  steps.push_back('{"all off", 1, off});
+  steps.push_back('{"all on", 1, all});
+  steps.push_back('{"all off", 0, off});
+
+  ovl_region_reads = 0;
+  ovl_region_watch = 1;
+  start_block(regs);
+  ovl_edge_frame(0, state, rects);
+
+  foreach (steps[i]) begin
+    ovl_edge_state_t next = steps[i].next;
+    string when = steps[i].at_latch ? "T" : "T - 1";
+
+    frame_start(frame, first);
+    ovl_region_reads = 0;
+    latch = latch_cycle_of(first);
+    ovl_edge_write(next, rects);
+    apb.write_at(AJG_REG_COMMIT, 1, steps[i].at_latch ? latch : latch - 1);
+    wait_until(latch + 2);
+    reg_read(AJG_REG_STATUS, status);
+    if (status[AJG_STATUS_COMMIT_PENDING] != steps[i].at_latch || status[AJG_STATUS_COMMIT_REJECT])
+      tb_error($sformatf("ovl_commit_edge: %s by a COMMIT in %s, STATUS 0x%08h after the latch", steps[i].what, when,
+                         status));
+    $display("ovl_commit_edge: %s by a COMMIT in %s of frame %0d", steps[i].what, when, frame);
+    if (steps[i].at_latch) begin
+      ovl_edge_frame(frame, state, rects);
+      frame++;
+      frame_start(frame, first);
+      ovl_region_reads = 0;
+      wait_until(latch_cycle_of(first) + 2);
+      reg_expect(AJG_REG_STATUS, 1 << AJG_STATUS_COMMIT_PENDING, 0, "ovl_commit_edge: pending commit applied");
+    end
+    state = next;
+    ovl_edge_frame(frame, state, rects);
+    frame++;
+  end
+  ovl_region_watch = 0;
+endtask
+
+// The overlay over the last window pair, with the active area ending on
+// the last slot of the frame, so that pair leaves L + D - 1 cycles after
+// the frame end E. ENABLE is cleared in the last band with a commit
+// pending that changes FILL_COLOR, BG_COLOR, COLOR_CTRL and OVL_EN. STATUS
+// is read back to back across the stop: RUNNING must fall STOP_DRAIN
+// cycles after E and the commit apply in the cycle after. The last pair
+// must still show its own frame's FILL_COLOR, and the next start must run
+// the committed setting.
+longint last_pair_cycle = -1;
+
+always @(posedge clk) if (pix_valid === 1'b1) last_pair_cycle <= cycle;
+
+task automatic test_ovl_stop_drain(int seed);
+  regfile_t regs, next;
+  frame_report_t report;
+  longint first, stop_write, frame_end, running_low, pending_low;
+  bit [31:0] status, old_fill;
+  int ow, oh, wrong = 0;
+
+  init_bench(seed, 1_500_000);
+  mem.lat_min = 20;
+  mem.lat_max = 120;
+  mem.steal_pct = 30;
+  regs = ovl_small_config(FMT_ARGB8888, seed % 2, 1 + 2 * (seed % 2), test_rng.chance(50));
+  ow = out_w(regs);
+  oh = out_h(regs);
+  regs[AJG_REG_H_ACTIVE/4] = regs[AJG_REG_H_TOTAL/4] - regs[AJG_REG_H_ACTIVE_START/4];
+  regs[AJG_REG_V_ACTIVE/4] = regs[AJG_REG_V_TOTAL/4] - regs[AJG_REG_V_ACTIVE_START/4];
+  regs[AJG_REG_WIN_X/4] = regs[AJG_REG_H_ACTIVE/4] - ow;
+  regs[AJG_REG_WIN_Y/4] = regs[AJG_REG_V_ACTIVE/4] - oh;
+  regs[AJG_REG_PREFETCH_LINE/4] = regs[AJG_REG_V_ACTIVE_START/4] + regs[AJG_REG_WIN_Y/4] - OVL_LEAD;
+  regs[AJG_REG_COLOR_CTRL/4] = 32'h3;
+  set_overlay(regs, test_rng.range(0, 2), test_rng.chance(50), test_rng.chance(50), 255, ow - 20, oh - 10, 20, 10,
+              test_rng.range(0, 30), test_rng.range(0, 30));
+  next = regs;
+  next[AJG_REG_FILL_COLOR/4] = 30'h0000_03FF;
+  next[AJG_REG_BG_COLOR/4] = 30'h1554_0155;
+  next[AJG_REG_COLOR_CTRL/4] = 32'h0;
+  next[AJG_REG_OVL_CTRL/4][AJG_OVL_CTRL_EN] = 0;
+  old_fill = regs[AJG_REG_FILL_COLOR/4];
+  $display("ovl_stop_drain: %s, %s", setting_text(regs), ovl_setting(regs));
+  fill_image(regs, 0, seed);
+  fill_overlay(regs, seed);
+  load_set(0, TABLES_SMOOTH);
+  start_block(regs);
+  next_frame(report);
+
+  // pending commit, then ENABLE cleared two cycles before the DE of the
+  // first pair of window line oh - 4
+  frame_start(1, first);
+  wait_until(latch_cycle_of(first) + 2);
+  program_regs(next);
+  commit_expect(1, "setting for the next start");
+  stop_write = first + window_de_offset(active_regs, 0, oh - 4) - 2;
+  mon.capture_index = 1;
+  mon.captured.delete();
+  mon.fill_allowed = 1;
+  apb.write_at(AJG_REG_CTRL, ctrl_value(0, 0), stop_write);
+  while (mon.frame_end == 64'h7FFF_FFFF_FFFF_FFFF && mon.running) @(posedge clk);
+  frame_end = mon.frame_end;
+  $display("ovl_stop_drain: ENABLE cleared in cycle %0d, frame end E in cycle %0d", stop_write, frame_end);
+
+  // STATUS from E + 40, back to back
+  wait_until(frame_end + 40 + seed % 2);
+  running_low = -1;
+  pending_low = -1;
+  repeat (12) begin
+    reg_read(AJG_REG_STATUS, status);
+    if (running_low < 0 && !status[AJG_STATUS_RUNNING]) running_low = apb.last_done;
+    if (pending_low < 0 && !status[AJG_STATUS_COMMIT_PENDING]) pending_low = apb.last_done;
+    if (apb.last_done < frame_end + STOP_DRAIN && !status[AJG_STATUS_RUNNING] ||
+        apb.last_done > frame_end + STOP_DRAIN && status[AJG_STATUS_RUNNING] ||
+        apb.last_done < frame_end + STOP_DRAIN + 1 && !status[AJG_STATUS_COMMIT_PENDING] ||
+        apb.last_done > frame_end + STOP_DRAIN + 1 && status[AJG_STATUS_COMMIT_PENDING])
+      wrong++;
+  end
+  $display("ovl_stop_drain: last pair in E + %0d, RUNNING first read low in E + %0d, COMMIT_PENDING in E + %0d",
+           last_pair_cycle - frame_end, running_low - frame_end, pending_low - frame_end);
+  if (wrong > 0)
+    tb_error($sformatf("ovl_stop_drain: STATUS across the stop, RUNNING first low in E + %0d and COMMIT_PENDING in E + %0d, expected E + %0d and E + %0d",
+                       running_low - frame_end, pending_low - frame_end, STOP_DRAIN, STOP_DRAIN + 1));
+  for (int i = mon.captured.size() - 4; i < mon.captured.size(); i++)
+    if (i >= 0 && mon.captured[i] != old_fill[29:0])
+      tb_error($sformatf("ovl_stop_drain: pixel %0d from the end of the stopping frame is 0x%08h, its FILL_COLOR 0x%08h",
+                         mon.captured.size() - i, mon.captured[i], old_fill));
+  mon.capture_index = -1;
+
+  poll_idle(400);
+  reg_write(AJG_REG_INT_STATUS, 32'h7F);
+  mon.fill_allowed = 0;
+  reg_write(AJG_REG_CTRL, ctrl_value(1, 0));
+  clean_frames(2);
+  if (active_regs[AJG_REG_FILL_COLOR/4] != next[AJG_REG_FILL_COLOR/4] || ovl_enabled(active_regs))
+    tb_error("ovl_stop_drain: the frames after the stop do not run the committed setting");
+endtask
+
 // FULL-SIZE EYE FRAMES
 // The eye frame of test_eye with a full-window ARGB8888 TILE32 overlay,
 // aligned, at plane alpha 200 in coverage mode, and the 32-line lead. The
@@ -1261,6 +1657,9 @@ task automatic run_overlay_test(string name, int seed, output bit found);
     "ovl_commit_checks": test_ovl_commit_checks(seed);
     "ovl_off": test_ovl_off(seed);
     "ovl_disabled_build": test_ovl_disabled_build(seed);
+    "ovl_orientations": test_ovl_orientations(seed);
+    "ovl_commit_edge": test_ovl_commit_edge(seed);
+    "ovl_stop_drain": test_ovl_stop_drain(seed);
     "eye_rot90_tile32_argb_ovl": test_eye_overlay(seed, 0);
     "eye_rot90_tile32_argb_ovl_x15": test_eye_overlay(seed, 15);
     "eye_rot90_tile32_argb_ovl_shift": test_eye_overlay_shift(seed, EYE_SHIFT_MAX);
