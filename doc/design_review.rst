@@ -266,7 +266,9 @@ and the gap is listed in the known issues.
        coordinate of each line against the base layer's mod 16, and stated
        for every orientation; the programming notes give both costs
      - ovl_blend and random overlay tests with aligned and unaligned
-       origins; full-size overlay eye frames
+       origins; ovl_orientations (every overlay read within the blocks of
+       one band, and no block shared by two bands of an aligned overlay, in
+       every format, layout and orientation); full-size overlay eye frames
    * - the cast instance built with OVERLAY = 0 drops the blend's stages,
        so its D differs from the eye instances' and the D check of the
        release 1.0 tests fails, or the specification needs two values
