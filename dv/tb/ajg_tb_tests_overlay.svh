@@ -586,8 +586,7 @@ task automatic test_ovl_latch_edge(int seed);
   ovl_latch_expect(1, 1, rect_b, 1);
   next_frame(report);
 
-  // frame 2: rectangle C, overlay off and buffer 0 by a COMMIT in T, shown
-  // from frame 3
+  // frame 2: rectangle C and buffer 0 by a COMMIT in T, shown from frame 3
   frame_start(2, first);
   latch = latch_cycle_of(first);
   reg_write(AJG_REG_OVL_X, rect_c[0]);
