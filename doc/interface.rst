@@ -1246,7 +1246,9 @@ Output and frame CRC
 --------------------
 
 An active pixel outside the window shows BG_COLOR. A window pixel shows its
-converted source pixel after the color stages, or FILL_COLOR in a failed frame as described below.
+converted source pixel, blended with the overlay where the pixel lies inside
+the overlay's rectangle (see `Blend`_), after the color stages, or
+FILL_COLOR in a failed frame as described below.
 
 FRAME_CRC is the CRC-32 of IEEE 802.3 (reflected, polynomial 0x04C11DB7,
 initial value and final XOR 0xFFFFFFFF) over every active pixel of the
@@ -1330,10 +1332,11 @@ as failed, even when none of its pixels was filled.
 Clearing CTRL.ENABLE in a write that completes in cycle ``W`` stops new
 reads, lets the outstanding ones complete, and shows FILL_COLOR on every
 active pair whose DE is in cycle ``W + 2`` or later, that is every pair on
-``pix_valid`` from cycle ``W + 36`` to the end of the frame. A disable in
+``pix_valid`` from cycle ``W + 39`` to the end of the frame. A disable in
 the four cycles between two frames applies to the frame that follows. The
-generator stops at the end of that frame, and STATUS.RUNNING falls 50
-cycles after the frame end, when the frame's last pair has left. Setting
+generator stops at the end of that frame, and STATUS.RUNNING falls 53
+cycles (``L + D``) after the frame end, when the frame's last pair has
+left. Setting
 ENABLE again, during that frame or later, starts the next frame from line
 0. STATUS.IDLE is set when the
 generator is stopped, no read is held or outstanding, and the walker is
@@ -1408,8 +1411,12 @@ Programming notes
   which is why commit check 15 asks for a 32-line lead.
 * An unaligned overlay reads what a shifted band reads, about 1,080 reads
   for the overlay alone in TILE32 at ROT 90 and 2 or 3 beats a source row
-  in LINEAR. Software that can choose the rectangle's position or the
-  overlay's origin keeps the overlay aligned.
+  in LINEAR. With a TILE32 base at ROT 90 a band then reads about 1,620
+  bursts, some 18 to 19 lines of fetch at the eye timing, so a full-window
+  unaligned overlay does not fit it (for example OVL_Y 2 with OVL_SRC_X 0
+  over SRC_X 0). Software that can
+  choose the rectangle's position or the overlay's origin keeps the
+  overlay aligned.
 * A LINEAR ARGB8888 base layer at ROT 90 is already limited by the 64
   reads in flight, at about 2,160 reads and 19,500 cycles a band with a
   read latency of 200 to 700 cycles. A full-window aligned TILE32 overlay

@@ -34,7 +34,7 @@ package ajg_tb_pkg;
   localparam int D_OUT = 37;  // DE to pix_valid
   localparam int BAND_COMPLETE = 10;  // R handshake of a band's last beat to its completion
   localparam int BAND_COMPLETE_TWO_CYCLE = 11;  // the same for an RGB565 or NV12 beat
-  localparam int STOP_DRAIN = 50;  // frame end to RUNNING low when the generator stops
+  localparam int STOP_DRAIN = 53;  // frame end to RUNNING low when the generator stops
   localparam int L_DEADLINE = 16;  // DE after the slot cycle, band deadline ahead of the DE
   localparam int OUT_H_LIMIT = 4080;  // largest OUT_H a commit accepts
   localparam int MIN_H_TOTAL = 128;  // shortest line a commit accepts, in pixels

@@ -1534,7 +1534,7 @@ endtask
 // aligned, at plane alpha 200 in coverage mode, and the 32-line lead. The
 // prefetch then falls on line 10, so the latch moves up to line 4. The
 // rectangle covers the window after any cut to the first bands.
-function automatic regfile_t eye_overlay_config(int src_x);
+function automatic regfile_t eye_overlay_config(int src_x, int ovl_y);
   regfile_t regs;
   for (int i = 0; i < REG_WORDS; i++) regs[i] = 0;
   set_source(regs, FMT_ARGB8888, 1, 1, 0, src_x, 0, 2160, 2160);
@@ -1544,7 +1544,7 @@ function automatic regfile_t eye_overlay_config(int src_x);
   regs[AJG_REG_FILL_COLOR/4] = 30'h3FF0_03FF;
   regs[AJG_REG_QOS_LEVEL/4] = 12'hF84;
   regs[AJG_REG_QOS_WM/4] = 16'h0410;
-  set_overlay(regs, FMT_ARGB8888, 1, 0, 200, 0, 0, out_w(regs), out_h(regs), 32, 0, OVL_BUF0);
+  set_overlay(regs, FMT_ARGB8888, 1, 0, 200, 0, ovl_y, out_w(regs), out_h(regs) - ovl_y, 32, 0, OVL_BUF0);
   ovl_make_aligned(regs);
   return regs;
 endfunction
@@ -1562,7 +1562,7 @@ task automatic eye_overlay_report(const ref regfile_t regs, const ref frame_repo
   if (count[15:0] != 0) tb_error($sformatf("UNDERFLOW_COUNT %0d after the eye frame", count[15:0]));
 endtask
 
-task automatic test_eye_overlay(int seed, int src_x);
+task automatic test_eye_overlay(int seed, int src_x, int ovl_y);
   regfile_t regs;
   frame_report_t report;
 
@@ -1576,7 +1576,7 @@ task automatic test_eye_overlay(int seed, int src_x);
   mem.lat_max = 1500;
   mem.steal_pct = 30;
   mem.arready_pct = 100;
-  regs = eye_overlay_config(src_x);
+  regs = eye_overlay_config(src_x, ovl_y);
   fill_image(regs, 0, seed);
   fill_overlay(regs, seed);
   $display("eye: SRC_X %0d, TILE32, first band %0d column(s), latency %0d to %0d, %0d%% of R cycles stolen", src_x,
@@ -1659,8 +1659,9 @@ task automatic run_overlay_test(string name, int seed, output bit found);
     "ovl_orientations": test_ovl_orientations(seed);
     "ovl_commit_edge": test_ovl_commit_edge(seed);
     "ovl_stop_drain": test_ovl_stop_drain(seed);
-    "eye_rot90_tile32_argb_ovl": test_eye_overlay(seed, 0);
-    "eye_rot90_tile32_argb_ovl_x15": test_eye_overlay(seed, 15);
+    "eye_rot90_tile32_argb_ovl": test_eye_overlay(seed, 0, 0);
+    "eye_rot90_tile32_argb_ovl_x15": test_eye_overlay(seed, 15, 0);
+    "eye_rot90_tile32_argb_ovl_y2": test_eye_overlay(seed, 0, 2);
     "eye_rot90_tile32_argb_ovl_shift": test_eye_overlay_shift(seed, EYE_SHIFT_MAX);
     // SRC_X % 16 = 15 with the shift margin: a one-column first band
     "eye_rot90_tile32_argb_ovl_shift_x79": test_eye_overlay_shift(seed, EYE_SHIFT_MAX + 15);
