@@ -44,7 +44,8 @@ Sign-off
   netlist against the RTL in one run did not finish in 10 minutes and is
   not part of the flow.
 * The unit proofs run without the synthesizer's stage hints, which cover
-  the flat design only. Each still ends decided in under half a minute.
+  the flat design only. Each still ends decided, the longest (the color
+  unit) in 263 s on one thread.
 
 Weaknesses found by reasoning
 -----------------------------
@@ -102,16 +103,29 @@ Weaknesses found by reasoning
   are still flops. They are read by two or three ports at once, which the
   platform's 1R1W register file cannot serve.
 * The setup margin by the layout estimate is thin. ``make synth`` at full
-  size gives +95.4 ps with an ideal clock, on the color matrix multiply of
-  the converter, and +7.8 ps by the layout estimate, on the abort fan-out
-  from mon into the walker's run iterators (+565 ps into the same registers
-  with an ideal clock). Synthesis trades spare time for area until its
-  estimate just meets the clock, so the worst estimated path stays within a
-  few tens of picoseconds of zero and moves between units with small
-  changes of the RTL. Asked to keep 4% of the period in hand, synthesis of
-  the same RTL met the clock with 103 ps to spare by its estimate.
-  ``make pnr`` gives +140.6 ps at WC, on an APB input path into the
-  register block.
+  size gives +77.6 ps with an ideal clock, on the overlay rectangle's
+  column flag in the timing generator, and +1.7 ps by the layout estimate,
+  on the scatter's layer select into its second stage. Synthesis trades
+  spare time for area until its estimate just meets the clock, so the worst
+  estimated path stays within a few tens of picoseconds of zero and moves
+  between units with small changes of the RTL. Asked to keep 4% of the
+  period in hand, synthesis of the RTL before the second layer met the
+  clock with 103 ps to spare by its estimate. ``make pnr`` gives +118.7 ps
+  at WC.
+* The MAX_LINE 512 netlist that ``make pnr`` and ``make gls`` use gives
+  -25.6 ps with an ideal clock in synthesis, from the timing generator's
+  state into the band deadline register, through the latch line's
+  horizontal rebuild. The layout of the same netlist meets the clock with
+  +118.7 ps at WC, and the full-size synthesis of the timing generator
+  has +77.6 ps, so this is the synthesis figure of one build only.
+* The layout has one max-slew violation, a hold buffer in the buffer unit
+  at 351 ps against a 320 ps limit. No check of the flow counts slew. BC
+  hold is +11.7 ps, on a 3D LUT RAM address pin, in spite of the 20 ps
+  repair margin.
+* The base layer's converter carries an un-premultiply that it never uses,
+  because its premultiply input is tied low and synthesis does not pass a
+  constant into a kept unit. Removing it takes a parameter, and each value
+  of the parameter its own equivalence proof.
 * After the latch line rebuild and the clock-edge reset of the color table
   port, full-size synthesis gave -49.9 ps with an ideal clock, from the
   cadence accumulator through the slot test into the line flag enables of
@@ -124,7 +138,12 @@ Weaknesses found by reasoning
   with an ideal clock on the walker's abort paths, and the compare is now
   registered. The first layout of the shifted scatter missed BC hold by
   3.6 ps on a RAM write-data pin with a 10 ps repair margin, and passes
-  with 20 ps.
+  with 20 ps. With the second layer, full-size synthesis first gave
+  -200.6 ps with an ideal clock on the color table write data, whose
+  register held itself through the net to all 54 table RAMs, and -84.0 ps
+  on the converter's un-premultiply multiply in three 9-bit parts. The
+  table RAMs now take a copy loaded from the held register, and the
+  multiply uses four 7-bit parts.
 * The color unit takes its enables in its first cycle of each stage. The
   specification does not say in which cycle a stage samples COLOR_CTRL,
   which cannot be seen, because no window pair is in the pipeline at the

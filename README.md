@@ -91,7 +91,7 @@ and which one runs each step are listed in `tools/README.rst`.
 | `make regress` | every test of `dv/tests/regress.list` in parallel, with the first six bands of each full-size frame (`_bands6`) |
 | `make eye` | the full-size eye and cast frames of `dv/tests/eye.list` in parallel, for sign-off; not run by CI |
 | `make model` | builds `model/ajg_ref` |
-| `make model-check` | the model's own checks (color matrix against double precision, ffmpeg rotation, CRC, the color stages against double precision and ffmpeg's lut3d, the per-band shift against moved crops) |
+| `make model-check` | the model's own checks (color matrix against double precision, ffmpeg rotation, CRC, the color stages against double precision and ffmpeg's lut3d, the per-band shift against moved crops, the overlay blend against double precision and the overlay placement against ffmpeg) |
 | `make coverage` | line and branch coverage of the RTL over the first seed of each small test, and the test plan's cover points |
 | `make formal` | proofs of bank ownership, beat balance, the bank mapping, the scatter under every bank shift, the tag rings, the color table port and the color set in use |
 | `make mutants` | the table of deliberate test bugs in `dv/mutants/mutants.tsv`, each applied to a copy of the RTL and run against its test |
@@ -127,6 +127,7 @@ timing, and checks the same targets over those bands.
 | same in LINEAR, latency 200 to 700 | none, first band at least 4 lines | none; minimum slack 4 lines and first band 20 lines at SRC_X 64, 1 and 21 lines at SRC_X 79 | `make eye`: `eye_rot90_linear_argb_shift` seed 3 (and `_x79`); not run by CI |
 | DE to pixel output | equal in every mode, at most 40 cycles | 37 cycles on every line of every test of the regression, with the color stages and the overlay on or off, and in the OVERLAY = 0 build (53 from the slot's cadence cycle) | `make regress` |
 | color matrix of the model | within 1 LSB at 10 bits of double precision | within 1 LSB | `make model-check` |
+| overlay blend of the model, both modes | within 1 LSB at 16 bits of a double-precision blend over every alpha code and plane alpha (premultiplied against the double-precision un-premultiplied value), zero coverage giving the base and full alpha the overlay exactly | at most 0.9985 LSB in coverage mode and 0.9978 LSB in premultiplied mode over the 261 alpha codes of the three formats and 256 plane alphas; the weight and the un-premultiply exact for every input; both extremes exact | `make model-check` |
 | 3D LUT of the model, four .cube tables | within 1 LSB at 10 bits of double-precision tetrahedral interpolation and of ffmpeg's lut3d (tetrahedral) | at most 0.63 LSB from double precision and 0.65 LSB from ffmpeg, compared at the same grid positions | `make model-check` |
 | degamma and regamma curves of the model, sRGB and gamma 2.4 | within 1 LSB at 10 bits of the double-precision curves | at most 0.42 LSB | `make model-check` |
 | degamma then regamma | every 10-bit code within 1 LSB for sRGB, from code 13 up for gamma 2.4 | sRGB 0 LSB on every code, gamma 2.4 at most 1 LSB from code 13 up | `make model-check` |
@@ -136,9 +137,9 @@ timing, and checks the same targets over those bands.
 | line and branch coverage | 90% | 98.9% of lines, 99.5% of branches over the first seed of each small test and `random_shift_small` 702; 57 of 57 cover points hit (every color stage combination with each set, refused accesses, table waits, clamped and rounded shifts, SHIFT writes in the cycle before, in and after a latch event, tile-crossing slabs and 4 KB splits among them), none waived | `make coverage` |
 | formal proofs | bank ownership, nothing lost or duplicated, mapping, tags; a table write never meets a pixel read of the same RAM, and the set in use cannot change inside a frame; the scatter under every bank shift | all proved in full (no bounded proof), the mapping for every row of the RGB and two-plane tables, the scatter for any shift of each bank | `make formal` |
 | mutants | 30, at most two waived | 58 rows: 40 killed, 17 proved equivalent, 1 waived (a reset value that is loaded before use, whose proof is too slow for CI) | `make mutants` |
-| clock, full size (MAX_LINE 2160) | 450 MHz at the slow corner | met: worst setup slack +95.4 ps with an ideal clock and +7.8 ps by the synthesizer's layout estimate (see the known issues); 111,530 cells, 93 RAM macros (64 fakeram7_2048x39, 12 fakeram7_128x64, 12 fakeram7_256x32, 5 fakeregfile_32x46); the reader 20,659 cells and 3,357 um2, against 44,693 cells and 6,652 um2 with its flop FIFO; the color unit 21,859 cells | `make synth` |
-| layout at a 512-pixel maximum line | routed, no DRC, no negative slack at WC and BC, equivalent to the RTL | every net routed, no router DRC violation; setup +140.6 ps and hold +36.0 ps at WC, setup +725.2 ps and hold +11.9 ps at BC, every arc timed; each of the eleven units' synthesized netlists proved equal to its RTL (at most 49 s), and the routed netlist to the synthesized one | `make pnr` |
-| gate-level test | every control output known after reset from X, one top-level test passes | all nine control outputs known from the first reset on; rot90_small_linear seed 1 passes on the synthesized MAX_LINE 512 netlist, with a delay of 34 cycles on every line of its three frames | `make gls` |
+| clock, full size (MAX_LINE 2160) | 450 MHz at the slow corner | met: worst setup slack +77.6 ps with an ideal clock and +1.7 ps by the synthesizer's layout estimate (see the known issues); 162,884 cells, 158 RAM macros (112 fakeram7_2048x39, 24 fakeram7_128x64, 12 fakeram7_256x32, 10 fakeregfile_32x46); the base layer's reader 19,619 cells and 3,313 um2 and the overlay's 19,623 cells and 3,307 um2, against 44,693 cells and 6,652 um2 for one reader with its flop FIFO; the color unit with the blend 32,201 cells | `make synth` |
+| layout at a 512-pixel maximum line | routed, no DRC, no negative slack at WC and BC, equivalent to the RTL | every net routed, no router DRC violation; setup +118.7 ps and hold +47.3 ps at WC, setup +720.1 ps and hold +11.7 ps at BC, every arc timed; 197,478 cells with 94 macros; each of the eleven units' synthesized netlists, and the second netlists that synthesis writes for the overlay's reader and converter, proved equal to its RTL (at most 263 s, the color unit, one thread a proof), and the routed netlist to the synthesized one | `make pnr` |
+| gate-level test | every control output known after reset from X, one top-level test passes | all nine control outputs known from the first reset on; rot90_small_linear seed 1 passes on the synthesized MAX_LINE 512 netlist, with a delay of 37 cycles on every line of its three frames | `make gls` |
 | CI run time | about half an hour | 2 cores of a machine shared with other jobs (load 5 to 30 on its 8 cores), clean clone, empty HOME: packages 6 s, lint, synthesis read and model checks 37 s, proofs 717 s, regression 543 s, coverage 2,644 s, in one `.ci/run`, and the mutants 1,532 s (2,628 CPU seconds) in a separate clean clone on 2 cores, 91 min in all; 8 cores not measured after the full-size frames left CI | `.ci/run`: `make formal`, `make regress`, `make coverage`; `make mutants` |
 
 ## Known issues
