@@ -118,10 +118,11 @@ Weaknesses found by reasoning
   horizontal rebuild. The layout of the same netlist meets the clock with
   +118.7 ps at WC, and the full-size synthesis of the timing generator
   has +77.6 ps, so this is the synthesis figure of one build only.
-* The layout has one max-slew violation, a hold buffer in the buffer unit
-  at 351 ps against a 320 ps limit. No check of the flow counts slew. BC
-  hold is +11.7 ps, on a 3D LUT RAM address pin, in spite of the 20 ps
-  repair margin.
+* BC hold is +11.7 ps in ``make pnr``, in spite of the 20 ps repair
+  margin. No check of the flow counts slew violations. The final report
+  shows none for the layout of the second layer, and an earlier layout of
+  nearly the same RTL had one, a hold buffer in the buffer unit at 351 ps
+  against a 320 ps limit.
 * The base layer's converter carries an un-premultiply that it never uses,
   because its premultiply input is tied low and synthesis does not pass a
   constant into a kept unit. Removing it takes a parameter, and each value
