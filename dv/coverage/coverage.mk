@@ -21,9 +21,12 @@ COV_BIG := 8M
 # One seed of each test, the first in the list that is not a known failure,
 # and the further seeds named here. When the regression has run, its longest
 # tests start first. random_shift_small 701 draws single-plane formats only,
-# so 702 is needed for c_shift_rounded.
+# so 702 is needed for c_shift_rounded. The first seeds of the overlay tests
+# leave out ROT 0 without mirror, which random_overlay_small 812 takes. 814
+# takes ROT 0 and ROT 90 with mirror, which the others reach only through
+# their random draws, and the BT.2020 limited matrix.
 COV_KNOWN := dv/tests/known_fail.list
-COV_MORE_SEEDS := random_shift_small:702
+COV_MORE_SEEDS := random_shift_small:702 random_overlay_small:812 random_overlay_small:814
 COV_TESTS = awk -v more="$(COV_MORE_SEEDS)" \
 	'BEGIN {n = split(more, names, " "); for (i = 1; i <= n; i++) wanted[names[i]] = 1} \
 	 FILENAME == "$(COV_KNOWN)" {known[$$1 " " $$2] = 1; next} \

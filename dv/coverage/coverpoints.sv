@@ -24,6 +24,8 @@ module ajg_top_cover (
     input logic        cfg_mirror,
     input logic [12:0] cfg_src_x,
     input logic [12:0] cfg_src_y,
+    input logic [12:0] cfg_src_w,
+    input logic [12:0] cfg_src_h,
     input logic [12:0] cfg_out_h,
     input logic [12:0] cfg_v_active_start,
     input logic [12:0] cfg_v_active,
@@ -180,11 +182,23 @@ module ajg_top_cover (
   logic       err_info_read;
   logic       frame_error_q;  // an error beat since the last frame end
   logic       frame_disabled_q;  // ENABLE fell since the last frame end
+  logic       ovl_pixel_alpha_zero;
+  logic       ovl_pixel_alpha_full;
+  logic       ovl_pixel_alpha_partial;
+  logic       ovl_plane_alpha_partial;
+  logic       ovl_all_color_stages;
 
   assign ovl_frame = clean_frame && cfg_ovl_en;
   assign ovl_aligned = (cfg_rot[0] ? cfg_ovl_dx[3:0] : cfg_ovl_dy[3:0]) == 4'd0;
   assign ovl_pixel0 = cvt_pix_valid && de_ovl_q[OVL_DE_TO_CVT-1][0];
   assign ovl_pixel1 = cvt_pix_valid && de_ovl_q[OVL_DE_TO_CVT-1][1];
+  assign ovl_pixel_alpha_zero = (ovl_pixel0 && cvt_ovl_alpha0 == 10'd0) || (ovl_pixel1 && cvt_ovl_alpha1 == 10'd0);
+  assign ovl_pixel_alpha_full = (ovl_pixel0 && cvt_ovl_alpha0 == 10'd1023) ||
+      (ovl_pixel1 && cvt_ovl_alpha1 == 10'd1023);
+  assign ovl_pixel_alpha_partial = (ovl_pixel0 && cvt_ovl_alpha0 != 10'd0 && cvt_ovl_alpha0 != 10'd1023) ||
+      (ovl_pixel1 && cvt_ovl_alpha1 != 10'd0 && cvt_ovl_alpha1 != 10'd1023);
+  assign ovl_plane_alpha_partial = cfg_ovl_alpha != 8'd0 && cfg_ovl_alpha != 8'd255;
+  assign ovl_all_color_stages = cfg_dg_en && cfg_rg_en && cfg_lut_en;
   assign err_info_read = apb_psel && apb_penable && apb_pready && !apb_pwrite &&
       {apb_paddr[11:2], 2'b00} == AJG_REG_ERR_INFO;
 
@@ -203,6 +217,53 @@ module ajg_top_cover (
         if (error_beat) frame_error_q <= 1'b1;
         if (enable_q && !cfg_enable) frame_disabled_q <= 1'b1;
       end
+    end
+  end
+
+  // BANDS OF THE RECTANGLE
+  // Window line v is in band (v + band_skip) / 16.
+  logic        band_rising;
+  logic [12:0] band_first;  // band coordinate of window line 0
+  logic [ 3:0] band_skip;
+  int          first_band_lines;
+  int          last_band;
+  int          last_band_start;
+  int          ovl_top_band;
+  int          ovl_bottom_band;
+
+  assign band_rising = cfg_rot == 2'd0 || (cfg_rot == 2'd1 && !cfg_mirror) || (cfg_rot == 2'd3 && cfg_mirror);
+  assign band_first = cfg_rot[0] ? (band_rising ? cfg_src_x : cfg_src_x + cfg_src_w - 13'd1)
+      : (band_rising ? cfg_src_y : cfg_src_y + cfg_src_h - 13'd1);
+  assign band_skip = band_rising ? band_first[3:0] : 4'd15 - band_first[3:0];
+  assign first_band_lines = 16 - int'(band_skip);
+  assign last_band = (int'(cfg_out_h) - 1 + int'(band_skip)) / 16;
+  assign last_band_start = 16 * last_band - int'(band_skip);
+  assign ovl_top_band = (int'(cfg_ovl_y) + int'(band_skip)) / 16;
+  assign ovl_bottom_band = (int'(cfg_ovl_y) + int'(cfg_ovl_h) - 1 + int'(band_skip)) / 16;
+
+  // OVERLAY SETTING AT THE LATCH
+  // The active copy changes in the cycle after the latch. A COMMIT in the
+  // latch cycle is held for the next latch, so it is followed to there.
+  logic [52:0] ovl_setting;
+  logic [52:0] ovl_setting_q;
+  logic        applied_before_q;  // this latch applied a COMMIT of the cycle before
+  logic        applied_at_q;  // this latch applied a COMMIT of the previous latch cycle
+  logic        commit_at_latch_held_q;
+
+  assign ovl_setting = {cfg_ovl_en, cfg_ovl_x, cfg_ovl_y, cfg_ovl_w, cfg_ovl_h};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ovl_setting_q <= '0;
+      applied_before_q <= 1'b0;
+      applied_at_q <= 1'b0;
+      commit_at_latch_held_q <= 1'b0;
+    end else begin
+      ovl_setting_q <= ovl_setting;
+      applied_before_q <= tgen_running && tgen_latch && commit_write_q;
+      applied_at_q <= tgen_running && tgen_latch && commit_at_latch_held_q && !commit_write_q;
+      if (tgen_running && tgen_latch) commit_at_latch_held_q <= commit_write;
+      else if (commit_write || !tgen_running) commit_at_latch_held_q <= 1'b0;
     end
   end
 
@@ -422,24 +483,72 @@ module ajg_top_cover (
   c_ovl_layout_tile32 :
   cover property (@(posedge clk) disable iff (!rst_n) ovl_frame && cfg_ovl_layout == AJG_LAYOUT_TILE32);
 
-  c_ovl_alpha_zero :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      (ovl_pixel0 && cvt_ovl_alpha0 == 10'd0) || (ovl_pixel1 && cvt_ovl_alpha1 == 10'd0));
+  // Per-pixel alpha out of the converter, after the un-premultiply
+  c_ovl_coverage_alpha_zero :
+  cover property (@(posedge clk) disable iff (!rst_n) ovl_pixel_alpha_zero && !cfg_ovl_premult);
 
-  c_ovl_alpha_full :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      (ovl_pixel0 && cvt_ovl_alpha0 == 10'd1023) || (ovl_pixel1 && cvt_ovl_alpha1 == 10'd1023));
+  c_ovl_coverage_alpha_full :
+  cover property (@(posedge clk) disable iff (!rst_n) ovl_pixel_alpha_full && !cfg_ovl_premult);
 
-  c_ovl_alpha_partial :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      ovl_pixel0 && cvt_ovl_alpha0 != 10'd0 && cvt_ovl_alpha0 != 10'd1023);
+  c_ovl_coverage_alpha_partial :
+  cover property (@(posedge clk) disable iff (!rst_n) ovl_pixel_alpha_partial && !cfg_ovl_premult);
 
-  c_ovl_plane_alpha_zero :
-  cover property (@(posedge clk) disable iff (!rst_n) ovl_frame && cfg_ovl_alpha == 8'd0);
+  c_ovl_premult_alpha_zero :
+  cover property (@(posedge clk) disable iff (!rst_n) ovl_pixel_alpha_zero && cfg_ovl_premult);
 
-  c_ovl_plane_alpha_full :
-  cover property (@(posedge clk) disable iff (!rst_n) ovl_frame && cfg_ovl_alpha == 8'd255);
+  c_ovl_premult_alpha_full :
+  cover property (@(posedge clk) disable iff (!rst_n) ovl_pixel_alpha_full && cfg_ovl_premult);
 
+  c_ovl_premult_alpha_partial :
+  cover property (@(posedge clk) disable iff (!rst_n) ovl_pixel_alpha_partial && cfg_ovl_premult);
+
+  c_ovl_coverage_plane_alpha_zero :
+  cover property (@(posedge clk) disable iff (!rst_n) ovl_frame && !cfg_ovl_premult && cfg_ovl_alpha == 8'd0);
+
+  c_ovl_coverage_plane_alpha_full :
+  cover property (@(posedge clk) disable iff (!rst_n) ovl_frame && !cfg_ovl_premult && cfg_ovl_alpha == 8'd255);
+
+  c_ovl_coverage_plane_alpha_partial :
+  cover property (@(posedge clk) disable iff (!rst_n) ovl_frame && !cfg_ovl_premult && ovl_plane_alpha_partial);
+
+  c_ovl_premult_plane_alpha_zero :
+  cover property (@(posedge clk) disable iff (!rst_n) ovl_frame && cfg_ovl_premult && cfg_ovl_alpha == 8'd0);
+
+  c_ovl_premult_plane_alpha_full :
+  cover property (@(posedge clk) disable iff (!rst_n) ovl_frame && cfg_ovl_premult && cfg_ovl_alpha == 8'd255);
+
+  c_ovl_premult_plane_alpha_partial :
+  cover property (@(posedge clk) disable iff (!rst_n) ovl_frame && cfg_ovl_premult && ovl_plane_alpha_partial);
+
+  c_ovl_premult_degamma_regamma :
+  cover property (@(posedge clk) disable iff (!rst_n) ovl_frame && cfg_ovl_premult && cfg_dg_en && cfg_rg_en);
+
+  // OVERLAY ORIENTATION
+  c_ovl_rot0 :
+  cover property (@(posedge clk) disable iff (!rst_n) ovl_frame && cfg_rot == 2'd0 && !cfg_mirror);
+
+  c_ovl_rot0_mirror :
+  cover property (@(posedge clk) disable iff (!rst_n) ovl_frame && cfg_rot == 2'd0 && cfg_mirror);
+
+  c_ovl_rot90 :
+  cover property (@(posedge clk) disable iff (!rst_n) ovl_frame && cfg_rot == 2'd1 && !cfg_mirror);
+
+  c_ovl_rot90_mirror :
+  cover property (@(posedge clk) disable iff (!rst_n) ovl_frame && cfg_rot == 2'd1 && cfg_mirror);
+
+  c_ovl_rot180 :
+  cover property (@(posedge clk) disable iff (!rst_n) ovl_frame && cfg_rot == 2'd2 && !cfg_mirror);
+
+  c_ovl_rot180_mirror :
+  cover property (@(posedge clk) disable iff (!rst_n) ovl_frame && cfg_rot == 2'd2 && cfg_mirror);
+
+  c_ovl_rot270 :
+  cover property (@(posedge clk) disable iff (!rst_n) ovl_frame && cfg_rot == 2'd3 && !cfg_mirror);
+
+  c_ovl_rot270_mirror :
+  cover property (@(posedge clk) disable iff (!rst_n) ovl_frame && cfg_rot == 2'd3 && cfg_mirror);
+
+  // OVERLAY RECTANGLE
   c_ovl_rect_left :
   cover property (@(posedge clk) disable iff (!rst_n) ovl_frame && cfg_ovl_x == 13'd0 && cfg_ovl_w != cfg_out_w);
 
@@ -461,12 +570,43 @@ module ajg_top_cover (
   cover property (@(posedge clk) disable iff (!rst_n)
       ovl_frame && cfg_ovl_x == 13'd0 && cfg_ovl_y == 13'd0 && cfg_ovl_w == cfg_out_w && cfg_ovl_h == cfg_out_h);
 
+  c_ovl_rect_bands :
+  cover property (@(posedge clk) disable iff (!rst_n) ovl_frame && ovl_top_band != ovl_bottom_band);
+
+  // A short band wholly inside the rectangle, in a frame of two bands or more
+  c_ovl_short_first_band :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      ovl_frame && band_skip != 4'd0 && last_band > 0 && cfg_ovl_y == 13'd0 && int'(cfg_ovl_h) >= first_band_lines);
+
+  c_ovl_short_last_band :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      ovl_frame && last_band > 0 && int'(cfg_out_h) - last_band_start < 16 && int'(cfg_ovl_y) <= last_band_start
+      && cfg_ovl_y + cfg_ovl_h == cfg_out_h);
+
   c_ovl_aligned :
   cover property (@(posedge clk) disable iff (!rst_n) ovl_frame && ovl_aligned);
 
   c_ovl_unaligned :
   cover property (@(posedge clk) disable iff (!rst_n) ovl_frame && !ovl_aligned);
 
+  // OVERLAY OVER OTHER FEATURES
+  c_ovl_nv12_base :
+  cover property (@(posedge clk) disable iff (!rst_n) ovl_frame && cfg_fmt == AJG_FMT_NV12 && ovl_all_color_stages);
+
+  c_ovl_p010_base :
+  cover property (@(posedge clk) disable iff (!rst_n) ovl_frame && cfg_fmt == AJG_FMT_P010 && ovl_all_color_stages);
+
+  c_ovl_shift :
+  cover property (@(posedge clk) disable iff (!rst_n) ovl_frame && cfg_shift_en);
+
+  // An overlay enable or rectangle changed by the latch
+  c_ovl_commit_before_latch :
+  cover property (@(posedge clk) disable iff (!rst_n) applied_before_q && ovl_setting != ovl_setting_q);
+
+  c_ovl_commit_at_latch :
+  cover property (@(posedge clk) disable iff (!rst_n) applied_at_q && ovl_setting != ovl_setting_q);
+
+  // OVERLAY FAILURES
   // The layer is seen where software sees it, in ERR_INFO
   c_ovl_error :
   cover property (@(posedge clk) disable iff (!rst_n)
@@ -477,6 +617,13 @@ module ajg_top_cover (
   cover property (@(posedge clk) disable iff (!rst_n)
       mon_frame_done && mon_frame_failed && cfg_ovl_en && !frame_error_q && !error_beat && !frame_disabled_q
       && cfg_enable);
+
+  c_ovl_disable_midframe :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      enable_q && !cfg_enable && tgen_running && in_active_lines && cfg_ovl_en);
+
+  c_ovl_fail_then_clean :
+  cover property (@(posedge clk) disable iff (!rst_n) ovl_frame && last_failed_q);
 
   // FRAME LOCK
   c_lock_lost :
@@ -512,6 +659,8 @@ bind ajg_top ajg_top_cover u_top_cover (
     .cfg_mirror         (cfg_mirror),
     .cfg_src_x          (cfg_src_x),
     .cfg_src_y          (cfg_src_y),
+    .cfg_src_w          (cfg_src_w),
+    .cfg_src_h          (cfg_src_h),
     .cfg_out_h          (cfg_out_h),
     .cfg_v_active_start (cfg_v_active_start),
     .cfg_v_active       (cfg_v_active),
