@@ -125,7 +125,9 @@ timing, and checks the same targets over those bands.
 | underflow, eye frame as above with degamma, regamma and the 3D LUT all on | none | none; minimum slack 9 lines, first band 9 lines, every pixel and the CRC match the model | `make eye`: `eye_rot90_tile32_argb_color` seed 3; not run by CI |
 | underflow, eye frame, ROT 90, ARGB8888, SHIFT_EN with a new random shift within +-64 on both axes every band, prefetch 32 lines ahead, TILE32 as above | none, first band at least 4 lines | none; minimum slack 3 lines and first band 20 lines at SRC_X 64, 4 and 26 lines at SRC_X 79 (a one-column first band); 142,227 reads against 72,900 unshifted (`eye_rot90_tile32_argb`) | `make eye`: `eye_rot90_tile32_argb_shift` seed 3 (and `_x79`); not run by CI |
 | same in LINEAR, latency 200 to 700 | none, first band at least 4 lines | none; minimum slack 4 lines and first band 20 lines at SRC_X 64, 1 and 21 lines at SRC_X 79 | `make eye`: `eye_rot90_linear_argb_shift` seed 3 (and `_x79`); not run by CI |
-| DE to pixel output | equal in every mode, at most 40 cycles | 37 cycles on every line of every test of the regression, with the color stages and the overlay on or off, and in the OVERLAY = 0 build (53 from the slot's cadence cycle) | `make regress` |
+| underflow, eye frame, ROT 90, ARGB8888 TILE32 base with a full-window aligned ARGB8888 TILE32 overlay, prefetch 32 lines ahead, latency 200 to 1,500, 30% of R stolen | none, first band at least 4 lines | none; minimum slack 4 lines and first band 20 lines at SRC_X 0 and at SRC_X 15 (a one-column first band); 145,800 reads, 72,900 of them the overlay's; with the rectangle from window line 2 to the last and an aligned origin, minimum slack 4 lines and first band 20 lines, 145,800 reads | `make eye`: `eye_rot90_tile32_argb_ovl` seed 3 (and `_x15`, `_y2`); not run by CI |
+| same with SHIFT_EN and a new random shift within +-64 on both axes every band on the base layer, latency 200 to 700, 30% of R stolen | none, first band at least 4 lines | none; minimum slack 7 lines and first band 23 lines at SRC_X 64, 7 and 27 lines at SRC_X 79 | `make eye`: `eye_rot90_tile32_argb_ovl_shift` seed 3 (and `_x79`); not run by CI |
+| DE to pixel output | equal in every mode, at most 40 cycles | 37 cycles on every line of every test of the regression and of every full-size frame, with the color stages and the overlay on or off, and in the OVERLAY = 0 build (53 from the slot's cadence cycle) | `make regress`, `make eye` |
 | color matrix of the model | within 1 LSB at 10 bits of double precision | within 1 LSB | `make model-check` |
 | overlay blend of the model, both modes | within 1 LSB at 16 bits of a double-precision blend over every alpha code and plane alpha (premultiplied against the double-precision un-premultiplied value), zero coverage giving the base and full alpha the overlay exactly | at most 0.9985 LSB in coverage mode and 0.9978 LSB in premultiplied mode over the 261 alpha codes of the three formats and 256 plane alphas; the weight and the un-premultiply exact for every input; both extremes exact | `make model-check` |
 | 3D LUT of the model, four .cube tables | within 1 LSB at 10 bits of double-precision tetrahedral interpolation and of ffmpeg's lut3d (tetrahedral) | at most 0.63 LSB from double precision and 0.65 LSB from ffmpeg, compared at the same grid positions | `make model-check` |
