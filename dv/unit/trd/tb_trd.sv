@@ -780,4 +780,14 @@ module tb;
     $finish;
   end
 
+  // ERROR LIMIT
+  // A frame that stalls after its errors would run on to the timeout, so the
+  // run ends soon after the report limit is passed.
+  initial begin
+    wait (errors > REPORT_LIMIT);
+    repeat (100) @(posedge clk);
+    $display("FAIL trd: %0d errors", errors);
+    $finish;
+  end
+
 endmodule
