@@ -1,11 +1,11 @@
 [gold]
-# The curves and 3D LUTs are out of the fault's reach, so they are black
-# boxes and their read data is free.
-read_slang -I @GOLD@/include @GOLD@/ajg_ram_sp.v @GOLD@/ajg_clr_curve.v @GOLD@/ajg_clr_lut.v @GOLD@/ajg_clr.v --top ajg_clr --blackboxed-module ajg_clr_curve --blackboxed-module ajg_clr_lut
+# The curves, the 3D LUTs and the blend are out of the fault's reach, so
+# they are black boxes and their outputs are free.
+read_slang -I @GOLD@/include @GOLD@/ajg_ram_sp.v @GOLD@/ajg_clr_curve.v @GOLD@/ajg_clr_lut.v @GOLD@/ajg_clr_blend.v @GOLD@/ajg_clr.v --top ajg_clr --blackboxed-module ajg_clr_curve --blackboxed-module ajg_clr_lut --blackboxed-module ajg_clr_blend
 prep -top ajg_clr
 
 [gate]
-read_slang -I @GATE@/include @GATE@/ajg_ram_sp.v @GATE@/ajg_clr_curve.v @GATE@/ajg_clr_lut.v @GATE@/ajg_clr.v --top ajg_clr --blackboxed-module ajg_clr_curve --blackboxed-module ajg_clr_lut
+read_slang -I @GATE@/include @GATE@/ajg_ram_sp.v @GATE@/ajg_clr_curve.v @GATE@/ajg_clr_lut.v @GATE@/ajg_clr_blend.v @GATE@/ajg_clr.v --top ajg_clr --blackboxed-module ajg_clr_curve --blackboxed-module ajg_clr_lut --blackboxed-module ajg_clr_blend
 prep -top ajg_clr
 
 [match *]

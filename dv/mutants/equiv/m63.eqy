@@ -16,7 +16,7 @@ gate-nomatch *walk_band_load
 gold-nomatch *walk_it_take
 gate-nomatch *walk_it_take
 # The iterator's valid flag is also named by the plane port and the walker
-# wire.
+# wires of the three planes.
 gold-nomatch *walk_it_valid_q
 gate-nomatch *walk_it_valid_q
 gold-nomatch *walk_run_valid
@@ -25,6 +25,8 @@ gold-nomatch walk_luma_valid
 gate-nomatch walk_luma_valid
 gold-nomatch walk_chroma_valid
 gate-nomatch walk_chroma_valid
+gold-nomatch walk_ovl_valid
+gate-nomatch walk_ovl_valid
 
 [collect *]
 join *
