@@ -54,12 +54,15 @@ candidates() {
 }
 
 # DRAW
-# One shuffle of every candidate line not yet in the table, then half of
-# the rows from control lines and, over the whole design, at most a fifth of
-# them from one unit.
-last=$(awk -F '\t' '$1 ~ /^m[0-9]+$/ {n = substr($1, 2) + 0; if (n > max) max = n} END {print max + 0}' "$table")
+# One shuffle of every candidate line that no row holds, then half of the
+# rows from control lines and, over the whole design, at most a fifth of
+# them from one unit. A row holds the line that its text has moved to since
+# it was drawn, not the line number in the table. Ids of rows that left
+# are not used again.
+last=$(awk -F '\t' '$1 ~ /^(# )?m[0-9]+$/ {sub(/^# /, "", $1); n = substr($1, 2) + 0; if (n > max) max = n} END {print max + 0}' "$table")
+held=$(python3 -B dv/mutants/locate.py)
 candidates \
-  | awk -F '\t' 'NR == FNR {if ($1 ~ /^m[0-9]/) seen[$3 FS $4] = 1; next} !(($2 FS $3) in seen)' "$table" - \
+  | awk -F '\t' 'NR == FNR {seen[$1 FS $2] = 1; next} !(($2 FS $3) in seen)' <(printf '%s\n' "$held") - \
   | shuf --random-source=<(random_source) \
   | awk -F '\t' -v count="$count" -v last="$last" -v files="$only" '
       BEGIN {

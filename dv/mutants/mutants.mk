@@ -1,5 +1,5 @@
 # MUTANTS
-MUTANT_JOBS ?= $(shell nproc)
+MUTANT_JOBS ?= $(JOBS)
 
 .PHONY: mutants
 mutants:

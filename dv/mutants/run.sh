@@ -91,26 +91,17 @@ drawn_version() {
 }
 
 apply_fault() {
-  python3 - "$@" << 'EOF'
+  python3 -B - "$@" << 'EOF'
 import sys
+sys.path.insert(0, "dv/mutants")
+from locate import place
 path, number, old, new, drawn_path = sys.argv[1:6]
-number = int(number)
 with open(path) as handle:
     lines = handle.readlines()
 texts = [text.rstrip("\n") for text in lines]
 drawn = [text.rstrip("\n") for text in open(drawn_path)]
-if number <= len(drawn):
-    def score(place):
-        return sum(1 for step in range(-3, 4)
-                   if 0 <= place - 1 + step < len(texts) and 0 <= number - 1 + step < len(drawn)
-                   and texts[place - 1 + step] == drawn[number - 1 + step])
-    places = [index + 1 for index, text in enumerate(texts) if text == drawn[number - 1]]
-    best = max((score(place) for place in places), default=0)
-    places = [place for place in places if score(place) == best]
-    if len(places) != 1:
-        sys.exit(1)
-    number = places[0]
-if number > len(lines) or lines[number - 1].count(old) != 1:
+number = place(texts, drawn, int(number))
+if number is None or number > len(lines) or lines[number - 1].count(old) != 1:
     sys.exit(1)
 lines[number - 1] = lines[number - 1].replace(old, new)
 with open(path, "w") as handle:
