@@ -11,8 +11,13 @@ EQUIV_BIN ?= eqcheck
 # shorter.
 SIM_THREADS ?= 1
 
+# A run ends at its 50th error. A fault that trips an assertion on every cycle
+# would otherwise write gigabytes of log and run on to the test's watchdog.
+SIM_ERROR_LIMIT ?= 50
+
 # $(call sim_run,file lists,C sources,top,seed,parameters,plusargs[,randomized module])
 sim_run = $(SIM_BIN) sim --threads $(SIM_THREADS) --build-threads $(SIM_THREADS) \
+	--stop-after-errors $(SIM_ERROR_LIMIT) \
 	$(foreach f,$(1),-F $(f)) $(2) --top $(3) --seed $(4) \
 	--two-state=random:$(4) --two-state-module $(or $(7),ajg_top) \
 	$(foreach p,$(5),-G$(p)) $(6)
