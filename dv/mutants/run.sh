@@ -50,13 +50,15 @@ run_test() {
       echo FAIL
     fi
   else
+    # A test listed as ovl0/NAME runs NAME on the build without the overlay
+    # and passes as NAME.
     max_line=$(awk -v t="$name" -v s="$seed" '$1 == t && $2 == s {print $3; exit}' "$list")
     timeout "$limit" make -s test TEST="$name" SEED="$seed" ${max_line:+MAX_LINE=$max_line} \
       RTL_F="$dir/rtl/ajg.f" > "$log" 2>&1
     status=$?
     if [[ $status -eq 124 ]]; then
       echo TIMEOUT
-    elif [[ $status -eq 0 ]] && grep -q "^PASS $name\b" "$log"; then
+    elif [[ $status -eq 0 ]] && grep -q "^PASS ${name##*/}\b" "$log"; then
       echo PASS
     else
       echo FAIL
