@@ -91,11 +91,12 @@ Weaknesses found by reasoning
   sites, and every cycle tests a nonblocking-assignment flag for each of
   them. The equivalence proofs of the mutant rows and the scatter proofs
   take most of the rest.
-* The mutant drawer skips the lines that the table records, but a row
-  keeps the line number of the file as it stood when the row was drawn,
-  so after edits the drawer can offer a line that a row already holds.
-  The shift rows were drawn on a copy whose table gave every row its
-  current line.
+* The second layer's mutant draw fell on ajg_walk, ajg_tbuf, ajg_tbw,
+  ajg_trd, ajg_axr and ajg_mon. No row lies in ajg_cfg_ovl,
+  ajg_cvt_unpremult or ajg_clr_blend, which offer 77 of the about 580
+  candidate lines of that draw.
+* The equivalence proofs of mutant rows m20 and m54 take about 12 minutes
+  each.
 * The scatter proofs over every bank shift run for 8 to 14 minutes each
   alone (``make formal``), and their time-out is 30 minutes.
 
