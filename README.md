@@ -124,7 +124,7 @@ timing, and checks the same targets over those bands.
 | identity tables | output equal to the stages off | equal for every stage combination, in the model (every code) and at the top level (every pixel and the CRC) | `make model-check`, `make test TEST=color_identity SEED=611` |
 | color table access during the window | waits only for cycles in which the table's RAMs are read for a pixel | every access completed in the cycle the rule gives; longest wait 4 cycles at cadence 33/50 and 66 at one pair every cycle | `make test TEST=color_wait SEED=651` |
 | color tables through a reset | no entry changes but a write that takes the RAMs in the cycle in which `rst_n` falls, and no table RAM pin moves between clock edges | 36 resets at 1 ps after an edge, at the falling edge and 1 ps before the next edge, against taken and waiting writes and reads of every table kind: every entry read back as written, no pin change between edges | `make test TEST=color_reset_phase SEED=663` (and 664) |
-| line and branch coverage | 90% | 98.9% of lines, 99.5% of branches over the first seed of each small test and `random_shift_small` 702; 57 of 57 cover points hit (every color stage combination with each set, refused accesses, table waits, clamped and rounded shifts, SHIFT writes in the cycle before, in and after a latch event, tile-crossing slabs and 4 KB splits among them), none waived | `make coverage` |
+| line and branch coverage | 90% | 97.2% of lines, 99.7% of branches over the first seed of each small test and `random_shift_small` 702; 57 of 57 cover points hit (every color stage combination with each set, refused accesses, table waits, clamped and rounded shifts, SHIFT writes in the cycle before, in and after a latch event, tile-crossing slabs and 4 KB splits among them), none waived | `make coverage` |
 | formal proofs | bank ownership, nothing lost or duplicated, mapping, tags; a table write never meets a pixel read of the same RAM, and the set in use cannot change inside a frame; the scatter under every bank shift | all proved in full (no bounded proof), the mapping for every row of the RGB and two-plane tables, the scatter for any shift of each bank | `make formal` |
 | mutants | 30, at most two waived | 58 rows: 40 killed, 17 proved equivalent, 1 waived (a reset value that is loaded before use, whose proof is too slow for CI) | `make mutants` |
 | clock, full size (MAX_LINE 2160) | 450 MHz at the slow corner | met: worst setup slack +95.4 ps with an ideal clock and +7.8 ps by the synthesizer's layout estimate (see the known issues); 111,530 cells, 93 RAM macros (64 fakeram7_2048x39, 12 fakeram7_128x64, 12 fakeram7_256x32, 5 fakeregfile_32x46); the reader 20,659 cells and 3,357 um2, against 44,693 cells and 6,652 um2 with its flop FIFO; the color unit 21,859 cells | `make synth` |
