@@ -130,7 +130,7 @@ timing, and checks the same targets over those bands.
 | clock, full size (MAX_LINE 2160) | 450 MHz at the slow corner | met: worst setup slack +95.4 ps with an ideal clock and +7.8 ps by the synthesizer's layout estimate (see the known issues); 111,530 cells, 93 RAM macros (64 fakeram7_2048x39, 12 fakeram7_128x64, 12 fakeram7_256x32, 5 fakeregfile_32x46); the reader 20,659 cells and 3,357 um2, against 44,693 cells and 6,652 um2 with its flop FIFO; the color unit 21,859 cells | `make synth` |
 | layout at a 512-pixel maximum line | routed, no DRC, no negative slack at WC and BC, equivalent to the RTL | every net routed, no router DRC violation; setup +140.6 ps and hold +36.0 ps at WC, setup +725.2 ps and hold +11.9 ps at BC, every arc timed; each of the eleven units' synthesized netlists proved equal to its RTL (at most 49 s), and the routed netlist to the synthesized one | `make pnr` |
 | gate-level test | every control output known after reset from X, one top-level test passes | all nine control outputs known from the first reset on; rot90_small_linear seed 1 passes on the synthesized MAX_LINE 512 netlist, with a delay of 34 cycles on every line of its three frames | `make gls` |
-| CI run time | about half an hour | 2 cores of a machine shared with other jobs (load 5 to 30 on its 8 cores), clean clone, empty HOME: packages 6 s, lint, synthesis read and model checks 37 s, proofs 717 s, regression 543 s, coverage 2,644 s, in one `.ci/run`, and the mutants 1,532 s (2,628 CPU seconds) in a separate clean clone on 2 cores, 91 min in all; 8 cores not measured after the full-size frames left CI | `.ci/run`: `make formal`, `make regress`, `make coverage`; `make mutants` |
+| CI run time | under 90 minutes on 2 cores, about half an hour | 2 cores (`taskset -c 0,1`, JOBS=2), clean clone, empty HOME, the machine's other cores busy with other jobs: 4,519 s (75 min) end to end, of which packages 4 s, lint, synthesis read and model checks 28 s, proofs 572 s, regression 604 s, coverage 2,300 s (build 299 s), mutants 1,011 s; 8 cores: 1,702 s (28 min) | `.ci/run` (`make check`) |
 
 ## Known issues
 
