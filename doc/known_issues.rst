@@ -87,7 +87,23 @@ Weaknesses found by reasoning
   runs a test five to ten times slower than the simulator: the APB
   driver's tasks are inlined at about 1,900 call sites, and every cycle
   tests a nonblocking-assignment flag for each of them. The mutant rows'
-  equivalence proofs and the scatter proofs take most of the rest.
+  equivalence proofs and the scatter proofs take most of the rest. These
+  times are of the commit before the second layer. The second layer's
+  closure grew every stage (the regression from 137 to 221 entries,
+  coverage from 47 to 66 runs, two scatter proofs of about half an hour
+  each, 11 more mutant rows), and ``.ci/run`` has not been timed on two
+  cores since. By the stage times measured on eight shared cores it will
+  exceed the 90-minute limit on two.
+* The coverage build is made with OVERLAY = 1 only, so the register
+  block's zero read-back of the overlay registers in the OVERLAY = 0 build
+  (``ajg_cfg_ovl.v``, the ``!BUILT`` arm) counts as missed. That build runs
+  in the regression but is not measured.
+* Under heavy load the coverage run comes close to its limit of 1,800 s of
+  wall time a test (``color_reset_phase`` 663 took 1,728 s at a load of
+  about 25 on eight cores), and a time-out fails the run.
+* The AXI slave model checks overlay beats against the overlay's whole
+  source rectangle. The check that every overlay burst lies in the blocks
+  of its own band runs in ``ovl_orientations`` only.
 * The second layer's mutant draw fell on ajg_walk, ajg_tbuf, ajg_tbw,
   ajg_trd, ajg_axr and ajg_mon. No row lies in ajg_cfg_ovl,
   ajg_cvt_unpremult or ajg_clr_blend, which offer 77 of the about 580
