@@ -92,8 +92,9 @@ Weaknesses found by reasoning
   closure grew every stage (the regression from 137 to 221 entries,
   coverage from 47 to 66 runs, two scatter proofs of about half an hour
   each, 11 more mutant rows), and ``.ci/run`` has not been timed on two
-  cores since. By the stage times measured on eight shared cores it will
-  exceed the 90-minute limit on two.
+  cores since. An estimate from the stage times measured on eight shared
+  cores puts it near 140 minutes on two, past the 90-minute limit, with
+  the two new proofs alone taking an hour of one core.
 * The coverage build is made with OVERLAY = 1 only, so the register
   block's zero read-back of the overlay registers in the OVERLAY = 0 build
   (``ajg_cfg_ovl.v``, the ``!BUILT`` arm) counts as missed. That build runs
