@@ -295,6 +295,7 @@ module ajg_tbw_formal_chk #(
   logic [LATENCY-1:0][LANES-1:0][31:0] word_d;
   logic [LATENCY-1:0][LANES-1:0][29:0] element_d;
   logic [LATENCY-1:0][3:0] kept_d;
+  logic [LATENCY-1:0] bank_d;
   int band_number_d[LATENCY];
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -312,6 +313,7 @@ module ajg_tbw_formal_chk #(
     address_d <= {address_d[LATENCY-2:0], address};
     word_d <= {word_d[LATENCY-2:0], word};
     element_d <= {element_d[LATENCY-2:0], element};
+    bank_d <= {bank_d[LATENCY-2:0], axr_beat_bank};
     band_number_d[0] <= band_number;
     for (int s = 1; s < LATENCY; s++) band_number_d[s] <= band_number_d[s-1];
   end
@@ -369,6 +371,12 @@ module ajg_tbw_formal_chk #(
     assert property (@(posedge clk) disable iff (!rst_n) keep_d[LATENCY-1][j] |->
         tbw_wr_en[sb] && tbw_wr_addr[sb*SB_AW+:SB_AW] == address_d[LATENCY-1][j] &&
         tbw_wr_data[sb*32+:32] == word_d[LATENCY-1][j]);
+
+    // An overlay word goes to the overlay RAM set of its beat's bank, and a
+    // base word to the base set.
+    a_lane_layer :
+    assert property (@(posedge clk) disable iff (!rst_n) keep_d[LATENCY-1][j] |->
+        tbw_wr_layer == element_d[LATENCY-1][j][29] && tbw_wr_bank == bank_d[LATENCY-1]);
 
     // A lane the unit keeps lies inside the unshifted crop and the band.
     a_kept_inside :
