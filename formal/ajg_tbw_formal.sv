@@ -42,6 +42,7 @@ module ajg_tbw_formal (
   parameter MAX_LINE = 16;
   parameter PLANAR = 0;  // NV12 and P010 instead of the RGB formats
   parameter OVERLAY_BEATS = 1;  // 0: base beats only
+  parameter TRANSPOSED = -1;  // 0: ROT 0 and 180 only, 1: ROT 90 and 270 only, -1: any
 
   localparam SB_AW = $clog2(2 * MAX_LINE);
   localparam LANES = AJG_SUBBANKS;
@@ -164,6 +165,11 @@ module ajg_tbw_formal (
     if (PLANAR != 0)
       assume (planar);
       else assume (rgb);
+
+    // The orientation is static, so tasks that split it between them cover
+    // every frame together.
+    if (TRANSPOSED >= 0) assume (cfg_transposed == TRANSPOSED[0]);
+
     assume (out_w != 0 && !out_w[0] && out_w <= MAX_LINE && out_h != 0);
     assume (W'(cfg_src_x) + W'(cfg_src_w) <= 8192 && W'(cfg_src_y) + W'(cfg_src_h) <= 8192);
     assume (cfg_ovl_fmt == AJG_FMT_RGB565 || cfg_ovl_fmt == AJG_FMT_ARGB8888 ||
