@@ -111,8 +111,11 @@ Weaknesses found by reasoning
   candidate lines of that draw.
 * The equivalence proofs of mutant rows m20 and m54 take about 12 minutes
   each.
-* The scatter proofs over every bank shift run for 8 to 14 minutes each
-  alone (``make formal``), and their time-out is 30 minutes.
+* The scatter proofs are the longest part of ``make formal``. On a shared
+  machine at a load of 5 to 19 they took 21 to 36 minutes each, against a
+  time-out of an hour. The proof of overlay beats over NV12 and P010 bases
+  is split by orientation, because as one task it did not end within that
+  time-out.
 
 * The reader's block windows and pair assembler (three 4 x 256-bit arrays)
   are still flops. They are read by two or three ports at once, which the
