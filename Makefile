@@ -36,9 +36,10 @@ all: check
 
 # CI CHECKS
 # The proofs run on their own before the tests, longest first. Their
-# time-out counts wall time, and the longest takes over half an hour on a core of
-# its own, so sharing the cores with the tests could run it out. Every check
-# runs even after another has failed, and the target fails if any did.
+# time-out counts wall time, and the longest takes over half an hour on a
+# core of its own, so sharing the cores with the tests could run it out.
+# Every check runs even after another has failed, and the target fails if
+# any did.
 CHECK_STAGES := lint elab model-check formal regress coverage mutants
 
 check:
