@@ -92,7 +92,7 @@ and which one runs each step are listed in `tools/README.rst`.
 | `make eye` | the full-size eye and cast frames of `dv/tests/eye.list` in parallel, for sign-off; not run by CI |
 | `make model` | builds `model/ajg_ref` |
 | `make model-check` | the model's own checks (color matrix against double precision, ffmpeg rotation, CRC, the color stages against double precision and ffmpeg's lut3d, the per-band shift against moved crops, the overlay blend against double precision and the overlay placement against ffmpeg) |
-| `make coverage` | line and branch coverage of the RTL over the first seed of each small test, and the test plan's cover points |
+| `make coverage` | line and branch coverage of the RTL over the first seed of each small test and the further seeds named in `dv/coverage/coverage.mk`, and the test plan's cover points |
 | `make formal` | proofs of bank ownership with both layers and both readers, beat balance, the bank mapping, the scatter of both layers under every bank shift and over every base format, the tag rings and their descriptors, the color table port and the color set in use |
 | `make mutants` | the table of deliberate test bugs in `dv/mutants/mutants.tsv`, each applied to a copy of the RTL and run against its test |
 | `make synth` | full-size synthesis (MAX_LINE 2160) and timing at the slow corner |
