@@ -5,7 +5,8 @@ Ajuga-DPU reads a frame buffer over AXI4, turns it by 0, 90, 180 or 270
 degrees with an optional mirror, converts it to 30-bit RGB and sends two
 pixels per valid cycle to a panel link. An optional second layer is read
 from its own buffer, turned the same way and blended over the first with
-per-pixel alpha. Everything runs on one clock,
+per-pixel alpha. Either layer can be read from a losslessly compressed
+frame buffer. Everything runs on one clock,
 ``clk``, with one active-low asynchronous reset, ``rst_n``. The pixel rate
 is set by a valid cadence, and the output never sees backpressure.
 
@@ -211,7 +212,7 @@ zero unless given.
      - INT_STATUS
      - W1C
      - 0 FRAME_END, 1 LATCHED, 2 COMMIT_REJECT, 3 UNDERFLOW, 4
-       AXI_ERROR, 5 LOCK_LOST, 6 IDLE
+       AXI_ERROR, 5 LOCK_LOST, 6 IDLE, 7 DECODE_ERROR
    * - 0x018
      - INT_ENABLE
      - RW
@@ -219,7 +220,8 @@ zero unless given.
    * - 0x01C
      - ERR_INFO
      - RO, bit 31 W1C
-     - 1:0 RESP, 15:8 BAND, 16 OLD_FRAME, 17 LAYER, 31 VALID
+     - 1:0 RESP, 15:8 BAND, 16 OLD_FRAME, 17 LAYER, 19:18 CAUSE, 31
+       VALID
    * - 0x020
      - ERR_ADDR_LO
      - RO
@@ -279,7 +281,7 @@ zero unless given.
    * - 0x05C
      - LAYOUT
      - RW
-     - 0 layout: 0 LINEAR, 1 TILE32
+     - 1:0 layout: 0 LINEAR, 1 TILE32, 2 TILE32C, 3 reserved
    * - 0x060
      - ROT
      - RW
@@ -383,7 +385,7 @@ zero unless given.
    * - 0x0F4
      - OVL_LAYOUT
      - RW
-     - 0 layout: 0 LINEAR, 1 TILE32
+     - 1:0 layout: 0 LINEAR, 1 TILE32, 2 TILE32C, 3 reserved
    * - 0x0F8, 0x0FC
      - OVL_SRC_X, OVL_SRC_Y
      - RW
@@ -392,6 +394,38 @@ zero unless given.
      - OVL_X, OVL_Y, OVL_W, OVL_H
      - RW
      - 12:0 overlay rectangle in window coordinates
+   * - 0x110
+     - HDR0_BASE_LO
+     - RW
+     - header surface of frame buffer 0, address bits 31:0
+   * - 0x114
+     - HDR0_BASE_HI
+     - RW
+     - 7:0 header surface of frame buffer 0, address bits 39:32
+   * - 0x118
+     - HDR1_BASE_LO
+     - RW
+     - header surface of frame buffer 1, address bits 31:0
+   * - 0x11C
+     - HDR1_BASE_HI
+     - RW
+     - 7:0 header surface of frame buffer 1, address bits 39:32
+   * - 0x120
+     - HDR_PITCH
+     - RW
+     - 15:0 bytes per tile column of the header surfaces
+   * - 0x124
+     - OVL_HDR_BASE_LO
+     - RW
+     - overlay header surface address bits 31:0
+   * - 0x128
+     - OVL_HDR_BASE_HI
+     - RW
+     - 7:0 overlay header surface address bits 39:32
+   * - 0x12C
+     - OVL_HDR_PITCH
+     - RW
+     - 15:0 bytes per tile column of the overlay header surface
 
 Bits not named read as zero and ignore writes.
 
@@ -456,11 +490,14 @@ check sets its bit of REJECT_CAUSE.
        V_ACTIVE_START + V_ACTIVE <= V_TOTAL; 1 <= CADENCE_NUM <=
        CADENCE_DEN
    * - 5
-     - FMT is 0 to 4 (LAYOUT and CSC_MODE have no invalid codes)
+     - FMT is 0 to 4, LAYOUT is 0 to 2, and LAYOUT is TILE32C only with
+       FMT ARGB8888 or ARGB2101010 (CSC_MODE has no invalid codes)
    * - 6
      - the selected base and ``base + PLANE1_OFFSET`` (two-plane formats)
-       are multiples of 64 for LINEAR and of 4096 for TILE32, and PITCH
-       is a multiple of 64 for LINEAR and of 128 for TILE32
+       are multiples of 64 for LINEAR and of 4096 for TILE32 and TILE32C,
+       PITCH is a multiple of 64 for LINEAR and of 128 for TILE32 and
+       TILE32C, and for TILE32C the selected header base (HDR1_BASE when
+       BUF_SEL is set, else HDR0_BASE) and HDR_PITCH are multiples of 32
    * - 7
      - LOCK_MODE is not 3
    * - 8
@@ -475,12 +512,14 @@ check sets its bit of REJECT_CAUSE.
      - with OVL_EN set: OVL_W >= 1, OVL_H >= 1, OVL_X + OVL_W <= OUT_W
        and OVL_Y + OVL_H <= OUT_H
    * - 12
-     - with OVL_EN set: OVL_FMT is 0 to 2, and the block is built with
-       OVERLAY = 1
+     - with OVL_EN set: OVL_FMT is 0 to 2, OVL_LAYOUT is 0 to 2 and is
+       TILE32C only with OVL_FMT ARGB8888 or ARGB2101010, and the block is
+       built with OVERLAY = 1
    * - 13
      - with OVL_EN set: OVL_BASE is a multiple of 64 for LINEAR and of
-       4096 for TILE32, and OVL_PITCH is a multiple of 64 for LINEAR and
-       of 128 for TILE32
+       4096 for TILE32 and TILE32C, OVL_PITCH is a multiple of 64 for
+       LINEAR and of 128 for TILE32 and TILE32C, and for TILE32C
+       OVL_HDR_BASE and OVL_HDR_PITCH are multiples of 32
    * - 14
      - with OVL_EN set: OVL_SRC_X + OVL_SW <= 8,192 and
        OVL_SRC_Y + OVL_SH <= 8,192 (see `Overlay geometry`_)
@@ -646,6 +685,100 @@ Every read lies in a 32-byte block that holds an element the frame needs
 read more than once. With a shift (see Per-band shift) the elements a band
 needs are those of its shifted crop.
 
+Compressed layout
+~~~~~~~~~~~~~~~~~
+
+TILE32C is a lossless compressed form of TILE32 for ARGB8888 and
+ARGB2101010. It saves bandwidth, not memory: the surface keeps the TILE32
+addresses and size, and each 256-byte block of it, four micro-tiles in a row
+(16 x 4 elements at tile offset ``256k``), is compressed on its own into 1
+to 8 beats stored from the start of its slot. A separate header surface
+holds a 4-bit code a block.
+
+.. list-table::
+   :header-rows: 1
+
+   * - code
+     - block
+   * - 0 to 6
+     - compressed, stored in ``code + 1`` beats
+   * - 7
+     - raw, stored in 8 beats exactly as in TILE32
+   * - 8 to 15
+     - reserved
+
+Block ``k`` of a tile holds the elements with ``k = 2 * ((y % 32) / 4) +
+(x % 32) / 16``. Element ``i`` of a block (0 to 63) is the element stored at
+byte ``4i`` of the block in TILE32, so the elements run micro-tile by
+micro-tile and row by row within a micro-tile.
+
+A compressed block is a bit stream in which bit ``j`` is bit ``j % 8`` of
+byte ``j / 8`` of the slot. Components ``c`` = 0 to 3 are B, G, R and A,
+with widths ``W_c`` of 8, 8, 8, 8 for ARGB8888 and 10, 10, 10, 2 for
+ARGB2101010.
+
+.. list-table::
+   :header-rows: 1
+
+   * - bits
+     - field
+   * - 31:0
+     - the bases, one element word in the surface's format (B in 7:0 or
+       9:0 and so on)
+   * - 47:32
+     - the difference widths, ``w_c`` in bits ``32 + 4c + 3`` to
+       ``32 + 4c``
+   * - from 48
+     - for each element ``i`` from 0 to 63, at bit ``48 + i * S`` with
+       ``S = w_0 + w_1 + w_2 + w_3``: its differences ``d_0`` to ``d_3``,
+       each ``w_c`` bits, one after the other
+
+Component ``c`` of element ``i`` is ``(base_c + d_c) mod 2^W_c``. A block of
+code ``n - 1`` is well formed when every ``w_c <= W_c`` and ``48 + 64 * S <=
+256 * n``. Bits past ``48 + 64 * S`` are ignored. A block whose code is
+reserved or which is not well formed is a decode error (see `Failures and
+recovery`_).
+
+The header record of a tile is 8 bytes, a little-endian 64-bit word with
+the code of block ``k`` in bits ``4k + 3`` to ``4k``. The record of the tile
+in tile column ``tx = x / 32`` and tile row ``ty = y / 32`` of the surface
+lies at ``header base + tx * pitch + ty * 8``, so the records of a tile
+column are contiguous. The header base is HDR1_BASE when BUF_SEL is set,
+else HDR0_BASE, with HDR_PITCH, and OVL_HDR_BASE with OVL_HDR_PITCH for the
+overlay. The pitch must be at least 8 bytes for every tile row of the
+surface. Nothing checks this.
+
+A writer picks any well-formed encoding. The reference model takes the
+smallest one: each base the smallest value of its component in the block,
+each width the fewest bits that hold the largest difference, and the raw
+form (code 7) when that takes more than 7 beats.
+
+Compressed fetch
+~~~~~~~~~~~~~~~~
+
+A band in TILE32C reads the header beats it needs and then every block that
+holds an element it needs, whole, as one burst of the block's coded length
+from the start of its slot. A reserved code is read as an 8-beat burst. For
+each band and layer the reads are exactly:
+
+* every block that holds an element the band needs, once, in ``code + 1``
+  beats, or 8 for a reserved code
+* for every tile column that holds such a block, the 32-byte header beats
+  that hold the records of that column from the first to the last tile row
+  with such a block, each once, in bursts of at most 8 beats that do not
+  cross 4 KB
+
+The header reads of a band are issued before its blocks. Without SHIFT_EN
+those of bands 0 and 1 are issued at the prefetch and those of band ``b +
+1`` while band ``b`` is being fetched. With SHIFT_EN the header reads of a
+band are issued only after its latch event, because its blocks are known
+only then. Header reads are reads like any other (see `AXI reads`_) and
+belong to their band.
+
+A testbench can therefore count the beats of a frame exactly. The data
+written to the buffer, and so every pixel and CRC, is that of a TILE32
+surface holding the decoded elements.
+
 Orientation and window
 ----------------------
 
@@ -717,7 +850,10 @@ before that slot's DE. The band's data must be complete in the buffer by
 then. A band's data is complete 10 cycles after the R handshake of its last
 beat (11 when that beat is RGB565 or NV12, whose beats take two scatter
 cycles), when neither the R path nor the scatter behind it is backed up, and
-a band that completes in its deadline cycle is on time.
+a band that completes in its deadline cycle is on time. A compressed
+TILE32C block is expanded to 8 beats, one a cycle, so its last beat reaches
+the scatter later, by at most 16 cycles when nothing is backed up. Raw
+TILE32C blocks and every other layout keep the times above.
 
 Per-band shift
 --------------
@@ -788,7 +924,8 @@ Second layer
 A block built with OVERLAY = 1 can blend a second layer, the overlay, over
 the frame described so far, which we call the base layer. The overlay is
 meant for a head-locked layer such as system UI. It is read from its own
-buffer in RGB565, ARGB8888 or ARGB2101010, in LINEAR or TILE32 layout, is
+buffer in RGB565, ARGB8888 or ARGB2101010, in LINEAR, TILE32 or TILE32C
+layout (TILE32C for the two 32-bit formats only), is
 turned with the base layer's ROT and MIRROR, is never scaled, and covers a
 rectangle of the window. It is blended in linear light with its own
 per-pixel alpha and a plane alpha (see `Blend`_).
@@ -869,8 +1006,8 @@ The overlay is fetched on the base layer's bands. Band ``b`` reads, besides
 its base layer elements, the overlay elements of those of its window lines
 that meet the rectangle, at the positions inside it. Every overlay read
 lies in a 32-byte block that holds an overlay element that its band needs
-(LINEAR) or overlaps a micro-tile that holds one (TILE32), and belongs to
-one band. The rules of `AXI reads`_ hold for both layers. The order of base
+(LINEAR) or overlaps a micro-tile that holds one (TILE32), or is a TILE32C
+block or header read as in `Compressed fetch`_, and belongs to one band. The rules of `AXI reads`_ hold for both layers. The order of base
 and overlay reads within a band is free.
 
 A band is complete when the reads of both layers have been written. Its
@@ -916,7 +1053,8 @@ Builds without the overlay
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A block built with OVERLAY = 0 has no overlay. CAPS.OVERLAY reads 0, and
-every overlay register, OVL_CTRL included, reads zero. Writes to them are
+every overlay register, OVL_CTRL and the OVL_HDR registers included, reads
+zero. Writes to them are
 ignored, except that OVL_CTRL.OVL_EN is kept, unseen, for the commit
 checks. A COMMIT with OVL_EN set is therefore rejected with cause 12, and
 also with cause 11 (the rectangle is empty) and any other overlay check
@@ -1283,8 +1421,9 @@ AXI reads
 ---------
 
 Every burst is INCR with 32-byte beats, at most 8 beats, starts on a
-32-byte boundary, never crosses a 4 KB boundary and, in TILE32 layout,
-never crosses a tile. Every burst belongs to one band. At most 8 reads are
+32-byte boundary, never crosses a 4 KB boundary and, in TILE32 and TILE32C
+layout, never crosses a tile. Every burst belongs to one band, header reads
+included. At most 8 reads are
 outstanding on each ID and 64 in total. The block accepts beats of
 different IDs interleaved in any order, and the beats of one ID in the
 order of its reads, as AXI requires. ``axi_rready`` can be low at any time.
@@ -1299,22 +1438,51 @@ Failures and recovery
 A frame fails at band ``b`` when:
 
 * band ``b`` is not complete at its deadline (underflow)
-* a beat read for band ``b`` returns SLVERR or DECERR, for either layer
+* a beat read for band ``b`` returns SLVERR or DECERR, for either layer,
+  header reads included
+* a TILE32C block read for band ``b`` has a decode error
 * a pair is due to leave and its data, of either layer, is not ready
   (also an underflow, a safety net that the deadline check makes rare)
 
-From the failure on, no new read is issued for the frame, outstanding reads
-complete, and the buffer is released. From the first window slot of a line
+From a failure at band ``f`` on, no new read is issued for band ``f`` or a
+later band, outstanding reads complete, and the buffer is released. Only
+header reads run ahead of the band being fetched, so in every other layout
+no read of the frame is issued after the failure. In TILE32C an earlier
+band can still be issuing its blocks when a header read of band ``f`` fails.
+That band finishes issuing and completes or fails on its own, and the fill
+starts at band ``f`` unless the earlier band fails too. A disable stops
+every new read at once. From the first window slot of a line
 of band ``b`` or later (the next window slot when that point has passed),
 every active pixel to the end of the frame shows FILL_COLOR. A pair whose
 data was not ready also shows FILL_COLOR. The next frame starts cleanly at
 its prefetch line, waiting for the drain if it has not finished.
 
 An underflow sets INT_STATUS.UNDERFLOW and counts once a frame in
-UNDERFLOW_COUNT. Every error beat sets INT_STATUS.AXI_ERROR. The first
-error beat while ERR_INFO.VALID is clear is captured in ERR_INFO and
-ERR_ADDR (the burst address, the response, the band and the layer), and VALID is set
-until it is written with 1. An error beat whose R handshake is in cycle ``R`` is taken into ERR_INFO in
+UNDERFLOW_COUNT. Every error beat sets INT_STATUS.AXI_ERROR, and every
+decode error sets INT_STATUS.DECODE_ERROR. The first error beat or decode
+error while ERR_INFO.VALID is clear is captured in ERR_INFO and ERR_ADDR
+(the burst address, the response, the band, the layer and the cause), and
+VALID is set until it is written with 1.
+
+.. list-table::
+   :header-rows: 1
+
+   * - CAUSE
+     - error
+   * - 0
+     - SLVERR or DECERR on a block or other payload read
+   * - 1
+     - SLVERR or DECERR on a header read
+   * - 2
+     - decode error, reserved header code
+   * - 3
+     - decode error, the block is not well formed
+
+A decode error captures RESP as OKAY. A block with a decode error is still
+written to the buffer as 8 beats, whatever they hold, and nothing a block
+holds can stop the block or make it write outside its band. A decode error
+is captured within 24 cycles of the R handshake of the block's last beat
+when nothing is backed up. An error beat whose R handshake is in cycle ``R`` is taken into ERR_INFO in
 cycle ``R + 3``. When a write that clears VALID completes in that cycle,
 the error is captured and VALID stays set.
 
@@ -1323,7 +1491,8 @@ waiting on AR or has beats still to return in the first cycle ``F`` of a
 frame belongs to an older frame, which happens only after a failure or a
 disable. Its beats whose R handshake is in cycle ``F`` or later are old
 beats. Its beats are still
-consumed, and an error on an old beat sets INT_STATUS.AXI_ERROR and is
+consumed, and an error on an old beat (or a decode error on a block
+whose last beat is old) sets INT_STATUS.AXI_ERROR (or DECODE_ERROR) and is
 captured as above with ERR_INFO.OLD_FRAME set and BAND giving the band of
 the older frame. It never fails, fills or counts in the current frame. STATUS.FRAME_FAILED shows whether the last
 frame failed for any reason. A frame during which ENABLE is cleared counts
@@ -1425,3 +1594,12 @@ Programming notes
   then needs lines of at least 1,550 and 2,450 cycles. The eye timing's
   1,667 cycles fit the first with about one line to spare and not the
   second, so a LINEAR base with an overlay is not meant for the eye panel.
+* A TILE32C band at ROT 90 or 270 lies in one tile column, so its header
+  reads are one contiguous run of records, about 544 bytes and three reads
+  at full size. A band at ROT 0 or 180 reads one header beat for each tile
+  across. An incompressible surface, in which every block is raw, costs the
+  reads of TILE32 plus these header reads. A shifted or unaligned strip
+  reads every block it touches whole, so a shifted raw band at ROT 90 reads
+  two blocks a slab, about 1,085 reads and 8,640 beats.
+* With SHIFT_EN the header reads of a band wait for its latch event, which
+  adds about one read latency to the fetch of every band.

@@ -13,7 +13,7 @@ module ajg_axr_formal (
     input logic [2:0] axi_rid,
     input logic [1:0] axi_rresp,
     input logic axi_rlast,
-    input logic tbw_beat_ready
+    input logic dec_beat_ready
 );
 
   localparam IDS = 8;
@@ -74,7 +74,7 @@ module ajg_axr_formal (
       .axi_rresp       (axi_rresp),
       .axi_rlast       (axi_rlast),
       .axr_beat_valid  (axr_beat_valid),
-      .tbw_beat_ready  (tbw_beat_ready),
+      .dec_beat_ready  (dec_beat_ready),
       .axr_beat_data   (),
       .axr_beat_resp   (),
       .axr_beat_index  (axr_beat_index),
@@ -108,7 +108,7 @@ module ajg_axr_formal (
   wire req_fire = walk_req_valid && axr_req_ready;
   wire ar_fire = axi_arvalid && axi_arready;
   wire r_fire = axi_rvalid && axi_rready;
-  wire beat_take = axr_beat_valid && tbw_beat_ready;
+  wire beat_take = axr_beat_valid && dec_beat_ready;
 
   // SLAVE MODEL
   // Reads sent on AR and not yet ended by RLAST, and the beat count within

@@ -19,15 +19,15 @@ module ajg_tbw_formal (
     input logic [12:0] cfg_ovl_crop_h,
     input logic [14:0] cfg_ovl_dx,
     input logic [14:0] cfg_ovl_dy,
-    input logic axr_beat_valid,
-    input logic [255:0] axr_beat_data,
-    input logic [2:0] axr_beat_index,
-    input logic axr_beat_bank,
-    input logic axr_beat_plane,
-    input logic [12:0] axr_beat_x,
-    input logic [12:0] axr_beat_y,
-    input logic [8:0] axr_beat_group,
-    input logic axr_beat_layer,
+    input logic dec_beat_valid,
+    input logic [255:0] dec_beat_data,
+    input logic [2:0] dec_beat_index,
+    input logic dec_beat_bank,
+    input logic dec_beat_plane,
+    input logic [12:0] dec_beat_x,
+    input logic [12:0] dec_beat_y,
+    input logic [8:0] dec_beat_group,
+    input logic dec_beat_layer,
     input logic [1:0] band_load,
     input logic [13:0] load_dx,
     input logic [13:0] load_dy,
@@ -88,17 +88,17 @@ module ajg_tbw_formal (
       .cfg_ovl_crop_h(cfg_ovl_crop_h),
       .cfg_ovl_dx    (cfg_ovl_dx),
       .cfg_ovl_dy    (cfg_ovl_dy),
-      .axr_beat_valid(axr_beat_valid),
+      .dec_beat_valid(dec_beat_valid),
       .tbw_beat_ready(tbw_beat_ready),
-      .axr_beat_data (axr_beat_data),
-      .axr_beat_resp (2'b00),
-      .axr_beat_index(axr_beat_index),
-      .axr_beat_bank (axr_beat_bank),
-      .axr_beat_plane(axr_beat_plane),
-      .axr_beat_x    (axr_beat_x),
-      .axr_beat_y    (axr_beat_y),
-      .axr_beat_group(axr_beat_group),
-      .axr_beat_layer(axr_beat_layer),
+      .dec_beat_data (dec_beat_data),
+      .dec_beat_resp (2'b00),
+      .dec_beat_index(dec_beat_index),
+      .dec_beat_bank (dec_beat_bank),
+      .dec_beat_plane(dec_beat_plane),
+      .dec_beat_x    (dec_beat_x),
+      .dec_beat_y    (dec_beat_y),
+      .dec_beat_group(dec_beat_group),
+      .dec_beat_layer(dec_beat_layer),
       .walk_bank_dx  (bank_dx_q),
       .walk_bank_dy  (bank_dy_q),
       .tbw_wr_bank   (tbw_wr_bank),
@@ -186,7 +186,7 @@ module ajg_tbw_formal (
   // A beat is placed as an overlay beat when it carries the overlay layer
   // while the overlay is enabled, and then has the overlay's format and
   // layout.
-  wire overlay = cfg_ovl_en && axr_beat_layer;
+  wire overlay = cfg_ovl_en && dec_beat_layer;
 
   always_comb if (OVERLAY_BEATS == 0) assume (!overlay);
   wire beat_two_cycle = overlay ? cfg_ovl_fmt == AJG_FMT_RGB565 : two_cycle;
@@ -199,7 +199,7 @@ module ajg_tbw_formal (
   // NV12 takes two scatter cycles while the beat is held.
   logic run_q;
   logic half_q;
-  wire scatter = axr_beat_valid && run_q;
+  wire scatter = dec_beat_valid && run_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -222,18 +222,18 @@ module ajg_tbw_formal (
   logic layer_p;
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) beat_held_q <= 1'b0;
-    else beat_held_q <= axr_beat_valid && !tbw_beat_ready;
+    else beat_held_q <= dec_beat_valid && !tbw_beat_ready;
   end
 
   always_ff @(posedge clk) begin
-    data_p  <= axr_beat_data;
-    index_p <= axr_beat_index;
-    bank_p  <= axr_beat_bank;
-    plane_p <= axr_beat_plane;
-    x_p     <= axr_beat_x;
-    y_p     <= axr_beat_y;
-    group_p <= axr_beat_group;
-    layer_p <= axr_beat_layer;
+    data_p  <= dec_beat_data;
+    index_p <= dec_beat_index;
+    bank_p  <= dec_beat_bank;
+    plane_p <= dec_beat_plane;
+    x_p     <= dec_beat_x;
+    y_p     <= dec_beat_y;
+    group_p <= dec_beat_group;
+    layer_p <= dec_beat_layer;
   end
 
   // ELEMENT SIZES
@@ -252,32 +252,32 @@ module ajg_tbw_formal (
   // A LINEAR request starts on a 32-byte block. A TILE32 request starts on
   // a micro-tile (two of 1-byte elements) and stays in one micro-tile row of
   // one tile, as the walker issues them.
-  wire  [  1:0] beat_size = size_log2(axr_beat_plane);
-  wire  [W-1:0] tile_col = W'(axr_beat_x[4:0]);
+  wire  [  1:0] beat_size = size_log2(dec_beat_plane);
+  wire  [W-1:0] tile_col = W'(dec_beat_x[4:0]);
   logic [W-1:0] tile_run;  // first column of the beat in the request, plus its width
   always_comb begin
     case (beat_size)
-      2'd0: tile_run = 8 * W'(axr_beat_index) + 8;
-      2'd1: tile_run = 4 * W'(axr_beat_index) + 4;
-      default: tile_run = 4 * W'(axr_beat_index[2:1]) + 4;
+      2'd0: tile_run = 8 * W'(dec_beat_index) + 8;
+      2'd1: tile_run = 4 * W'(dec_beat_index) + 4;
+      default: tile_run = 4 * W'(dec_beat_index[2:1]) + 4;
     endcase
   end
 
   always_comb begin
     if (rst_n && beat_held_q) begin
-      assume (axr_beat_valid && axr_beat_data == data_p && axr_beat_index == index_p &&
-              axr_beat_bank == bank_p && axr_beat_plane == plane_p && axr_beat_x == x_p &&
-              axr_beat_y == y_p && axr_beat_group == group_p && axr_beat_layer == layer_p);
+      assume (dec_beat_valid && dec_beat_data == data_p && dec_beat_index == index_p &&
+              dec_beat_bank == bank_p && dec_beat_plane == plane_p && dec_beat_x == x_p &&
+              dec_beat_y == y_p && dec_beat_group == group_p && dec_beat_layer == layer_p);
     end
     if (beat_layout == AJG_LAYOUT_LINEAR) begin
       case (beat_size)
-        2'd0: assume (axr_beat_x[4:0] == 0);
-        2'd1: assume (axr_beat_x[3:0] == 0);
-        default: assume (axr_beat_x[2:0] == 0);
+        2'd0: assume (dec_beat_x[4:0] == 0);
+        2'd1: assume (dec_beat_x[3:0] == 0);
+        default: assume (dec_beat_x[2:0] == 0);
       endcase
     end else begin
-      assume (axr_beat_x[1:0] == 0 && axr_beat_y[1:0] == 0 && tile_col + tile_run <= 32);
-      if (beat_size == 2'd0) assume (!axr_beat_x[2]);
+      assume (dec_beat_x[1:0] == 0 && dec_beat_y[1:0] == 0 && tile_col + tile_run <= 32);
+      if (beat_size == 2'd0) assume (!dec_beat_x[2]);
     end
   end
 
@@ -287,7 +287,7 @@ module ajg_tbw_formal (
   // word of a two-plane format holds two samples, and its position is that
   // of the even one. The word then goes where its unshifted position, the
   // fetched one less the band's shift, would go.
-  wire pair = planar && !axr_beat_plane && !overlay;
+  wire pair = planar && !dec_beat_plane && !overlay;
 
   // Chroma moves by half the luma shift, exactly, since two-plane shifts are
   // even.
@@ -298,8 +298,8 @@ module ajg_tbw_formal (
   endfunction
 
   // An overlay beat takes the offset in place of its bank's shift.
-  wire [W-1:0] shift_x = overlay ? ovl_dx : shift_of(bank_dx_q[axr_beat_bank], axr_beat_plane);
-  wire [W-1:0] shift_y = overlay ? ovl_dy : shift_of(bank_dy_q[axr_beat_bank], axr_beat_plane);
+  wire [W-1:0] shift_x = overlay ? ovl_dx : shift_of(bank_dx_q[dec_beat_bank], dec_beat_plane);
+  wire [W-1:0] shift_y = overlay ? ovl_dy : shift_of(bank_dy_q[dec_beat_bank], dec_beat_plane);
   logic [LANES-1:0][13:0] x_pos;
   logic [LANES-1:0][13:0] y_pos;
   logic [LANES-1:0][AJG_WORD_W-1:0] word;
@@ -315,21 +315,21 @@ module ajg_tbw_formal (
       logic [ 15:0] bytes;
 
       first_byte = beat_two_cycle ? 16 * W'(half_q) + 2 * W'(j) : 4 * W'(j);
-      offset = 32 * W'(axr_beat_index) + first_byte;
+      offset = 32 * W'(dec_beat_index) + first_byte;
       if (beat_layout == AJG_LAYOUT_LINEAR) begin
-        x = W'(axr_beat_x) + (offset >> beat_size);
-        y = W'(axr_beat_y);
+        x = W'(dec_beat_x) + (offset >> beat_size);
+        y = W'(dec_beat_y);
       end else begin
         in_micro = offset & ((W'(16) << beat_size) - 1);
         element = in_micro >> beat_size;
-        x = W'(axr_beat_x) + 4 * (offset >> (4 + beat_size)) + W'(element[1:0]);
-        y = W'(axr_beat_y) + W'(element[3:2]);
+        x = W'(dec_beat_x) + 4 * (offset >> (4 + beat_size)) + W'(element[1:0]);
+        y = W'(dec_beat_y) + W'(element[3:2]);
       end
       x_pos[j] = x[13:0];
       y_pos[j] = y[13:0];
 
-      bytes = axr_beat_data[8*first_byte+:16];
-      if (!beat_two_cycle) word[j] = axr_beat_data[32*j+:32];
+      bytes = dec_beat_data[8*first_byte+:16];
+      if (!beat_two_cycle) word[j] = dec_beat_data[32*j+:32];
       else if (pair) word[j] = {8'd0, bytes[15:8], 8'd0, bytes[7:0]};
       else word[j] = {16'd0, bytes};
     end
@@ -445,16 +445,16 @@ module ajg_tbw_formal (
                 W'(y_pos[i]),
                 shift_x,
                 shift_y,
-                axr_beat_group,
-                axr_beat_plane,
+                dec_beat_group,
+                dec_beat_plane,
                 overlay
             ).sub_bank == place(
                 W'(x_pos[j]),
                 W'(y_pos[j]),
                 shift_x,
                 shift_y,
-                axr_beat_group,
-                axr_beat_plane,
+                dec_beat_group,
+                dec_beat_plane,
                 overlay
             ).sub_bank)
           mapping_clash = 1'b1;
@@ -488,10 +488,10 @@ module ajg_tbw_formal (
   end
 
   always_ff @(posedge clk) begin
-    bank_d    <= {bank_d[LATENCY-2:0], axr_beat_bank};
-    plane_d   <= {plane_d[LATENCY-2:0], axr_beat_plane && !overlay};
+    bank_d    <= {bank_d[LATENCY-2:0], dec_beat_bank};
+    plane_d   <= {plane_d[LATENCY-2:0], dec_beat_plane && !overlay};
     layer_d   <= {layer_d[LATENCY-2:0], overlay};
-    group_d   <= {group_d[LATENCY-2:0], axr_beat_group};
+    group_d   <= {group_d[LATENCY-2:0], dec_beat_group};
     x_d       <= {x_d[LATENCY-2:0], x_pos};
     y_d       <= {y_d[LATENCY-2:0], y_pos};
     shift_x_d <= {shift_x_d[LATENCY-2:0], shift_x};
@@ -507,7 +507,7 @@ module ajg_tbw_formal (
   logic [1:0] busy;
   always_comb begin
     for (int k = 0; k < 2; k++) begin
-      busy[k] = axr_beat_valid && axr_beat_bank == 1'(k);
+      busy[k] = dec_beat_valid && dec_beat_bank == 1'(k);
       for (int s = 0; s < LATENCY; s++) busy[k] |= valid_d[s] && bank_d[s] == 1'(k);
     end
   end
@@ -531,7 +531,7 @@ module ajg_tbw_formal (
   always_comb begin
     for (int k = 0; k < 2; k++) if (band_load[k]) assume (!busy[k]);
     if (planar && band_load != 0) assume (!load_dx[0] && !load_dy[0]);
-    if (axr_beat_valid) assume (axr_beat_group == bank_group_q[axr_beat_bank]);
+    if (dec_beat_valid) assume (dec_beat_group == bank_group_q[dec_beat_bank]);
   end
 
   // Placement of every lane at every stage

@@ -13,6 +13,9 @@ module ajg_axr (
     walk_req_group,
     walk_req_band,
     walk_req_layer,
+    walk_req_hdr,
+    walk_req_comp,
+    walk_req_code,
     tgen_frame_start,
     mon_qos,
     axi_arvalid,
@@ -33,7 +36,7 @@ module ajg_axr (
     axi_rresp,
     axi_rlast,
     axr_beat_valid,
-    tbw_beat_ready,
+    dec_beat_ready,
     axr_beat_data,
     axr_beat_resp,
     axr_beat_index,
@@ -43,12 +46,29 @@ module ajg_axr (
     axr_beat_y,
     axr_beat_group,
     axr_beat_layer,
+    axr_beat_id,
+    axr_beat_comp,
+    axr_beat_code,
+    axr_beat_band,
+    axr_beat_addr,
+    axr_beat_old,
+    axr_hdr_valid,
+    axr_hdr_data,
+    axr_hdr_resp,
+    axr_hdr_index,
+    axr_hdr_x,
+    axr_hdr_y,
+    axr_hdr_group,
+    axr_hdr_band,
+    axr_hdr_layer,
+    axr_hdr_old,
     axr_err_valid,
     axr_err_addr,
     axr_err_resp,
     axr_err_band,
     axr_err_old,
     axr_err_layer,
+    axr_err_hdr,
     axr_idle
 );
 
@@ -70,6 +90,9 @@ module ajg_axr (
   input [AJG_GROUP_W-1:0] walk_req_group;
   input [AJG_BAND_W-1:0] walk_req_band;
   input walk_req_layer;
+  input walk_req_hdr;
+  input walk_req_comp;
+  input [AJG_CODE_W-1:0] walk_req_code;
   input tgen_frame_start;
   input [AJG_QOS_W-1:0] mon_qos;
   output axi_arvalid;
@@ -90,7 +113,7 @@ module ajg_axr (
   input [1:0] axi_rresp;
   input axi_rlast;
   output axr_beat_valid;
-  input tbw_beat_ready;
+  input dec_beat_ready;
   output [AJG_BEAT_W-1:0] axr_beat_data;
   output [1:0] axr_beat_resp;
   output [AJG_LEN_W-1:0] axr_beat_index;
@@ -100,12 +123,29 @@ module ajg_axr (
   output [AJG_COORD_W-1:0] axr_beat_y;
   output [AJG_GROUP_W-1:0] axr_beat_group;
   output axr_beat_layer;
+  output [AJG_AXI_ID_W-1:0] axr_beat_id;
+  output axr_beat_comp;
+  output [AJG_CODE_W-1:0] axr_beat_code;
+  output [AJG_BAND_W-1:0] axr_beat_band;
+  output [AJG_ADDR_W-1:0] axr_beat_addr;
+  output axr_beat_old;
+  output axr_hdr_valid;
+  output [AJG_BEAT_W-1:0] axr_hdr_data;
+  output [1:0] axr_hdr_resp;
+  output [AJG_LEN_W-1:0] axr_hdr_index;
+  output [AJG_COORD_W-1:0] axr_hdr_x;
+  output [AJG_COORD_W-1:0] axr_hdr_y;
+  output [AJG_GROUP_W-1:0] axr_hdr_group;
+  output [AJG_BAND_W-1:0] axr_hdr_band;
+  output axr_hdr_layer;
+  output axr_hdr_old;
   output axr_err_valid;
   output [AJG_ADDR_W-1:0] axr_err_addr;
   output [1:0] axr_err_resp;
   output [AJG_BAND_W-1:0] axr_err_band;
   output axr_err_old;
   output axr_err_layer;
+  output axr_err_hdr;
   output axr_idle;
 
   // TAGS
@@ -468,9 +508,9 @@ module ajg_axr (
   // R CREDITS
   // A credit is held for every beat from its R handshake until tbw takes it,
   // and RREADY is registered from the count. The beat queue then never
-  // overflows, and RREADY does not depend on tbw_beat_ready in the same cycle.
+  // overflows, and RREADY does not depend on dec_beat_ready in the same cycle.
   assign axr_r_fire  = axi_rvalid & axr_rready_q;
-  assign axr_out_pop = axr_beat_valid & tbw_beat_ready;
+  assign axr_out_pop = axr_beat_valid & dec_beat_ready;
 
   always @(*) begin
     axr_rcredit_d = axr_rcredit_q;
@@ -622,6 +662,29 @@ module ajg_axr (
   assign axr_beat_y = axr_out_pos[AXR_POS_Y_LSB+:AJG_COORD_W];
   assign axr_beat_group = axr_out_pos[AXR_POS_GROUP_LSB+:AJG_GROUP_W];
   assign axr_beat_layer = axr_out_pos[AXR_POS_LAYER_BIT];
+
+  // COMPRESSED AND HEADER READS
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire axr_comp_unused = ^{walk_req_hdr, walk_req_comp, walk_req_code};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign axr_beat_id   = {AJG_AXI_ID_W{1'b0}};
+  assign axr_beat_comp = 1'b0;
+  assign axr_beat_code = AJG_CODE_RAW;
+  assign axr_beat_band = {AJG_BAND_W{1'b0}};
+  assign axr_beat_addr = {AJG_ADDR_W{1'b0}};
+  assign axr_beat_old  = 1'b0;
+  assign axr_hdr_valid = 1'b0;
+  assign axr_hdr_data  = {AJG_BEAT_W{1'b0}};
+  assign axr_hdr_resp  = AJG_RESP_OKAY;
+  assign axr_hdr_index = {AJG_LEN_W{1'b0}};
+  assign axr_hdr_x     = {AJG_COORD_W{1'b0}};
+  assign axr_hdr_y     = {AJG_COORD_W{1'b0}};
+  assign axr_hdr_group = {AJG_GROUP_W{1'b0}};
+  assign axr_hdr_band  = {AJG_BAND_W{1'b0}};
+  assign axr_hdr_layer = AJG_LAYER_BASE;
+  assign axr_hdr_old   = 1'b0;
+  assign axr_err_hdr   = 1'b0;
 
   // IDLE
   assign axr_idle = ~(|axr_count) & (axr_ar_pending_q == {AXR_AR_CNT_W{1'b0}}) &

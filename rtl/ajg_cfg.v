@@ -26,6 +26,14 @@ module ajg_cfg (
     axr_err_band,
     axr_err_old,
     axr_err_layer,
+    axr_err_hdr,
+    dec_err_valid,
+    dec_err_cause,
+    dec_err_band,
+    dec_err_addr,
+    dec_err_layer,
+    dec_err_old,
+    dec_idle,
     out_crc_valid,
     out_crc,
     mon_frame_done,
@@ -99,6 +107,12 @@ module ajg_cfg (
     cfg_ovl_crop_h,
     cfg_ovl_dx,
     cfg_ovl_dy,
+    cfg_compressed,
+    cfg_hdr_base,
+    cfg_hdr_pitch,
+    cfg_ovl_compressed,
+    cfg_ovl_hdr_base,
+    cfg_ovl_hdr_pitch,
     cfg_tbl_req,
     cfg_tbl_write,
     cfg_tbl_sel,
@@ -174,6 +188,14 @@ module ajg_cfg (
   input [AJG_BAND_W-1:0] axr_err_band;
   input axr_err_old;
   input axr_err_layer;
+  input axr_err_hdr;
+  input dec_err_valid;
+  input [1:0] dec_err_cause;
+  input [AJG_BAND_W-1:0] dec_err_band;
+  input [AJG_ADDR_W-1:0] dec_err_addr;
+  input dec_err_layer;
+  input dec_err_old;
+  input dec_idle;
   input out_crc_valid;
   input [31:0] out_crc;
   input mon_frame_done;
@@ -247,6 +269,12 @@ module ajg_cfg (
   output [AJG_COORD_W-1:0] cfg_ovl_crop_h;
   output [AJG_OVL_SHIFT_W-1:0] cfg_ovl_dx;  // overlay source minus footprint, signed
   output [AJG_OVL_SHIFT_W-1:0] cfg_ovl_dy;
+  output cfg_compressed;  // base layer in TILE32C, with cfg_layout set
+  output [AJG_ADDR_W-1:0] cfg_hdr_base;  // header base of the selected buffer
+  output [AJG_PITCH_W-1:0] cfg_hdr_pitch;
+  output cfg_ovl_compressed;
+  output [AJG_ADDR_W-1:0] cfg_ovl_hdr_base;
+  output [AJG_PITCH_W-1:0] cfg_ovl_hdr_pitch;
   output cfg_tbl_req;
   output cfg_tbl_write;
   output [AJG_TBL_SEL_W-1:0] cfg_tbl_sel;
@@ -256,6 +284,19 @@ module ajg_cfg (
   input clr_tbl_grant;
   input [AJG_LUT_ENTRY_W-1:0] clr_tbl_rdata;
   output irq;
+
+  // COMPRESSED LAYOUT
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire cfg_comp_unused = ^{axr_err_hdr, dec_err_valid, dec_err_cause, dec_err_band, dec_err_addr,
+      dec_err_layer, dec_err_old, dec_idle};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign cfg_compressed     = 1'b0;
+  assign cfg_hdr_base       = {AJG_ADDR_W{1'b0}};
+  assign cfg_hdr_pitch      = {AJG_PITCH_W{1'b0}};
+  assign cfg_ovl_compressed = 1'b0;
+  assign cfg_ovl_hdr_base   = {AJG_ADDR_W{1'b0}};
+  assign cfg_ovl_hdr_pitch  = {AJG_PITCH_W{1'b0}};
 
   // APB ACCESS
   wire [11:0] cfg_addr = {apb_paddr[11:2], 2'b00};

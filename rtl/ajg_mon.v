@@ -33,8 +33,12 @@ module ajg_mon (
     axr_err_valid,
     axr_err_band,
     axr_err_old,
+    dec_err_valid,
+    dec_err_band,
+    dec_err_old,
     mon_qos,
     mon_abort,
+    mon_abort_band,
     mon_flush,
     mon_fill,
     mon_frame_done,
@@ -86,8 +90,12 @@ module ajg_mon (
   input axr_err_valid;
   input [AJG_BAND_W-1:0] axr_err_band;
   input axr_err_old;
+  input dec_err_valid;
+  input [AJG_BAND_W-1:0] dec_err_band;
+  input dec_err_old;
   output [AJG_QOS_W-1:0] mon_qos;
   output mon_abort;
+  output [AJG_BAND_W-1:0] mon_abort_band;  // first failing band, 0 for all bands
   output mon_flush;
   output mon_fill;
   output mon_frame_done;
@@ -413,7 +421,13 @@ module ajg_mon (
     end
   end
 
+  // DECODE ERRORS
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire mon_dec_unused = ^{dec_err_valid, dec_err_band, dec_err_old};
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // OUTPUTS
+  assign mon_abort_band = {AJG_BAND_W{1'b0}};
   assign mon_qos = mon_qos_q;
   assign mon_abort = mon_fail_q;
   assign mon_flush = mon_flush_q;

@@ -10,7 +10,10 @@ module ajg_tbuf (
     walk_req_bank,
     walk_req_len,
     walk_req_last,
+    walk_req_hdr,
+    walk_req_comp,
     mon_abort,
+    mon_abort_band,
     mon_flush,
     cfg_ovl_en,
     tbw_wr_bank,
@@ -62,7 +65,10 @@ module ajg_tbuf (
   input walk_req_bank;
   input [AJG_LEN_W-1:0] walk_req_len;
   input walk_req_last;
+  input walk_req_hdr;  // header read, no scatter beats
+  input walk_req_comp;  // compressed block, always 8 scatter beats
   input mon_abort;
+  input [AJG_BAND_W-1:0] mon_abort_band;
   input mon_flush;
   input cfg_ovl_en;
   input tbw_wr_bank;
@@ -118,6 +124,10 @@ module ajg_tbuf (
   reg tbuf_rd_bank_s2;
   reg tbuf_ovl_rd_bank_s1;
   reg [AJG_SUBBANKS-1:0] tbuf_ovl_rd_en_s1;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire tbuf_comp_unused = ^{walk_req_hdr, walk_req_comp, mon_abort_band};
+  /* verilator lint_on UNUSEDSIGNAL */
 
   wire tbuf_req_take = walk_req_valid && axr_req_ready;
   wire [AJG_CNT_W-1:0] tbuf_req_beats = {{(AJG_CNT_W - AJG_LEN_W) {1'b0}}, walk_req_len} + 1'b1;

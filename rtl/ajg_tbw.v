@@ -20,17 +20,17 @@ module ajg_tbw (
     cfg_ovl_crop_h,
     cfg_ovl_dx,
     cfg_ovl_dy,
-    axr_beat_valid,
+    dec_beat_valid,
     tbw_beat_ready,
-    axr_beat_data,
-    axr_beat_resp,
-    axr_beat_index,
-    axr_beat_bank,
-    axr_beat_plane,
-    axr_beat_x,
-    axr_beat_y,
-    axr_beat_group,
-    axr_beat_layer,
+    dec_beat_data,
+    dec_beat_resp,
+    dec_beat_index,
+    dec_beat_bank,
+    dec_beat_plane,
+    dec_beat_x,
+    dec_beat_y,
+    dec_beat_group,
+    dec_beat_layer,
     walk_bank_dx,
     walk_bank_dy,
     tbw_wr_bank,
@@ -84,20 +84,20 @@ module ajg_tbw (
   input [AJG_COORD_W-1:0] cfg_ovl_crop_h;
   input [AJG_OVL_SHIFT_W-1:0] cfg_ovl_dx;  // overlay source minus footprint position
   input [AJG_OVL_SHIFT_W-1:0] cfg_ovl_dy;
-  input axr_beat_valid;
+  input dec_beat_valid;
   output tbw_beat_ready;
-  input [AJG_BEAT_W-1:0] axr_beat_data;
+  input [AJG_BEAT_W-1:0] dec_beat_data;
   /* verilator lint_off UNUSEDSIGNAL */
   // Error beats are scattered and counted like any other.
-  input [1:0] axr_beat_resp;
+  input [1:0] dec_beat_resp;
   /* verilator lint_on UNUSEDSIGNAL */
-  input [AJG_LEN_W-1:0] axr_beat_index;
-  input axr_beat_bank;
-  input axr_beat_plane;
-  input [AJG_COORD_W-1:0] axr_beat_x;
-  input [AJG_COORD_W-1:0] axr_beat_y;
-  input [AJG_GROUP_W-1:0] axr_beat_group;
-  input axr_beat_layer;
+  input [AJG_LEN_W-1:0] dec_beat_index;
+  input dec_beat_bank;
+  input dec_beat_plane;
+  input [AJG_COORD_W-1:0] dec_beat_x;
+  input [AJG_COORD_W-1:0] dec_beat_y;
+  input [AJG_GROUP_W-1:0] dec_beat_group;
+  input dec_beat_layer;
   input [2*AJG_BANK_SHIFT_W-1:0] walk_bank_dx;  // shift of the band in each bank
   input [2*AJG_BANK_SHIFT_W-1:0] walk_bank_dy;
   output tbw_wr_bank;
@@ -317,7 +317,7 @@ module ajg_tbw (
         cfg_ovl_crop_h,
         cfg_ovl_dx,
         cfg_ovl_dy,
-        axr_beat_layer
+        dec_beat_layer
       };
 
       assign tbw_ovl_en = 1'b0;
@@ -337,18 +337,18 @@ module ajg_tbw (
   // A beat is an overlay beat only while the overlay is enabled. A late one
   // from a failed frame can only reach a draining bank, so placing it as a
   // base beat is harmless and keeps the base path as it was.
-  wire tbw_layer_s0 = tbw_ovl_en && axr_beat_layer;
+  wire tbw_layer_s0 = tbw_ovl_en && dec_beat_layer;
   wire tbw_two_cycle_s0 = tbw_layer_s0 ? tbw_ovl_two_cycle : tbw_cfg_two_cycle_q;
   wire tbw_layout_s0 = tbw_layer_s0 ? cfg_ovl_layout : cfg_layout;
-  wire tbw_chroma_s0 = axr_beat_plane && !tbw_layer_s0;
+  wire tbw_chroma_s0 = dec_beat_plane && !tbw_layer_s0;
 
   // BEAT HANDSHAKE
   reg  tbw_run_q;
   reg  tbw_half_q;  // second scatter cycle of a two-cycle beat
 
-  wire tbw_take_s0 = axr_beat_valid && tbw_run_q;
+  wire tbw_take_s0 = dec_beat_valid && tbw_run_q;
   wire tbw_last_s0 = !tbw_two_cycle_s0 || tbw_half_q;
-  wire tbw_pair_s0 = tbw_cfg_planar_q && !axr_beat_plane && !tbw_layer_s0;  // two luma samples
+  wire tbw_pair_s0 = tbw_cfg_planar_q && !dec_beat_plane && !tbw_layer_s0;  // two luma samples
 
   assign tbw_beat_ready = tbw_run_q && tbw_last_s0;
 
@@ -367,16 +367,16 @@ module ajg_tbw (
   // BAND SHIFT OF THE BEAT'S BANK
   // Chroma moves by half the luma shift, which is exact because two-plane
   // shifts are even. Luma pair words take the luma shift.
-  wire [AJG_BANK_SHIFT_W-1:0] tbw_dx_s0 = axr_beat_bank ?
+  wire [AJG_BANK_SHIFT_W-1:0] tbw_dx_s0 = dec_beat_bank ?
       walk_bank_dx[AJG_BANK_SHIFT_W+:AJG_BANK_SHIFT_W] : walk_bank_dx[0+:AJG_BANK_SHIFT_W];
-  wire [AJG_BANK_SHIFT_W-1:0] tbw_dy_s0 = axr_beat_bank ?
+  wire [AJG_BANK_SHIFT_W-1:0] tbw_dy_s0 = dec_beat_bank ?
       walk_bank_dy[AJG_BANK_SHIFT_W+:AJG_BANK_SHIFT_W] : walk_bank_dy[0+:AJG_BANK_SHIFT_W];
   wire tbw_dx_sign_s0 = tbw_dx_s0[AJG_BANK_SHIFT_W-1];
   wire tbw_dy_sign_s0 = tbw_dy_s0[AJG_BANK_SHIFT_W-1];
-  wire [REL_W-1:0] tbw_shift_x_s0 = axr_beat_plane ?
+  wire [REL_W-1:0] tbw_shift_x_s0 = dec_beat_plane ?
       {{(REL_W - AJG_BANK_SHIFT_W + 1) {tbw_dx_sign_s0}}, tbw_dx_s0[AJG_BANK_SHIFT_W-1:1]} :
       {{(REL_W - AJG_BANK_SHIFT_W) {tbw_dx_sign_s0}}, tbw_dx_s0};
-  wire [REL_W-1:0] tbw_shift_y_s0 = axr_beat_plane ?
+  wire [REL_W-1:0] tbw_shift_y_s0 = dec_beat_plane ?
       {{(REL_W - AJG_BANK_SHIFT_W + 1) {tbw_dy_sign_s0}}, tbw_dy_s0[AJG_BANK_SHIFT_W-1:1]} :
       {{(REL_W - AJG_BANK_SHIFT_W) {tbw_dy_sign_s0}}, tbw_dy_s0};
   wire [REL_W-1:0] tbw_shift_band_s0 = tbw_layer_s0 ? tbw_ovl_band_shift :
@@ -389,10 +389,10 @@ module ajg_tbw (
   // the bases they are measured from. This keeps the shift off the lane
   // adders, which sit behind the read master's beat queue.
   wire [POS_W-1:0] tbw_u_zero_s0 = tbw_cfg_down_q ? tbw_cfg_u_last_q :
-      {1'b0, tbw_cfg_u_first_q[axr_beat_plane]};
+      {1'b0, tbw_cfg_u_first_q[dec_beat_plane]};
   wire [REL_W-1:0] tbw_band_top_s0 = tbw_chroma_s0 ?
-      {{(REL_W - AJG_GROUP_W - 3) {1'b0}}, axr_beat_group, 3'd0} :
-      {{(REL_W - AJG_GROUP_W - 4) {1'b0}}, axr_beat_group, 4'd0};
+      {{(REL_W - AJG_GROUP_W - 3) {1'b0}}, dec_beat_group, 3'd0} :
+      {{(REL_W - AJG_GROUP_W - 4) {1'b0}}, dec_beat_group, 4'd0};
 
   // STAGE 1: ELEMENT POSITIONS
   reg tbw_valid_s1;
@@ -420,9 +420,9 @@ module ajg_tbw (
     end else begin
       tbw_valid_s1 <= tbw_take_s0;
       tbw_last_s1  <= tbw_last_s0;
-      tbw_bank_s1  <= axr_beat_bank;
+      tbw_bank_s1  <= dec_beat_bank;
       tbw_layer_s1 <= tbw_layer_s0;
-      tbw_write_s1 <= tbw_layer_s0 || (tbw_cfg_rgb_q ? !axr_beat_plane : tbw_cfg_planar_q);
+      tbw_write_s1 <= tbw_layer_s0 || (tbw_cfg_rgb_q ? !dec_beat_plane : tbw_cfg_planar_q);
     end
   end
 
@@ -431,9 +431,9 @@ module ajg_tbw (
     tbw_pair_s1 <= tbw_pair_s0;
     tbw_band_base_s1 <= tbw_band_top_s0 + tbw_shift_band_s0;
     tbw_origin_x_s1 <= tbw_layer_s0 ? tbw_ovl_origin_x :
-        {{(REL_W - AJG_COORD_W) {1'b0}}, tbw_cfg_origin_x_q[axr_beat_plane]} + tbw_shift_x_s0;
+        {{(REL_W - AJG_COORD_W) {1'b0}}, tbw_cfg_origin_x_q[dec_beat_plane]} + tbw_shift_x_s0;
     tbw_origin_y_s1 <= tbw_layer_s0 ? tbw_ovl_origin_y :
-        {{(REL_W - AJG_COORD_W) {1'b0}}, tbw_cfg_origin_y_q[axr_beat_plane]} + tbw_shift_y_s0;
+        {{(REL_W - AJG_COORD_W) {1'b0}}, tbw_cfg_origin_y_q[dec_beat_plane]} + tbw_shift_y_s0;
     tbw_u_base_s1 <= tbw_layer_s0 ? tbw_ovl_u_base :
         {{(REL_W - POS_W) {1'b0}}, tbw_u_zero_s0} + tbw_shift_along_s0;
   end
@@ -444,7 +444,7 @@ module ajg_tbw (
       localparam [2:0] LANE = j;
       reg [OFFSET_X_W-1:0] offset_x;
       reg [OFFSET_Y_W-1:0] offset_y;
-      wire [HALF_W-1:0] half_word = axr_beat_data[(LANES*tbw_half_q+j)*HALF_W+:HALF_W];
+      wire [HALF_W-1:0] half_word = dec_beat_data[(LANES*tbw_half_q+j)*HALF_W+:HALF_W];
 
       // Lane offsets are bit fields of the beat index, lane and half, so no
       // adder is needed before the position add.
@@ -455,57 +455,57 @@ module ajg_tbw (
           {
             AJG_LAYOUT_LINEAR, 2'b00
           } : begin
-            offset_x = {2'd0, axr_beat_index, LANE};
+            offset_x = {2'd0, dec_beat_index, LANE};
             offset_y = 2'd0;
           end
           {
             AJG_LAYOUT_LINEAR, 2'b01
           } : begin
-            offset_x = {1'd0, axr_beat_index, tbw_half_q, LANE};
+            offset_x = {1'd0, dec_beat_index, tbw_half_q, LANE};
             offset_y = 2'd0;
           end
           {
             AJG_LAYOUT_LINEAR, 2'b10
           } : begin
-            offset_x = {1'd0, axr_beat_index, LANE, 1'b0};
+            offset_x = {1'd0, dec_beat_index, LANE, 1'b0};
             offset_y = 2'd0;
           end
           {
             AJG_LAYOUT_LINEAR, 2'b11
           } : begin
-            offset_x = {axr_beat_index, tbw_half_q, LANE, 1'b0};
+            offset_x = {dec_beat_index, tbw_half_q, LANE, 1'b0};
             offset_y = 2'd0;
           end
           {
             AJG_LAYOUT_TILE32, 2'b00
           } : begin
-            offset_x = {4'd0, axr_beat_index[2:1], LANE[1:0]};
-            offset_y = {axr_beat_index[0], LANE[2]};
+            offset_x = {4'd0, dec_beat_index[2:1], LANE[1:0]};
+            offset_y = {dec_beat_index[0], LANE[2]};
           end
           {
             AJG_LAYOUT_TILE32, 2'b01
           } : begin
-            offset_x = {3'd0, axr_beat_index, LANE[1:0]};
+            offset_x = {3'd0, dec_beat_index, LANE[1:0]};
             offset_y = {tbw_half_q, LANE[2]};
           end
           {
             AJG_LAYOUT_TILE32, 2'b10
           } : begin
-            offset_x = {3'd0, axr_beat_index, LANE[0], 1'b0};
+            offset_x = {3'd0, dec_beat_index, LANE[0], 1'b0};
             offset_y = LANE[2:1];
           end
           default: begin
-            offset_x = {2'd0, axr_beat_index, tbw_half_q, LANE[0], 1'b0};
+            offset_x = {2'd0, dec_beat_index, tbw_half_q, LANE[0], 1'b0};
             offset_y = LANE[2:1];
           end
         endcase
       end
 
       always @(posedge clk) begin
-        tbw_x_s1[j] <= {1'b0, axr_beat_x} + {{(POS_W - OFFSET_X_W) {1'b0}}, offset_x};
-        tbw_y_s1[j] <= {1'b0, axr_beat_y} + {{(POS_W - OFFSET_Y_W) {1'b0}}, offset_y};
+        tbw_x_s1[j] <= {1'b0, dec_beat_x} + {{(POS_W - OFFSET_X_W) {1'b0}}, offset_x};
+        tbw_y_s1[j] <= {1'b0, dec_beat_y} + {{(POS_W - OFFSET_Y_W) {1'b0}}, offset_y};
         if (!tbw_two_cycle_s0) begin
-          tbw_data_s1[j] <= axr_beat_data[j*AJG_WORD_W+:AJG_WORD_W];
+          tbw_data_s1[j] <= dec_beat_data[j*AJG_WORD_W+:AJG_WORD_W];
         end else if (tbw_pair_s0) begin
           tbw_data_s1[j] <= {
             {BYTE_W{1'b0}}, half_word[HALF_W-1:BYTE_W], {BYTE_W{1'b0}}, half_word[BYTE_W-1:0]

@@ -131,6 +131,14 @@ module ajg_top #(
   wire [        AJG_OVL_SHIFT_W-1:0] cfg_ovl_dx;
   wire [        AJG_OVL_SHIFT_W-1:0] cfg_ovl_dy;
 
+  // COMPRESSED LAYOUT CONFIGURATION
+  wire                               cfg_compressed;
+  wire [             AJG_ADDR_W-1:0] cfg_hdr_base;
+  wire [            AJG_PITCH_W-1:0] cfg_hdr_pitch;
+  wire                               cfg_ovl_compressed;
+  wire [             AJG_ADDR_W-1:0] cfg_ovl_hdr_base;
+  wire [            AJG_PITCH_W-1:0] cfg_ovl_hdr_pitch;
+
   // TIMING EVENTS
   wire                               tgen_running;
   wire                               tgen_locked;
@@ -168,6 +176,9 @@ module ajg_top #(
   wire [             AJG_BAND_W-1:0] walk_req_band;
   wire                               walk_req_last;
   wire                               walk_req_layer;
+  wire                               walk_req_hdr;
+  wire                               walk_req_comp;
+  wire [             AJG_CODE_W-1:0] walk_req_code;
   wire                               walk_band_start;
   wire                               walk_band_bank;
   wire [             AJG_BAND_W-1:0] walk_band_band;
@@ -179,7 +190,7 @@ module ajg_top #(
 
   // RETURNED BEATS
   wire                               axr_beat_valid;
-  wire                               tbw_beat_ready;
+  wire                               dec_beat_ready;
   wire [             AJG_BEAT_W-1:0] axr_beat_data;
   wire [                        1:0] axr_beat_resp;
   wire [              AJG_LEN_W-1:0] axr_beat_index;
@@ -189,13 +200,52 @@ module ajg_top #(
   wire [            AJG_COORD_W-1:0] axr_beat_y;
   wire [            AJG_GROUP_W-1:0] axr_beat_group;
   wire                               axr_beat_layer;
+  wire [           AJG_AXI_ID_W-1:0] axr_beat_id;
+  wire                               axr_beat_comp;
+  wire [             AJG_CODE_W-1:0] axr_beat_code;
+  wire [             AJG_BAND_W-1:0] axr_beat_band;
+  wire [             AJG_ADDR_W-1:0] axr_beat_addr;
+  wire                               axr_beat_old;
   wire                               axr_err_valid;
   wire [             AJG_ADDR_W-1:0] axr_err_addr;
   wire [                        1:0] axr_err_resp;
   wire [             AJG_BAND_W-1:0] axr_err_band;
   wire                               axr_err_old;
   wire                               axr_err_layer;
+  wire                               axr_err_hdr;
   wire                               axr_idle;
+
+  // HEADER BEATS
+  wire                               axr_hdr_valid;
+  wire [             AJG_BEAT_W-1:0] axr_hdr_data;
+  wire [                        1:0] axr_hdr_resp;
+  wire [              AJG_LEN_W-1:0] axr_hdr_index;
+  wire [            AJG_COORD_W-1:0] axr_hdr_x;
+  wire [            AJG_COORD_W-1:0] axr_hdr_y;
+  wire [            AJG_GROUP_W-1:0] axr_hdr_group;
+  wire [             AJG_BAND_W-1:0] axr_hdr_band;
+  wire                               axr_hdr_layer;
+  wire                               axr_hdr_old;
+
+  // DECODED BEATS
+  wire                               dec_beat_valid;
+  wire                               tbw_beat_ready;
+  wire [             AJG_BEAT_W-1:0] dec_beat_data;
+  wire [                        1:0] dec_beat_resp;
+  wire [              AJG_LEN_W-1:0] dec_beat_index;
+  wire                               dec_beat_bank;
+  wire                               dec_beat_plane;
+  wire [            AJG_COORD_W-1:0] dec_beat_x;
+  wire [            AJG_COORD_W-1:0] dec_beat_y;
+  wire [            AJG_GROUP_W-1:0] dec_beat_group;
+  wire                               dec_beat_layer;
+  wire                               dec_err_valid;
+  wire [                        1:0] dec_err_cause;
+  wire [             AJG_BAND_W-1:0] dec_err_band;
+  wire [             AJG_ADDR_W-1:0] dec_err_addr;
+  wire                               dec_err_layer;
+  wire                               dec_err_old;
+  wire                               dec_idle;
 
   // TRANSPOSE BUFFER WRITE
   wire                               tbw_wr_bank;
@@ -282,6 +332,7 @@ module ajg_top #(
   // MONITOR
   wire [              AJG_QOS_W-1:0] mon_qos;
   wire                               mon_abort;
+  wire [             AJG_BAND_W-1:0] mon_abort_band;
   wire                               mon_flush;
   wire                               mon_fill;
   wire                               mon_frame_done;
@@ -327,6 +378,14 @@ module ajg_top #(
       .axr_err_band      (axr_err_band),
       .axr_err_old       (axr_err_old),
       .axr_err_layer     (axr_err_layer),
+      .axr_err_hdr       (axr_err_hdr),
+      .dec_err_valid     (dec_err_valid),
+      .dec_err_cause     (dec_err_cause),
+      .dec_err_band      (dec_err_band),
+      .dec_err_addr      (dec_err_addr),
+      .dec_err_layer     (dec_err_layer),
+      .dec_err_old       (dec_err_old),
+      .dec_idle          (dec_idle),
       .out_crc_valid     (out_crc_valid),
       .out_crc           (out_crc),
       .mon_frame_done    (mon_frame_done),
@@ -400,6 +459,12 @@ module ajg_top #(
       .cfg_ovl_crop_h    (cfg_ovl_crop_h),
       .cfg_ovl_dx        (cfg_ovl_dx),
       .cfg_ovl_dy        (cfg_ovl_dy),
+      .cfg_compressed    (cfg_compressed),
+      .cfg_hdr_base      (cfg_hdr_base),
+      .cfg_hdr_pitch     (cfg_hdr_pitch),
+      .cfg_ovl_compressed(cfg_ovl_compressed),
+      .cfg_ovl_hdr_base  (cfg_ovl_hdr_base),
+      .cfg_ovl_hdr_pitch (cfg_ovl_hdr_pitch),
       .cfg_tbl_req       (cfg_tbl_req),
       .cfg_tbl_write     (cfg_tbl_write),
       .cfg_tbl_sel       (cfg_tbl_sel),
@@ -497,13 +562,30 @@ module ajg_top #(
       .cfg_ovl_crop_h    (cfg_ovl_crop_h),
       .cfg_ovl_dx        (cfg_ovl_dx),
       .cfg_ovl_dy        (cfg_ovl_dy),
+      .cfg_compressed    (cfg_compressed),
+      .cfg_hdr_base      (cfg_hdr_base),
+      .cfg_hdr_pitch     (cfg_hdr_pitch),
+      .cfg_ovl_compressed(cfg_ovl_compressed),
+      .cfg_ovl_hdr_base  (cfg_ovl_hdr_base),
+      .cfg_ovl_hdr_pitch (cfg_ovl_hdr_pitch),
       .tgen_frame_start  (tgen_frame_start),
       .tgen_prefetch     (tgen_prefetch),
       .tgen_shift_latch  (tgen_shift_latch),
       .tgen_shift_pair   (tgen_shift_pair),
       .tgen_shift_band   (tgen_shift_band),
       .mon_abort         (mon_abort),
+      .mon_abort_band    (mon_abort_band),
       .tbuf_bank_free    (tbuf_bank_free),
+      .axr_hdr_valid     (axr_hdr_valid),
+      .axr_hdr_data      (axr_hdr_data),
+      .axr_hdr_resp      (axr_hdr_resp),
+      .axr_hdr_index     (axr_hdr_index),
+      .axr_hdr_x         (axr_hdr_x),
+      .axr_hdr_y         (axr_hdr_y),
+      .axr_hdr_group     (axr_hdr_group),
+      .axr_hdr_band      (axr_hdr_band),
+      .axr_hdr_layer     (axr_hdr_layer),
+      .axr_hdr_old       (axr_hdr_old),
       .walk_req_valid    (walk_req_valid),
       .axr_req_ready     (axr_req_ready),
       .walk_req_addr     (walk_req_addr),
@@ -516,6 +598,9 @@ module ajg_top #(
       .walk_req_band     (walk_req_band),
       .walk_req_last     (walk_req_last),
       .walk_req_layer    (walk_req_layer),
+      .walk_req_hdr      (walk_req_hdr),
+      .walk_req_comp     (walk_req_comp),
+      .walk_req_code     (walk_req_code),
       .walk_band_start   (walk_band_start),
       .walk_band_bank    (walk_band_bank),
       .walk_band_band    (walk_band_band),
@@ -540,6 +625,9 @@ module ajg_top #(
       .walk_req_group  (walk_req_group),
       .walk_req_band   (walk_req_band),
       .walk_req_layer  (walk_req_layer),
+      .walk_req_hdr    (walk_req_hdr),
+      .walk_req_comp   (walk_req_comp),
+      .walk_req_code   (walk_req_code),
       .tgen_frame_start(tgen_frame_start),
       .mon_qos         (mon_qos),
       .axi_arvalid     (axi_arvalid),
@@ -560,7 +648,7 @@ module ajg_top #(
       .axi_rresp       (axi_rresp),
       .axi_rlast       (axi_rlast),
       .axr_beat_valid  (axr_beat_valid),
-      .tbw_beat_ready  (tbw_beat_ready),
+      .dec_beat_ready  (dec_beat_ready),
       .axr_beat_data   (axr_beat_data),
       .axr_beat_resp   (axr_beat_resp),
       .axr_beat_index  (axr_beat_index),
@@ -570,13 +658,72 @@ module ajg_top #(
       .axr_beat_y      (axr_beat_y),
       .axr_beat_group  (axr_beat_group),
       .axr_beat_layer  (axr_beat_layer),
+      .axr_beat_id     (axr_beat_id),
+      .axr_beat_comp   (axr_beat_comp),
+      .axr_beat_code   (axr_beat_code),
+      .axr_beat_band   (axr_beat_band),
+      .axr_beat_addr   (axr_beat_addr),
+      .axr_beat_old    (axr_beat_old),
+      .axr_hdr_valid   (axr_hdr_valid),
+      .axr_hdr_data    (axr_hdr_data),
+      .axr_hdr_resp    (axr_hdr_resp),
+      .axr_hdr_index   (axr_hdr_index),
+      .axr_hdr_x       (axr_hdr_x),
+      .axr_hdr_y       (axr_hdr_y),
+      .axr_hdr_group   (axr_hdr_group),
+      .axr_hdr_band    (axr_hdr_band),
+      .axr_hdr_layer   (axr_hdr_layer),
+      .axr_hdr_old     (axr_hdr_old),
       .axr_err_valid   (axr_err_valid),
       .axr_err_addr    (axr_err_addr),
       .axr_err_resp    (axr_err_resp),
       .axr_err_band    (axr_err_band),
       .axr_err_old     (axr_err_old),
       .axr_err_layer   (axr_err_layer),
+      .axr_err_hdr     (axr_err_hdr),
       .axr_idle        (axr_idle)
+  );
+
+  ajg_dec u_dec (
+      .clk           (clk),
+      .rst_n         (rst_sync_n),
+      .cfg_fmt       (cfg_fmt),
+      .cfg_ovl_fmt   (cfg_ovl_fmt),
+      .axr_beat_valid(axr_beat_valid),
+      .dec_beat_ready(dec_beat_ready),
+      .axr_beat_data (axr_beat_data),
+      .axr_beat_resp (axr_beat_resp),
+      .axr_beat_index(axr_beat_index),
+      .axr_beat_bank (axr_beat_bank),
+      .axr_beat_plane(axr_beat_plane),
+      .axr_beat_x    (axr_beat_x),
+      .axr_beat_y    (axr_beat_y),
+      .axr_beat_group(axr_beat_group),
+      .axr_beat_layer(axr_beat_layer),
+      .axr_beat_id   (axr_beat_id),
+      .axr_beat_comp (axr_beat_comp),
+      .axr_beat_code (axr_beat_code),
+      .axr_beat_band (axr_beat_band),
+      .axr_beat_addr (axr_beat_addr),
+      .axr_beat_old  (axr_beat_old),
+      .dec_beat_valid(dec_beat_valid),
+      .tbw_beat_ready(tbw_beat_ready),
+      .dec_beat_data (dec_beat_data),
+      .dec_beat_resp (dec_beat_resp),
+      .dec_beat_index(dec_beat_index),
+      .dec_beat_bank (dec_beat_bank),
+      .dec_beat_plane(dec_beat_plane),
+      .dec_beat_x    (dec_beat_x),
+      .dec_beat_y    (dec_beat_y),
+      .dec_beat_group(dec_beat_group),
+      .dec_beat_layer(dec_beat_layer),
+      .dec_err_valid (dec_err_valid),
+      .dec_err_cause (dec_err_cause),
+      .dec_err_band  (dec_err_band),
+      .dec_err_addr  (dec_err_addr),
+      .dec_err_layer (dec_err_layer),
+      .dec_err_old   (dec_err_old),
+      .dec_idle      (dec_idle)
   );
 
   ajg_tbw #(
@@ -603,17 +750,17 @@ module ajg_top #(
       .cfg_ovl_crop_h(cfg_ovl_crop_h),
       .cfg_ovl_dx    (cfg_ovl_dx),
       .cfg_ovl_dy    (cfg_ovl_dy),
-      .axr_beat_valid(axr_beat_valid),
+      .dec_beat_valid(dec_beat_valid),
       .tbw_beat_ready(tbw_beat_ready),
-      .axr_beat_data (axr_beat_data),
-      .axr_beat_resp (axr_beat_resp),
-      .axr_beat_index(axr_beat_index),
-      .axr_beat_bank (axr_beat_bank),
-      .axr_beat_plane(axr_beat_plane),
-      .axr_beat_x    (axr_beat_x),
-      .axr_beat_y    (axr_beat_y),
-      .axr_beat_group(axr_beat_group),
-      .axr_beat_layer(axr_beat_layer),
+      .dec_beat_data (dec_beat_data),
+      .dec_beat_resp (dec_beat_resp),
+      .dec_beat_index(dec_beat_index),
+      .dec_beat_bank (dec_beat_bank),
+      .dec_beat_plane(dec_beat_plane),
+      .dec_beat_x    (dec_beat_x),
+      .dec_beat_y    (dec_beat_y),
+      .dec_beat_group(dec_beat_group),
+      .dec_beat_layer(dec_beat_layer),
       .walk_bank_dx  (walk_bank_dx),
       .walk_bank_dy  (walk_bank_dy),
       .tbw_wr_bank   (tbw_wr_bank),
@@ -639,7 +786,10 @@ module ajg_top #(
       .walk_req_bank       (walk_req_bank),
       .walk_req_len        (walk_req_len),
       .walk_req_last       (walk_req_last),
+      .walk_req_hdr        (walk_req_hdr),
+      .walk_req_comp       (walk_req_comp),
       .mon_abort           (mon_abort),
+      .mon_abort_band      (mon_abort_band),
       .mon_flush           (mon_flush),
       .cfg_ovl_en          (cfg_ovl_en),
       .tbw_wr_bank         (tbw_wr_bank),
@@ -909,8 +1059,12 @@ module ajg_top #(
       .axr_err_valid      (axr_err_valid),
       .axr_err_band       (axr_err_band),
       .axr_err_old        (axr_err_old),
+      .dec_err_valid      (dec_err_valid),
+      .dec_err_band       (dec_err_band),
+      .dec_err_old        (dec_err_old),
       .mon_qos            (mon_qos),
       .mon_abort          (mon_abort),
+      .mon_abort_band     (mon_abort_band),
       .mon_flush          (mon_flush),
       .mon_fill           (mon_fill),
       .mon_frame_done     (mon_frame_done),

@@ -30,13 +30,30 @@ module ajg_walk (
     cfg_ovl_crop_h,
     cfg_ovl_dx,
     cfg_ovl_dy,
+    cfg_compressed,
+    cfg_hdr_base,
+    cfg_hdr_pitch,
+    cfg_ovl_compressed,
+    cfg_ovl_hdr_base,
+    cfg_ovl_hdr_pitch,
     tgen_frame_start,
     tgen_prefetch,
     tgen_shift_latch,
     tgen_shift_pair,
     tgen_shift_band,
     mon_abort,
+    mon_abort_band,
     tbuf_bank_free,
+    axr_hdr_valid,
+    axr_hdr_data,
+    axr_hdr_resp,
+    axr_hdr_index,
+    axr_hdr_x,
+    axr_hdr_y,
+    axr_hdr_group,
+    axr_hdr_band,
+    axr_hdr_layer,
+    axr_hdr_old,
     walk_req_valid,
     axr_req_ready,
     walk_req_addr,
@@ -49,6 +66,9 @@ module ajg_walk (
     walk_req_band,
     walk_req_last,
     walk_req_layer,
+    walk_req_hdr,
+    walk_req_comp,
+    walk_req_code,
     walk_band_start,
     walk_band_bank,
     walk_band_band,
@@ -119,6 +139,12 @@ module ajg_walk (
   input [AJG_COORD_W-1:0] cfg_ovl_crop_h;
   input [AJG_OVL_SHIFT_W-1:0] cfg_ovl_dx;  // overlay source minus footprint, signed
   input [AJG_OVL_SHIFT_W-1:0] cfg_ovl_dy;
+  input cfg_compressed;
+  input [AJG_ADDR_W-1:0] cfg_hdr_base;
+  input [AJG_PITCH_W-1:0] cfg_hdr_pitch;
+  input cfg_ovl_compressed;
+  input [AJG_ADDR_W-1:0] cfg_ovl_hdr_base;
+  input [AJG_PITCH_W-1:0] cfg_ovl_hdr_pitch;
   input tgen_frame_start;
   input tgen_prefetch;
   input tgen_shift_latch;
@@ -128,7 +154,18 @@ module ajg_walk (
   input [AJG_BAND_W-1:0] tgen_shift_band;
   /* verilator lint_on UNUSEDSIGNAL */
   input mon_abort;
+  input [AJG_BAND_W-1:0] mon_abort_band;  // first failing band, 0 for all bands
   input [1:0] tbuf_bank_free;
+  input axr_hdr_valid;
+  input [AJG_BEAT_W-1:0] axr_hdr_data;
+  input [1:0] axr_hdr_resp;
+  input [AJG_LEN_W-1:0] axr_hdr_index;
+  input [AJG_COORD_W-1:0] axr_hdr_x;
+  input [AJG_COORD_W-1:0] axr_hdr_y;
+  input [AJG_GROUP_W-1:0] axr_hdr_group;
+  input [AJG_BAND_W-1:0] axr_hdr_band;
+  input axr_hdr_layer;
+  input axr_hdr_old;
   output walk_req_valid;
   input axr_req_ready;
   output [AJG_ADDR_W-1:0] walk_req_addr;
@@ -141,6 +178,9 @@ module ajg_walk (
   output [AJG_BAND_W-1:0] walk_req_band;
   output walk_req_last;
   output walk_req_layer;
+  output walk_req_hdr;
+  output walk_req_comp;
+  output [AJG_CODE_W-1:0] walk_req_code;
   output walk_band_start;
   output walk_band_bank;
   output [AJG_BAND_W-1:0] walk_band_band;
@@ -714,6 +754,18 @@ module ajg_walk (
       walk_out_last_q  <= walk_sp_final && walk_sp_run_last_q;
     end
   end
+
+  // COMPRESSED LAYOUT
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire walk_comp_unused = ^{cfg_compressed, cfg_hdr_base, cfg_hdr_pitch, cfg_ovl_compressed,
+      cfg_ovl_hdr_base, cfg_ovl_hdr_pitch, mon_abort_band, axr_hdr_valid, axr_hdr_data,
+      axr_hdr_resp, axr_hdr_index, axr_hdr_x, axr_hdr_y, axr_hdr_group, axr_hdr_band,
+      axr_hdr_layer, axr_hdr_old};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign walk_req_hdr  = 1'b0;
+  assign walk_req_comp = 1'b0;
+  assign walk_req_code = AJG_CODE_RAW;
 
   // OUTPUTS
   // A held request is withdrawn in the cycle mon_abort rises, because axr

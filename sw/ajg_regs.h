@@ -67,7 +67,15 @@
 #define AJG_REG_OVL_Y           0x104u
 #define AJG_REG_OVL_W           0x108u
 #define AJG_REG_OVL_H           0x10Cu
-#define AJG_REG_SPAN            0x110u  /* first offset past the map */
+#define AJG_REG_HDR0_BASE_LO    0x110u
+#define AJG_REG_HDR0_BASE_HI    0x114u
+#define AJG_REG_HDR1_BASE_LO    0x118u
+#define AJG_REG_HDR1_BASE_HI    0x11Cu
+#define AJG_REG_HDR_PITCH       0x120u
+#define AJG_REG_OVL_HDR_BASE_LO 0x124u
+#define AJG_REG_OVL_HDR_BASE_HI 0x128u
+#define AJG_REG_OVL_HDR_PITCH   0x12Cu
+#define AJG_REG_SPAN            0x130u  /* first offset past the map */
 
 /* ID */
 #define AJG_ID_MAGIC_SHIFT   16
@@ -141,9 +149,10 @@ enum ajg_int {
     AJG_INT_UNDERFLOW     = 0x08,
     AJG_INT_AXI_ERROR     = 0x10,
     AJG_INT_LOCK_LOST     = 0x20,
-    AJG_INT_IDLE          = 0x40
+    AJG_INT_IDLE          = 0x40,
+    AJG_INT_DECODE_ERROR  = 0x80
 };
-#define AJG_INT_MASK 0x0000007Fu
+#define AJG_INT_MASK 0x000000FFu
 
 /* ERR_INFO */
 #define AJG_ERR_INFO_RESP_SHIFT 0
@@ -152,6 +161,8 @@ enum ajg_int {
 #define AJG_ERR_INFO_BAND_MASK  0x0000FF00u
 #define AJG_ERR_INFO_OLD_FRAME  0x00010000u
 #define AJG_ERR_INFO_LAYER      0x00020000u  /* 1 for the overlay */
+#define AJG_ERR_INFO_CAUSE_SHIFT 18
+#define AJG_ERR_INFO_CAUSE_MASK 0x000C0000u
 #define AJG_ERR_INFO_VALID      0x80000000u
 #define AJG_ERR_ADDR_HI_MASK    0x000000FFu
 
@@ -163,7 +174,8 @@ enum ajg_int {
 #define AJG_BASE_HI_MASK  0x000000FFu
 #define AJG_PITCH_MASK    0x0000FFFFu
 #define AJG_FMT_MASK      0x00000007u
-#define AJG_LAYOUT_MASK   0x00000001u
+#define AJG_LAYOUT_MASK   0x00000003u
+#define AJG_HDR_ALIGN     32u  /* header base and pitch */
 #define AJG_CSC_MODE_MASK 0x00000003u
 
 enum ajg_fmt {
@@ -175,8 +187,17 @@ enum ajg_fmt {
 };
 
 enum ajg_layout {
-    AJG_LAYOUT_LINEAR = 0,
-    AJG_LAYOUT_TILE32 = 1
+    AJG_LAYOUT_LINEAR  = 0,
+    AJG_LAYOUT_TILE32  = 1,
+    AJG_LAYOUT_TILE32C = 2
+};
+
+/* ERR_INFO.CAUSE */
+enum ajg_err_cause {
+    AJG_CAUSE_AXI      = 0,  /* error response on a payload read */
+    AJG_CAUSE_HEADER   = 1,  /* error response on a header read */
+    AJG_CAUSE_RESERVED = 2,  /* reserved header code */
+    AJG_CAUSE_FIT      = 3   /* bases and widths do not fit the coded length */
 };
 
 /* ROT */

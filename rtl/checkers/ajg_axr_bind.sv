@@ -23,7 +23,7 @@ bind ajg_axr ajg_axr_chk u_axr_chk (
     .axi_rresp       (axi_rresp),
     .axi_rlast       (axi_rlast),
     .axr_beat_valid  (axr_beat_valid),
-    .tbw_beat_ready  (tbw_beat_ready),
+    .dec_beat_ready  (dec_beat_ready),
     .axr_beat_data   (axr_beat_data),
     .axr_beat_resp   (axr_beat_resp),
     .axr_beat_index  (axr_beat_index),

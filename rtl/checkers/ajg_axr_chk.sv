@@ -23,7 +23,7 @@ module ajg_axr_chk (
     input logic [  1:0] axi_rresp,
     input logic         axi_rlast,
     input logic         axr_beat_valid,
-    input logic         tbw_beat_ready,
+    input logic         dec_beat_ready,
     input logic [255:0] axr_beat_data,
     input logic [  1:0] axr_beat_resp,
     input logic [  2:0] axr_beat_index,
@@ -145,7 +145,7 @@ module ajg_axr_chk (
         beat_layer[beat_write] <= r_layer;
         beat_write <= beat_write + 4'd1;
       end
-      if (axr_beat_valid && tbw_beat_ready) beat_read <= beat_read + 4'd1;
+      if (axr_beat_valid && dec_beat_ready) beat_read <= beat_read + 4'd1;
       err_layer_pipe <= {err_layer_pipe[ERR_LAT-2:0], r_layer};
     end
   end
@@ -291,12 +291,12 @@ module ajg_axr_chk (
   // BEAT HANDSHAKE
   a_beat_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-    axr_beat_valid && !tbw_beat_ready |=> axr_beat_valid &&
+    axr_beat_valid && !dec_beat_ready |=> axr_beat_valid &&
       $stable(
       {axr_beat_data, axr_beat_resp, axr_beat_index, axr_beat_bank, axr_beat_plane,
                axr_beat_x, axr_beat_y, axr_beat_group, axr_beat_layer}
   ))
-  else $error("beat changed while waiting for tbw_beat_ready");
+  else $error("beat changed while waiting for dec_beat_ready");
 
   a_beat_resp :
   assert property (@(posedge clk) disable iff (!rst_n) axr_beat_valid |-> axr_beat_resp != 2'b01)
@@ -365,7 +365,7 @@ module ajg_axr_chk (
   cover property (@(posedge clk) disable iff (!rst_n) tgen_frame_start && r_fire && axi_rresp[1]);
   c_beat_overlay :
   cover property (@(posedge clk) disable iff (!rst_n)
-    axr_beat_valid && tbw_beat_ready && axr_beat_layer);
+    axr_beat_valid && dec_beat_ready && axr_beat_layer);
   c_err_overlay :
   cover property (@(posedge clk) disable iff (!rst_n) axr_err_valid && axr_err_layer);
 

@@ -20,7 +20,7 @@ bind ajg_axr ajg_axr_formal_chk u_axr_formal_chk (
     .axi_rid       (axi_rid),
     .axi_rlast     (axi_rlast),
     .axr_beat_valid(axr_beat_valid),
-    .tbw_beat_ready(tbw_beat_ready),
+    .dec_beat_ready(dec_beat_ready),
     .axr_beat_index(axr_beat_index),
     .axr_beat_bank (axr_beat_bank),
     .axr_beat_plane(axr_beat_plane),

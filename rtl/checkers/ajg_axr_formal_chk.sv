@@ -20,7 +20,7 @@ module ajg_axr_formal_chk (
     input logic [2:0] axi_rid,
     input logic axi_rlast,
     input logic axr_beat_valid,
-    input logic tbw_beat_ready,
+    input logic dec_beat_ready,
     input logic [2:0] axr_beat_index,
     input logic axr_beat_bank,
     input logic axr_beat_plane,
@@ -50,7 +50,7 @@ module ajg_axr_formal_chk (
   wire req_fire = walk_req_valid && axr_req_ready;
   wire ar_fire = axi_arvalid && axi_arready;
   wire r_fire = axi_rvalid && axi_rready;
-  wire beat_take = axr_beat_valid && tbw_beat_ready;
+  wire beat_take = axr_beat_valid && dec_beat_ready;
 
   // SCOREBOARD
   // Requests go to AR in the order they were taken, and each ID returns its

@@ -2,16 +2,16 @@
 module ajg_tbw_chk (
     clk,
     rst_n,
-    axr_beat_valid,
+    dec_beat_valid,
     tbw_beat_ready,
-    axr_beat_data,
-    axr_beat_index,
-    axr_beat_bank,
-    axr_beat_plane,
-    axr_beat_x,
-    axr_beat_y,
-    axr_beat_group,
-    axr_beat_layer,
+    dec_beat_data,
+    dec_beat_index,
+    dec_beat_bank,
+    dec_beat_plane,
+    dec_beat_x,
+    dec_beat_y,
+    dec_beat_group,
+    dec_beat_layer,
     walk_bank_dx,
     walk_bank_dy,
     tbw_wr_layer,
@@ -39,16 +39,16 @@ module ajg_tbw_chk (
 
   input logic clk;
   input logic rst_n;
-  input logic axr_beat_valid;
+  input logic dec_beat_valid;
   input logic tbw_beat_ready;
-  input logic [AJG_BEAT_W-1:0] axr_beat_data;
-  input logic [AJG_LEN_W-1:0] axr_beat_index;
-  input logic axr_beat_bank;
-  input logic axr_beat_plane;
-  input logic [AJG_COORD_W-1:0] axr_beat_x;
-  input logic [AJG_COORD_W-1:0] axr_beat_y;
-  input logic [AJG_GROUP_W-1:0] axr_beat_group;
-  input logic axr_beat_layer;
+  input logic [AJG_BEAT_W-1:0] dec_beat_data;
+  input logic [AJG_LEN_W-1:0] dec_beat_index;
+  input logic dec_beat_bank;
+  input logic dec_beat_plane;
+  input logic [AJG_COORD_W-1:0] dec_beat_x;
+  input logic [AJG_COORD_W-1:0] dec_beat_y;
+  input logic [AJG_GROUP_W-1:0] dec_beat_group;
+  input logic dec_beat_layer;
   input logic [2*AJG_BANK_SHIFT_W-1:0] walk_bank_dx;
   input logic [2*AJG_BANK_SHIFT_W-1:0] walk_bank_dy;
   input logic tbw_wr_layer;
@@ -65,28 +65,28 @@ module ajg_tbw_chk (
   input logic select_valid;
   input logic [LANES*AJG_SUBBANKS-1:0] select_flat;
 
-  wire beat_take = axr_beat_valid && tbw_beat_ready;
+  wire beat_take = dec_beat_valid && tbw_beat_ready;
 
   // BEAT HANDSHAKE
   a_beat_hold :
   assert property (@(posedge clk) disable iff (!rst_n) $past(
-      axr_beat_valid && !tbw_beat_ready
-  ) |-> axr_beat_valid && $stable(
-      axr_beat_data
+      dec_beat_valid && !tbw_beat_ready
+  ) |-> dec_beat_valid && $stable(
+      dec_beat_data
   ) && $stable(
-      axr_beat_index
+      dec_beat_index
   ) && $stable(
-      axr_beat_bank
+      dec_beat_bank
   ) && $stable(
-      axr_beat_plane
+      dec_beat_plane
   ) && $stable(
-      axr_beat_x
+      dec_beat_x
   ) && $stable(
-      axr_beat_y
+      dec_beat_y
   ) && $stable(
-      axr_beat_group
+      dec_beat_group
   ) && $stable(
-      axr_beat_layer
+      dec_beat_layer
   ));
 
   a_ready_reason :
@@ -95,7 +95,7 @@ module ajg_tbw_chk (
 
   a_second_half :
   assert property (@(posedge clk) disable iff (!rst_n)
-      axr_beat_valid && run && two_cycle && !half |=> half && tbw_beat_ready);
+      dec_beat_valid && run && two_cycle && !half |=> half && tbw_beat_ready);
 
   // ONE DONE PER BEAT
   // Cycles since reset, so that $past never looks back across a reset
@@ -108,13 +108,13 @@ module ajg_tbw_chk (
   a_done_follows :
   assert property (@(posedge clk) disable iff (!rst_n)
       settle_q == LATENCY |-> tbw_beat_done == $past(
-      axr_beat_valid && tbw_beat_ready, LATENCY
+      dec_beat_valid && tbw_beat_ready, LATENCY
   ));
 
   a_done_bank :
   assert property (@(posedge clk) disable iff (!rst_n)
       settle_q == LATENCY && tbw_beat_done |-> tbw_beat_bank == $past(
-      axr_beat_bank, LATENCY
+      dec_beat_bank, LATENCY
   ));
 
   // LAYER
@@ -127,7 +127,7 @@ module ajg_tbw_chk (
   ));
 
   a_layer_from_beat :
-  assert property (@(posedge clk) disable iff (!rst_n) layer |-> axr_beat_layer);
+  assert property (@(posedge clk) disable iff (!rst_n) layer |-> dec_beat_layer);
 
   // SCATTER CONFLICTS
   genvar s;
@@ -157,7 +157,7 @@ module ajg_tbw_chk (
   // register form and the event simulator both pass.
   genvar k;
   for (k = 0; k < 2; k++) begin : g_bank
-    wire beat_in = axr_beat_valid && axr_beat_bank == k;
+    wire beat_in = dec_beat_valid && dec_beat_bank == k;
     wire staged = |(stage_valid & ~(stage_bank ^{3{k == 1}}));
     wire [2*AJG_BANK_SHIFT_W-1:0] shift = {
       walk_bank_dy[k*AJG_BANK_SHIFT_W+:AJG_BANK_SHIFT_W],

@@ -22,15 +22,15 @@ module ajg_tbw_formal_chk #(
     input logic [12:0] cfg_ovl_crop_h,
     input logic [14:0] cfg_ovl_dx,
     input logic [14:0] cfg_ovl_dy,
-    input logic axr_beat_valid,
-    input logic [255:0] axr_beat_data,
-    input logic [2:0] axr_beat_index,
-    input logic axr_beat_bank,
-    input logic axr_beat_plane,
-    input logic [12:0] axr_beat_x,
-    input logic [12:0] axr_beat_y,
-    input logic [8:0] axr_beat_group,
-    input logic axr_beat_layer,
+    input logic dec_beat_valid,
+    input logic [255:0] dec_beat_data,
+    input logic [2:0] dec_beat_index,
+    input logic dec_beat_bank,
+    input logic dec_beat_plane,
+    input logic [12:0] dec_beat_x,
+    input logic [12:0] dec_beat_y,
+    input logic [8:0] dec_beat_group,
+    input logic dec_beat_layer,
     input logic [27:0] walk_bank_dx,
     input logic [27:0] walk_bank_dy,
     input logic tbw_wr_bank,
@@ -53,16 +53,16 @@ module ajg_tbw_formal_chk #(
 
   // An overlay beat is an RGB beat of the overlay's format and layout, with
   // the footprint as its crop and the offset as its shift.
-  wire scatter = axr_beat_valid && run;
-  wire overlay = cfg_ovl_en && axr_beat_layer;
+  wire scatter = dec_beat_valid && run;
+  wire overlay = cfg_ovl_en && dec_beat_layer;
   wire rgb = cfg_fmt == AJG_FMT_RGB565 || cfg_fmt == AJG_FMT_ARGB8888 ||
       cfg_fmt == AJG_FMT_ARGB2101010;
   wire planar = !overlay && (cfg_fmt == AJG_FMT_NV12 || cfg_fmt == AJG_FMT_P010);
-  wire plane = axr_beat_plane && !overlay;
+  wire plane = dec_beat_plane && !overlay;
   wire [2:0] fmt = overlay ? cfg_ovl_fmt : cfg_fmt;
   wire layout = overlay ? cfg_ovl_layout : cfg_layout;
   wire two_cycle = fmt == AJG_FMT_RGB565 || fmt == AJG_FMT_NV12;
-  wire written = overlay || (rgb ? !axr_beat_plane : planar);
+  wire written = overlay || (rgb ? !dec_beat_plane : planar);
   wire u_down = (cfg_rot == AJG_ROT_0 && cfg_mirror) || cfg_rot == AJG_ROT_90 ||
       (cfg_rot == AJG_ROT_180 && !cfg_mirror);
   wire [W-1:0] out_w = cfg_transposed ? W'(cfg_src_h) : W'(cfg_src_w);
@@ -98,8 +98,8 @@ module ajg_tbw_formal_chk #(
   logic [W-1:0] shift_x;
   logic [W-1:0] shift_y;
   always_comb begin
-    bank_dx = axr_beat_bank ? walk_bank_dx[27:14] : walk_bank_dx[13:0];
-    bank_dy = axr_beat_bank ? walk_bank_dy[27:14] : walk_bank_dy[13:0];
+    bank_dx = dec_beat_bank ? walk_bank_dx[27:14] : walk_bank_dx[13:0];
+    bank_dy = dec_beat_bank ? walk_bank_dy[27:14] : walk_bank_dy[13:0];
     shift_x = overlay ? W'($signed(cfg_ovl_dx)) : W'($signed(bank_dx));
     shift_y = overlay ? W'($signed(cfg_ovl_dy)) : W'($signed(bank_dy));
     if (planar && plane) begin
@@ -168,14 +168,14 @@ module ajg_tbw_formal_chk #(
       in_micro = '0;
       along = '0;
       first_byte = two_cycle ? 16 * W'(half) + 2 * W'(j) : 4 * W'(j);
-      offset = 32 * W'(axr_beat_index) + first_byte;
+      offset = 32 * W'(dec_beat_index) + first_byte;
       if (layout == AJG_LAYOUT_LINEAR) begin
-        fetched_x = W'(axr_beat_x) + offset / element_bytes;
-        fetched_y = W'(axr_beat_y);
+        fetched_x = W'(dec_beat_x) + offset / element_bytes;
+        fetched_y = W'(dec_beat_y);
       end else begin
         in_micro  = (offset % (16 * element_bytes)) / element_bytes;
-        fetched_x = W'(axr_beat_x) + 4 * (offset / (16 * element_bytes)) + in_micro % 4;
-        fetched_y = W'(axr_beat_y) + in_micro / 4;
+        fetched_x = W'(dec_beat_x) + 4 * (offset / (16 * element_bytes)) + in_micro % 4;
+        fetched_y = W'(dec_beat_y) + in_micro / 4;
       end
       element[j] = {overlay, plane, fetched_x[13:0], fetched_y[13:0]};
       x = fetched_x - shift_x;
@@ -187,7 +187,7 @@ module ajg_tbw_formal_chk #(
         u = u_down ? out_w - 1 - along : along;
         line = band_coord % 16;
         keep[j] = x >= crop_x && x < crop_x + crop_w && y >= crop_y && y < crop_y + crop_h &&
-            band_coord / 16 == W'(axr_beat_group);
+            band_coord / 16 == W'(dec_beat_group);
         word_index = line * MAX_LINE + u;
         a = skew;
       end else if (!plane) begin
@@ -195,15 +195,15 @@ module ajg_tbw_formal_chk #(
         line = cfg_transposed ? (x % 16) / 2 : y % 16;
         keep[j] = y >= W'(cfg_src_y) && y < W'(cfg_src_y) + W'(cfg_src_h) &&
             x + 1 >= W'(cfg_src_x) && x < W'(cfg_src_x) + W'(cfg_src_w) &&
-            band_coord / 16 == W'(axr_beat_group);
+            band_coord / 16 == W'(dec_beat_group);
         word_index = line * (cfg_transposed ? MAX_LINE : PS) + u;
         a = luma_skew;
       end else begin
         u = cfg_transposed ? y - chroma_y_lo : x - chroma_x_lo;
-        line = band_coord + 1 - 8 * W'(axr_beat_group);
+        line = band_coord + 1 - 8 * W'(dec_beat_group);
         keep[j] = x >= chroma_x_lo && x <= chroma_x_hi && y >= chroma_y_lo && y <= chroma_y_hi &&
-            band_coord + 1 >= 8 * W'(axr_beat_group) + W'(cfg_transposed) &&
-            band_coord + 1 <= 8 * W'(axr_beat_group) + 9;
+            band_coord + 1 >= 8 * W'(dec_beat_group) + W'(cfg_transposed) &&
+            band_coord + 1 <= 8 * W'(dec_beat_group) + 9;
         word_index = 16 * PS + line * PS + u;
         a = skew;
       end
@@ -223,8 +223,8 @@ module ajg_tbw_formal_chk #(
       read_block[j] = read_block[j] && (word_index - W'(u[2:0]) + 7) / 8 == word_index / 8;
       if (!planar) read_block[j] = read_block[j] && 3'((u ^ 1) + W'(a) * line) != sub_bank[j];
 
-      bytes = axr_beat_data[8*first_byte+:16];
-      if (!two_cycle) word[j] = axr_beat_data[32*j+:32];
+      bytes = dec_beat_data[8*first_byte+:16];
+      if (!two_cycle) word[j] = dec_beat_data[32*j+:32];
       else if (planar && !plane) word[j] = {8'd0, bytes[15:8], 8'd0, bytes[7:0]};
       else word[j] = {16'd0, bytes};
     end
@@ -262,7 +262,7 @@ module ajg_tbw_formal_chk #(
     cfg_src_y,
     cfg_src_w,
     cfg_src_h,
-    axr_beat_group,
+    dec_beat_group,
     bank_dx,
     bank_dy,
     cfg_ovl_en,
@@ -275,16 +275,16 @@ module ajg_tbw_formal_chk #(
     cfg_ovl_dx,
     cfg_ovl_dy
   };
-  assign band_number = band_number_q[axr_beat_bank] +
-      ((band_key != band_key_q[axr_beat_bank]) ? 1 : 0);
+  assign band_number = band_number_q[dec_beat_bank] +
+      ((band_key != band_key_q[dec_beat_bank]) ? 1 : 0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       band_key_q <= '0;
       band_number_q <= '{default: 0};
     end else if (scatter) begin
-      band_key_q[axr_beat_bank] <= band_key;
-      band_number_q[axr_beat_bank] <= band_number;
+      band_key_q[dec_beat_bank] <= band_key;
+      band_number_q[dec_beat_bank] <= band_number;
     end
   end
 
@@ -313,7 +313,7 @@ module ajg_tbw_formal_chk #(
     address_d <= {address_d[LATENCY-2:0], address};
     word_d <= {word_d[LATENCY-2:0], word};
     element_d <= {element_d[LATENCY-2:0], element};
-    bank_d <= {bank_d[LATENCY-2:0], axr_beat_bank};
+    bank_d <= {bank_d[LATENCY-2:0], dec_beat_bank};
     band_number_d[0] <= band_number;
     for (int s = 1; s < LATENCY; s++) band_number_d[s] <= band_number_d[s-1];
   end

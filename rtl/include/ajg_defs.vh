@@ -53,8 +53,26 @@ localparam [2:0] AJG_FMT_NV12        = 3'd3;
 localparam [2:0] AJG_FMT_P010        = 3'd4;
 
 // LAYOUTS
+// Units see a tiled flag, which TILE32 and TILE32C share, and a compressed
+// flag. The register codes are two bits wide.
 localparam AJG_LAYOUT_LINEAR = 1'b0;
 localparam AJG_LAYOUT_TILE32 = 1'b1;
+localparam [1:0] AJG_LAYOUT_CODE_LINEAR  = 2'd0;
+localparam [1:0] AJG_LAYOUT_CODE_TILE32  = 2'd1;
+localparam [1:0] AJG_LAYOUT_CODE_TILE32C = 2'd2;
+
+// COMPRESSED BLOCKS
+localparam AJG_CODE_W       = 4;     // header code of a block
+localparam [3:0] AJG_CODE_RAW = 4'd7;  // codes 0 to 6: code + 1 beats; 8 to 15 reserved
+localparam AJG_BLOCK_BEATS  = 8;     // scatter beats of every block
+localparam AJG_BLOCK_HDR_BITS = 48;  // bases and widths at the start of a compressed block
+localparam AJG_HDR_RECORD_BYTES = 8; // header record of one tile
+localparam AJG_HDR_ALIGN_LOG2 = 5;   // header base and pitch, multiples of 32
+// ERR_INFO.CAUSE
+localparam [1:0] AJG_CAUSE_AXI      = 2'd0;  // error response on a payload read
+localparam [1:0] AJG_CAUSE_HEADER   = 2'd1;  // error response on a header read
+localparam [1:0] AJG_CAUSE_RESERVED = 2'd2;  // reserved header code
+localparam [1:0] AJG_CAUSE_FIT      = 2'd3;  // bases and widths do not fit the coded length
 // LAYERS
 localparam AJG_LAYER_BASE    = 1'b0;
 localparam AJG_LAYER_OVERLAY = 1'b1;

@@ -69,6 +69,14 @@ localparam [11:0] AJG_REG_OVL_X           = 12'h100;
 localparam [11:0] AJG_REG_OVL_Y           = 12'h104;
 localparam [11:0] AJG_REG_OVL_W           = 12'h108;
 localparam [11:0] AJG_REG_OVL_H           = 12'h10C;
+localparam [11:0] AJG_REG_HDR0_BASE_LO    = 12'h110;
+localparam [11:0] AJG_REG_HDR0_BASE_HI    = 12'h114;
+localparam [11:0] AJG_REG_HDR1_BASE_LO    = 12'h118;
+localparam [11:0] AJG_REG_HDR1_BASE_HI    = 12'h11C;
+localparam [11:0] AJG_REG_HDR_PITCH       = 12'h120;
+localparam [11:0] AJG_REG_OVL_HDR_BASE_LO = 12'h124;
+localparam [11:0] AJG_REG_OVL_HDR_BASE_HI = 12'h128;
+localparam [11:0] AJG_REG_OVL_HDR_PITCH   = 12'h12C;
 
 // ID AND VERSION
 localparam [15:0] AJG_ID_MAGIC   = 16'h414A;
@@ -118,7 +126,8 @@ localparam AJG_INT_UNDERFLOW    = 3;
 localparam AJG_INT_AXI_ERROR    = 4;
 localparam AJG_INT_LOCK_LOST    = 5;
 localparam AJG_INT_IDLE         = 6;
-localparam AJG_INTS             = 7;
+localparam AJG_INT_DECODE_ERROR = 7;
+localparam AJG_INTS             = 8;
 
 // ERR_INFO FIELDS
 localparam AJG_ERR_RESP_LSB  = 0;
@@ -127,6 +136,8 @@ localparam AJG_ERR_BAND_LSB  = 8;
 localparam AJG_ERR_BAND_MSB  = 15;
 localparam AJG_ERR_OLD_FRAME = 16;
 localparam AJG_ERR_LAYER     = 17;
+localparam AJG_ERR_CAUSE_LSB = 18;
+localparam AJG_ERR_CAUSE_MSB = 19;
 localparam AJG_ERR_VALID     = 31;
 
 // ROT FIELDS

@@ -40,7 +40,7 @@ module tb_axr;
   logic [  1:0] axi_rresp = '0;
   logic         axi_rlast = 1'b0;
   logic         axr_beat_valid;
-  logic         tbw_beat_ready = 1'b0;
+  logic         dec_beat_ready = 1'b0;
   logic [255:0] axr_beat_data;
   logic [  1:0] axr_beat_resp;
   logic [  2:0] axr_beat_index;
@@ -94,7 +94,7 @@ module tb_axr;
       .axi_rresp       (axi_rresp),
       .axi_rlast       (axi_rlast),
       .axr_beat_valid  (axr_beat_valid),
-      .tbw_beat_ready  (tbw_beat_ready),
+      .dec_beat_ready  (dec_beat_ready),
       .axr_beat_data   (axr_beat_data),
       .axr_beat_resp   (axr_beat_resp),
       .axr_beat_index  (axr_beat_index),
@@ -345,7 +345,7 @@ module tb_axr;
       beat_run = 0;
       axi_arready <= 1'b0;
       axi_rvalid <= 1'b0;
-      tbw_beat_ready <= 1'b0;
+      dec_beat_ready <= 1'b0;
       if (!walk_req_valid && !draining) new_request();
       if (axi_arvalid || axi_rready || axr_req_ready || axr_beat_valid) begin
         fail("channel open in reset");
@@ -455,7 +455,7 @@ module tb_axr;
       end
 
       // Beat handshake
-      if (axr_beat_valid && tbw_beat_ready) begin
+      if (axr_beat_valid && dec_beat_ready) begin
         int unsigned serial;
         int unsigned beat;
         longint      key;
@@ -527,7 +527,7 @@ module tb_axr;
       end
       axi_arready <= chance(p_arready);
       if (!axi_rvalid || axi_rready) drive_r();
-      tbw_beat_ready <= chance(p_tbw);
+      dec_beat_ready <= chance(p_tbw);
       if (chance(3)) mon_qos <= 4'(rnd());
       if (!draining && cycle + 1 >= next_start) begin
         tgen_frame_start <= 1'b1;

@@ -40,17 +40,17 @@ module tb;
   logic [AJG_OVL_SHIFT_W-1:0] cfg_ovl_dx;
   logic [AJG_OVL_SHIFT_W-1:0] cfg_ovl_dy;
 
-  logic axr_beat_valid;
+  logic dec_beat_valid;
   wire tbw_beat_ready;
-  logic [AJG_BEAT_W-1:0] axr_beat_data;
-  logic [1:0] axr_beat_resp;
-  logic [AJG_LEN_W-1:0] axr_beat_index;
-  logic axr_beat_bank;
-  logic axr_beat_plane;
-  logic [AJG_COORD_W-1:0] axr_beat_x;
-  logic [AJG_COORD_W-1:0] axr_beat_y;
-  logic [AJG_GROUP_W-1:0] axr_beat_group;
-  logic axr_beat_layer;
+  logic [AJG_BEAT_W-1:0] dec_beat_data;
+  logic [1:0] dec_beat_resp;
+  logic [AJG_LEN_W-1:0] dec_beat_index;
+  logic dec_beat_bank;
+  logic dec_beat_plane;
+  logic [AJG_COORD_W-1:0] dec_beat_x;
+  logic [AJG_COORD_W-1:0] dec_beat_y;
+  logic [AJG_GROUP_W-1:0] dec_beat_group;
+  logic dec_beat_layer;
   logic [2*AJG_BANK_SHIFT_W-1:0] walk_bank_dx;
   logic [2*AJG_BANK_SHIFT_W-1:0] walk_bank_dy;
 
@@ -117,17 +117,17 @@ module tb;
       .cfg_ovl_crop_h(cfg_ovl_crop_h),
       .cfg_ovl_dx    (cfg_ovl_dx),
       .cfg_ovl_dy    (cfg_ovl_dy),
-      .axr_beat_valid(axr_beat_valid),
+      .dec_beat_valid(dec_beat_valid),
       .tbw_beat_ready(tbw_beat_ready),
-      .axr_beat_data (axr_beat_data),
-      .axr_beat_resp (axr_beat_resp),
-      .axr_beat_index(axr_beat_index),
-      .axr_beat_bank (axr_beat_bank),
-      .axr_beat_plane(axr_beat_plane),
-      .axr_beat_x    (axr_beat_x),
-      .axr_beat_y    (axr_beat_y),
-      .axr_beat_group(axr_beat_group),
-      .axr_beat_layer(axr_beat_layer),
+      .dec_beat_data (dec_beat_data),
+      .dec_beat_resp (dec_beat_resp),
+      .dec_beat_index(dec_beat_index),
+      .dec_beat_bank (dec_beat_bank),
+      .dec_beat_plane(dec_beat_plane),
+      .dec_beat_x    (dec_beat_x),
+      .dec_beat_y    (dec_beat_y),
+      .dec_beat_group(dec_beat_group),
+      .dec_beat_layer(dec_beat_layer),
       .walk_bank_dx  (walk_bank_dx),
       .walk_bank_dy  (walk_bank_dy),
       .tbw_wr_bank   (tbw_wr_bank),
@@ -736,16 +736,16 @@ module tb;
 
   // STIMULUS TASKS
   task automatic idle_inputs();
-    axr_beat_valid = 1'b0;
-    axr_beat_data = '0;
-    axr_beat_resp = AJG_RESP_OKAY;
-    axr_beat_index = '0;
-    axr_beat_bank = 1'b0;
-    axr_beat_plane = 1'b0;
-    axr_beat_x = '0;
-    axr_beat_y = '0;
-    axr_beat_group = '0;
-    axr_beat_layer = 1'b0;
+    dec_beat_valid = 1'b0;
+    dec_beat_data = '0;
+    dec_beat_resp = AJG_RESP_OKAY;
+    dec_beat_index = '0;
+    dec_beat_bank = 1'b0;
+    dec_beat_plane = 1'b0;
+    dec_beat_x = '0;
+    dec_beat_y = '0;
+    dec_beat_group = '0;
+    dec_beat_layer = 1'b0;
     walk_bank_dx = '0;
     walk_bank_dy = '0;
     walk_band_start = 1'b0;
@@ -830,16 +830,16 @@ module tb;
       element_of_byte(r, k, b, x, y, byte_in);
       data[8*b+:8] = stored(r.layer, r.plane, x, y) >> (8 * byte_in);
     end
-    axr_beat_valid = 1'b1;
-    axr_beat_data = data;
-    axr_beat_resp = ($urandom_range(0, 31) == 0) ? AJG_RESP_SLVERR : AJG_RESP_OKAY;
-    axr_beat_index = k[AJG_LEN_W-1:0];
-    axr_beat_bank = r.bank;
-    axr_beat_plane = r.plane;
-    axr_beat_x = r.x[AJG_COORD_W-1:0];
-    axr_beat_y = r.y[AJG_COORD_W-1:0];
-    axr_beat_group = group[AJG_GROUP_W-1:0];
-    axr_beat_layer = r.layer;
+    dec_beat_valid = 1'b1;
+    dec_beat_data = data;
+    dec_beat_resp = ($urandom_range(0, 31) == 0) ? AJG_RESP_SLVERR : AJG_RESP_OKAY;
+    dec_beat_index = k[AJG_LEN_W-1:0];
+    dec_beat_bank = r.bank;
+    dec_beat_plane = r.plane;
+    dec_beat_x = r.x[AJG_COORD_W-1:0];
+    dec_beat_y = r.y[AJG_COORD_W-1:0];
+    dec_beat_group = group[AJG_GROUP_W-1:0];
+    dec_beat_layer = r.layer;
     last_beat_cycle[r.bank] = cycle;
     last_beat_kind[r.bank] = r.layer ? 5 + cfg_ovl_fmt : cfg_fmt;
     if (r.layer) ovl_beats++;
@@ -865,7 +865,7 @@ module tb;
       if (took) break;
     end
     beats_sent[r.bank]++;
-    axr_beat_valid = 1'b0;
+    dec_beat_valid = 1'b0;
   endtask
 
   // Beats of accepted requests return in random order with random gaps.
