@@ -927,7 +927,7 @@ too late.
   that stage 2 already holds, and cfg stores it in ERR_INFO.LAYER. Nothing
   else in axr looks at the layer, so tags, IDs, order and timing are the
   same for both layers.
-* tbw places a beat as an overlay beat when ``axr_beat_layer`` is set
+* tbw places a beat as an overlay beat when ``dec_beat_layer`` is set
   while ``cfg_ovl_en`` is high, and as a base beat otherwise. With the
   overlay disabled the scatter is therefore the base scatter, cycle for
   cycle. An overlay beat that arrives after OVL_EN has been cleared belongs
@@ -1066,6 +1066,121 @@ The overlay lanes carry whatever the overlay reader and converter hold
 outside the rectangle, unknown values in simulation included. The
 difference is therefore forced to zero there in cycle 5, and the blend
 never relies on a zero weight alone to return the base value.
+
+Decompression at fetch
+----------------------
+
+TILE32C changes only the fetch side. The walker reads the header codes of a
+band into a header RAM and issues every block as one burst of its coded
+length, ajg_dec expands each compressed block to the 8 beats of a raw one,
+and from tbw on a TILE32C band is a TILE32 band. ``cfg_layout`` is the tiled
+flag, set for TILE32 and TILE32C, and ``cfg_compressed`` and
+``cfg_ovl_compressed`` mark the compressed layers, so trd, tbw and cvt are
+unchanged. With both clear every unit behaves cycle for cycle as before.
+
+Requests
+~~~~~~~~
+
+Three request fields are added and stored with the tag.
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - meaning
+   * - walk_req_hdr
+     - a header read, whose beats go back to the walker
+   * - walk_req_comp
+     - a TILE32C block read, whose beats go through the decoder
+   * - walk_req_code
+     - the block's header code, valid with ``walk_req_comp``
+
+A block read starts at its slot and has ``code + 1`` beats, or 8 beats for
+a raw block and for a reserved code. Its ``walk_req_x`` and ``walk_req_y``
+are the block's first element, so beat ``k`` of the 8 the decoder sends
+covers the same elements as beat ``k`` of a TILE32 read of the whole block.
+A header read carries its band, the band's bank parity and its layer, and
+``walk_req_x``, ``walk_req_y`` and ``walk_req_group`` hold whatever the
+walker needs to place its records. They come back unchanged on
+``axr_hdr_*``. A header read never has ``walk_req_last`` set.
+
+Outstanding counts
+~~~~~~~~~~~~~~~~~~
+
+The bank count is kept in scatter beats. A taken request adds nothing when
+``walk_req_hdr`` is set, 8 when ``walk_req_comp`` is set, whatever the code,
+and ``walk_req_len + 1`` otherwise. ``tbw_beat_done`` still subtracts one a
+beat, so a block stays outstanding until its eighth beat is written. A
+header read belongs to no bank count, and ``axr_idle`` covers it until its
+last beat has left axr.
+
+Read master
+~~~~~~~~~~~
+
+axr keeps the three fields in the tag descriptor. A header beat leaves
+stage 2 on ``axr_hdr_*`` in the cycle in which an error beat would be
+reported, never enters the beat queue and returns its R credit then. The
+walker takes every header beat, so this path has no ready. Every other beat
+enters the beat queue with its ID, ``comp`` and ``code`` fields, its band,
+its burst address and its old bit, which follows the rule of
+``axr_err_old``. ``axr_err_hdr`` marks an error beat of a header read. The
+beat queue's ready comes from the decoder (``dec_beat_ready``).
+
+Decoder
+~~~~~~~
+
+ajg_dec sits between axr's beat queue and tbw.
+
+* A beat with ``comp`` clear, or of a raw block (code 7), passes straight
+  through when the decoder's output is free, from axr's head register to
+  tbw, so its timing is that of a block without the decoder.
+* A compressed block (code 0 to 6) is taken beat by beat. Beats of
+  different IDs interleave, so the decoder keeps per ID the state of the
+  block it is receiving: the descriptor captured from the block's first
+  beat, the bases and widths, the previous beat and the next output beat.
+  Output beat ``k`` covers bits ``48 + 8kS`` to ``48 + 8(k + 1)S - 1``,
+  fewer than 256 bits, so it lies within two consecutive input beats, and
+  it is sent once the later of the two has arrived. The last input beat
+  sends every output beat still owed.
+* Output beats of a block leave in index order, one a cycle, each with the
+  captured descriptor, so a tag freed by RLAST and taken by a new read does
+  not matter. Each block yields exactly 8 beats.
+* While it has output beats to send, the decoder holds ``dec_beat_ready``
+  low, so axr's credits run out and RREADY falls.
+* A reserved code is read as 8 beats, which pass through as a raw block.
+  A block that is not well formed still consumes its beats and yields 8
+  beats of any content. Either raises ``dec_err_valid`` for one cycle, with
+  the cause, band, burst address, layer and the old bit of the block's last
+  beat.
+* ``dec_idle`` is set when no block is partly received and no output beat
+  is owed.
+
+Header codes
+~~~~~~~~~~~~
+
+The walker fetches the codes of a band into a header RAM, one half per
+bank parity and per layer, behind the RAM wrapper. Without SHIFT_EN the
+header reads of bands 0 and 1 issue at the prefetch and those of band
+``b + 1`` once band ``b``'s payload has started, and a band's payload
+issues only once all its header beats are in. With SHIFT_EN a band's header
+reads issue after the walker has taken the band's shift, so no earlier
+than the cycle after its latch event. Writes of band ``b + 1``'s records
+go to the other parity from band ``b``'s reads, so one-port storage can
+serve both. A bound checker fails when a payload request is formed from a
+parity whose header beats are not all in.
+
+Failures by band
+~~~~~~~~~~~~~~~~
+
+mon drives ``mon_abort_band`` with ``mon_abort``: the smallest band that
+has failed in the frame, and 0 for a disable and for an empty pop. The
+walker stops issuing a band, header reads included, when ``mon_abort`` is
+high and the band is at or past ``mon_abort_band``, and otherwise goes on.
+tbuf marks a FILL bank as draining only when its band is at or past
+``mon_abort_band``. In every layout but TILE32C the walker is never behind
+the failing band, so this is the release 1.0 behavior. Decode errors with
+``dec_err_old`` clear fail the frame at ``dec_err_band`` exactly as an error
+beat does, and cfg captures them in ERR_INFO with their cause.
 
 Monitor
 -------

@@ -45,6 +45,45 @@ int  ajg_blend_weight(int n);
 int  ajg_blend_linear(int overlay, int base, int weight);
 int  ajg_color_blend(int ctrl, int base, int overlay, int n);
 
+/* Compressed layout (TILE32C). ajg_comp_encode writes the smallest encoding
+   of 64 elements into a 256-byte slot and returns its code (7 for raw).
+   ajg_comp_decode expands a slot of the given code into 64 elements and
+   returns 0, or the ERR_INFO cause of its decode error (2 reserved code, 3
+   not well formed), leaving the elements as the slot's raw words then. */
+int ajg_comp_encode(unsigned fmt, const uint32_t element[64], uint8_t slot[256]);
+int ajg_comp_decode(unsigned fmt, unsigned code, const uint8_t slot[256], uint32_t element[64]);
+
+/* Test content and surfaces. ajg_model_fill_pattern fills the base layer's
+   source (layer 0) or the overlay's (layer 1) with a pattern: 0 random
+   (incompressible), 1 smooth gradients, 2 solid blocks, 3 blocks of every
+   coded length in turn, 4 a random mix of the others. A TILE32C layer is
+   written compressed with its header records, which cover every tile the
+   layer's crop touches plus a margin of one tile on every side. */
+void ajg_model_fill_pattern(int layer, int seed, int pattern);
+long long ajg_comp_header_addr(int layer, int tx, int ty);
+int  ajg_comp_code(int layer, int tx, int ty, int block);
+void ajg_comp_set_code(int layer, int tx, int ty, int block, int code);
+/* Rewrites the block's payload so that it is not well formed for its code:
+   kind 0 a width above its component's, kind 1 widths too wide for the
+   coded length. The code is kept. */
+void ajg_comp_break_block(int layer, int tx, int ty, int block, int kind);
+
+/* Beats a frame reads at the AXI port with the current registers and band
+   shifts, by the reads of the specification's Compressed fetch section.
+   Valid when every enabled layer is TILE32C. */
+long long ajg_comp_frame_beats(void);
+long long ajg_comp_header_beats(void);
+/* Beats the frame's layers would read as TILE32 blocks, 8 for every block
+   read, for the savings report */
+long long ajg_comp_raw_beats(void);
+
+/* Decoder unit test: one block in a scratch slot */
+int  ajg_comp_scratch_fill(int fmt, int seed, int code_wanted);
+int  ajg_comp_scratch_word(int index);
+void ajg_comp_scratch_set_word(int index, int word);
+int  ajg_comp_scratch_decode(int fmt, int code);
+int  ajg_comp_scratch_element(int index);
+
 /* One pixel through the converter, from its plane 0 element as stored (an RGB
    pixel or a luma sample) and its upsampled 10-bit Cb and Cr, which the RGB
    formats ignore */
