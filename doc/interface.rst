@@ -526,6 +526,9 @@ check sets its bit of REJECT_CAUSE.
    * - 15
      - with OVL_EN set: PREFETCH_LINE + 32 <= V_ACTIVE_START + WIN_Y
 
+A reserved LAYOUT or OVL_LAYOUT code is held to the LINEAR rule in checks 6
+and 13, beside its own rejection.
+
 The minimum H_TOTAL of 128 pixels makes every line at least 64 cycles long,
 longer than the 53 cycles from a slot to its output (``L + D``), so
 LATCH_LINE >= 1 guarantees that the last pixels of a frame have left before
