@@ -498,6 +498,7 @@ check sets its bit of REJECT_CAUSE.
        PITCH is a multiple of 64 for LINEAR and of 128 for TILE32 and
        TILE32C, and for TILE32C the selected header base (HDR1_BASE when
        BUF_SEL is set, else HDR0_BASE) and HDR_PITCH are multiples of 32
+       (the reserved LAYOUT code 3 is held to the LINEAR rule)
    * - 7
      - LOCK_MODE is not 3
    * - 8
@@ -519,7 +520,8 @@ check sets its bit of REJECT_CAUSE.
      - with OVL_EN set: OVL_BASE is a multiple of 64 for LINEAR and of
        4096 for TILE32 and TILE32C, OVL_PITCH is a multiple of 64 for
        LINEAR and of 128 for TILE32 and TILE32C, and for TILE32C
-       OVL_HDR_BASE and OVL_HDR_PITCH are multiples of 32
+       OVL_HDR_BASE and OVL_HDR_PITCH are multiples of 32 (OVL_LAYOUT code
+       3 is held to the LINEAR rule)
    * - 14
      - with OVL_EN set: OVL_SRC_X + OVL_SW <= 8,192 and
        OVL_SRC_Y + OVL_SH <= 8,192 (see `Overlay geometry`_)

@@ -436,7 +436,9 @@ module ajg_cfg_formal (
       a_ovl_mapped : assert (!apb_pslverr);
     if (rst_sync_n && done && word_addr > AJG_REG_SHIFT_STATUS && word_addr < AJG_REG_OVL_CTRL)
       a_gap_unmapped : assert (apb_pslverr);
-    if (rst_sync_n && done && word_addr > AJG_REG_OVL_H) a_past_map : assert (apb_pslverr);
+    if (rst_sync_n && done && word_addr >= AJG_REG_HDR0_BASE_LO && word_addr <= AJG_REG_OVL_HDR_PITCH)
+      a_hdr_mapped : assert (!apb_pslverr);
+    if (rst_sync_n && done && word_addr > AJG_REG_OVL_HDR_PITCH) a_past_map : assert (apb_pslverr);
   end
 
   // OVERLAY CONTROL

@@ -137,6 +137,7 @@ module ajg_cfg (
   localparam BASE_HI_W = AJG_ADDR_W - WORD_W;
   localparam LOCK_W = 2;
   localparam FMT_W = 3;
+  localparam LAYOUT_W = 2;
   localparam ROT_W = 2;
   localparam CSC_W = 2;
   localparam RESP_W = 2;
@@ -150,8 +151,9 @@ module ajg_cfg (
   localparam BAND_SUM_W = AJG_BAND_W + SKIP_W;
   localparam SHIFT_DX_MSB = AJG_SHIFT_DX_LSB + AJG_SHIFT_W - 1;
   localparam SHIFT_DY_MSB = AJG_SHIFT_DY_LSB + AJG_SHIFT_W - 1;
-  localparam ACTIVE_W = LOCK_W + 1 + AJG_ADDR_W + AJG_OFFSET_W + AJG_PITCH_W + FMT_W + 1 + ROT_W + 1 + 1
-      + CSC_W + 16 * AJG_COORD_W + SKIP_W + 2 * AJG_CAD_W + 2 * AJG_COLOR_W
+  localparam HDR_ALIGN_W = AJG_HDR_ALIGN_LOG2;
+  localparam ACTIVE_W = LOCK_W + 1 + AJG_ADDR_W + AJG_OFFSET_W + AJG_PITCH_W + FMT_W + 1 + 1
+      + AJG_ADDR_W + AJG_PITCH_W + ROT_W + 1 + 1 + CSC_W + 16 * AJG_COORD_W + SKIP_W + 2 * AJG_CAD_W + 2 * AJG_COLOR_W
       + QOS_LEVEL_W + QOS_WM_W;
   localparam [CAPS_W-1:0] CAPS_MAX_LINE = MAX_LINE[CAPS_W-1:0];
   localparam CAPS_OVERLAY = (OVERLAY != 0);
@@ -285,18 +287,11 @@ module ajg_cfg (
   input [AJG_LUT_ENTRY_W-1:0] clr_tbl_rdata;
   output irq;
 
-  // COMPRESSED LAYOUT
+  // DECODE ERRORS
   /* verilator lint_off UNUSEDSIGNAL */
   wire cfg_comp_unused = ^{axr_err_hdr, dec_err_valid, dec_err_cause, dec_err_band, dec_err_addr,
       dec_err_layer, dec_err_old, dec_idle};
   /* verilator lint_on UNUSEDSIGNAL */
-
-  assign cfg_compressed     = 1'b0;
-  assign cfg_hdr_base       = {AJG_ADDR_W{1'b0}};
-  assign cfg_hdr_pitch      = {AJG_PITCH_W{1'b0}};
-  assign cfg_ovl_compressed = 1'b0;
-  assign cfg_ovl_hdr_base   = {AJG_ADDR_W{1'b0}};
-  assign cfg_ovl_hdr_pitch  = {AJG_PITCH_W{1'b0}};
 
   // APB ACCESS
   wire [11:0] cfg_addr = {apb_paddr[11:2], 2'b00};
@@ -343,6 +338,11 @@ module ajg_cfg (
   wire cfg_wr_fill_color = cfg_write && (cfg_addr == AJG_REG_FILL_COLOR);
   wire cfg_wr_qos_level = cfg_write && (cfg_addr == AJG_REG_QOS_LEVEL);
   wire cfg_wr_qos_wm = cfg_write && (cfg_addr == AJG_REG_QOS_WM);
+  wire cfg_wr_hdr0_lo = cfg_write && (cfg_addr == AJG_REG_HDR0_BASE_LO);
+  wire cfg_wr_hdr0_hi = cfg_write && (cfg_addr == AJG_REG_HDR0_BASE_HI);
+  wire cfg_wr_hdr1_lo = cfg_write && (cfg_addr == AJG_REG_HDR1_BASE_LO);
+  wire cfg_wr_hdr1_hi = cfg_write && (cfg_addr == AJG_REG_HDR1_BASE_HI);
+  wire cfg_wr_hdr_pitch = cfg_write && (cfg_addr == AJG_REG_HDR_PITCH);
 
   // CONTROL AND SHADOW REGISTERS
   reg cfg_enable_q;
@@ -356,7 +356,7 @@ module ajg_cfg (
   reg [AJG_OFFSET_W-1:0] cfg_shadow_plane1_offset_q;
   reg [AJG_PITCH_W-1:0] cfg_shadow_pitch_q;
   reg [FMT_W-1:0] cfg_shadow_fmt_q;
-  reg cfg_shadow_layout_q;
+  reg [LAYOUT_W-1:0] cfg_shadow_layout_q;
   reg [ROT_W-1:0] cfg_shadow_rot_q;
   reg cfg_shadow_mirror_q;
   reg [CSC_W-1:0] cfg_shadow_csc_mode_q;
@@ -380,6 +380,11 @@ module ajg_cfg (
   reg [AJG_COLOR_W-1:0] cfg_shadow_fill_color_q;
   reg [QOS_LEVEL_W-1:0] cfg_shadow_qos_level_q;
   reg [QOS_WM_W-1:0] cfg_shadow_qos_wm_q;
+  reg [WORD_W-1:0] cfg_shadow_hdr0_lo_q;
+  reg [BASE_HI_W-1:0] cfg_shadow_hdr0_hi_q;
+  reg [WORD_W-1:0] cfg_shadow_hdr1_lo_q;
+  reg [BASE_HI_W-1:0] cfg_shadow_hdr1_hi_q;
+  reg [AJG_PITCH_W-1:0] cfg_shadow_hdr_pitch_q;
 
   // NEXT VALUES UNDER THE BYTE STROBES
   wire cfg_enable_d = cfg_wr_ctrl ?
@@ -410,8 +415,9 @@ module ajg_cfg (
       cfg_shadow_pitch_q;
   wire [FMT_W-1:0] cfg_shadow_fmt_d = cfg_wr_fmt ?
       (cfg_shadow_fmt_q & cfg_wkeep[FMT_W-1:0]) | cfg_wset[FMT_W-1:0] : cfg_shadow_fmt_q;
-  wire cfg_shadow_layout_d = cfg_wr_layout ?
-      (cfg_shadow_layout_q & cfg_wkeep[0]) | cfg_wset[0] : cfg_shadow_layout_q;
+  wire [LAYOUT_W-1:0] cfg_shadow_layout_d = cfg_wr_layout ?
+      (cfg_shadow_layout_q & cfg_wkeep[LAYOUT_W-1:0]) | cfg_wset[LAYOUT_W-1:0] :
+      cfg_shadow_layout_q;
   wire [ROT_W-1:0] cfg_shadow_rot_d = cfg_wr_rot ?
       (cfg_shadow_rot_q & cfg_wkeep[AJG_ROT_MSB:AJG_ROT_LSB]) | cfg_wset[AJG_ROT_MSB:AJG_ROT_LSB] :
       cfg_shadow_rot_q;
@@ -480,6 +486,19 @@ module ajg_cfg (
   wire [QOS_WM_W-1:0] cfg_shadow_qos_wm_d = cfg_wr_qos_wm ?
       (cfg_shadow_qos_wm_q & cfg_wkeep[QOS_WM_W-1:0]) | cfg_wset[QOS_WM_W-1:0] :
       cfg_shadow_qos_wm_q;
+  wire [WORD_W-1:0] cfg_shadow_hdr0_lo_d = cfg_wr_hdr0_lo ?
+      (cfg_shadow_hdr0_lo_q & cfg_wkeep) | cfg_wset : cfg_shadow_hdr0_lo_q;
+  wire [BASE_HI_W-1:0] cfg_shadow_hdr0_hi_d = cfg_wr_hdr0_hi ?
+      (cfg_shadow_hdr0_hi_q & cfg_wkeep[BASE_HI_W-1:0]) | cfg_wset[BASE_HI_W-1:0] :
+      cfg_shadow_hdr0_hi_q;
+  wire [WORD_W-1:0] cfg_shadow_hdr1_lo_d = cfg_wr_hdr1_lo ?
+      (cfg_shadow_hdr1_lo_q & cfg_wkeep) | cfg_wset : cfg_shadow_hdr1_lo_q;
+  wire [BASE_HI_W-1:0] cfg_shadow_hdr1_hi_d = cfg_wr_hdr1_hi ?
+      (cfg_shadow_hdr1_hi_q & cfg_wkeep[BASE_HI_W-1:0]) | cfg_wset[BASE_HI_W-1:0] :
+      cfg_shadow_hdr1_hi_q;
+  wire [AJG_PITCH_W-1:0] cfg_shadow_hdr_pitch_d = cfg_wr_hdr_pitch ?
+      (cfg_shadow_hdr_pitch_q & cfg_wkeep[AJG_PITCH_W-1:0]) | cfg_wset[AJG_PITCH_W-1:0] :
+      cfg_shadow_hdr_pitch_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -494,7 +513,7 @@ module ajg_cfg (
       cfg_shadow_plane1_offset_q  <= {AJG_OFFSET_W{1'b0}};
       cfg_shadow_pitch_q          <= {AJG_PITCH_W{1'b0}};
       cfg_shadow_fmt_q            <= {FMT_W{1'b0}};
-      cfg_shadow_layout_q         <= 1'b0;
+      cfg_shadow_layout_q         <= {LAYOUT_W{1'b0}};
       cfg_shadow_rot_q            <= {ROT_W{1'b0}};
       cfg_shadow_mirror_q         <= 1'b0;
       cfg_shadow_csc_mode_q       <= {CSC_W{1'b0}};
@@ -518,6 +537,11 @@ module ajg_cfg (
       cfg_shadow_fill_color_q     <= {AJG_COLOR_W{1'b0}};
       cfg_shadow_qos_level_q      <= {QOS_LEVEL_W{1'b0}};
       cfg_shadow_qos_wm_q         <= {QOS_WM_W{1'b0}};
+      cfg_shadow_hdr0_lo_q        <= {WORD_W{1'b0}};
+      cfg_shadow_hdr0_hi_q        <= {BASE_HI_W{1'b0}};
+      cfg_shadow_hdr1_lo_q        <= {WORD_W{1'b0}};
+      cfg_shadow_hdr1_hi_q        <= {BASE_HI_W{1'b0}};
+      cfg_shadow_hdr_pitch_q      <= {AJG_PITCH_W{1'b0}};
     end else begin
       cfg_enable_q                <= cfg_enable_d;
       cfg_int_enable_q            <= cfg_int_enable_d;
@@ -554,6 +578,11 @@ module ajg_cfg (
       cfg_shadow_fill_color_q     <= cfg_shadow_fill_color_d;
       cfg_shadow_qos_level_q      <= cfg_shadow_qos_level_d;
       cfg_shadow_qos_wm_q         <= cfg_shadow_qos_wm_d;
+      cfg_shadow_hdr0_lo_q        <= cfg_shadow_hdr0_lo_d;
+      cfg_shadow_hdr0_hi_q        <= cfg_shadow_hdr0_hi_d;
+      cfg_shadow_hdr1_lo_q        <= cfg_shadow_hdr1_lo_d;
+      cfg_shadow_hdr1_hi_q        <= cfg_shadow_hdr1_hi_d;
+      cfg_shadow_hdr_pitch_q      <= cfg_shadow_hdr_pitch_d;
     end
   end
 
@@ -561,6 +590,7 @@ module ajg_cfg (
   // The staged values are computed from the next shadow state, not the current one, so that a
   // shadow write completing in the cycle before the latch is still taken by a plain transfer.
   reg [AJG_ADDR_W-1:0] cfg_staged_base_q;
+  reg [AJG_ADDR_W-1:0] cfg_staged_hdr_base_q;
   reg cfg_staged_transposed_q;
   reg [AJG_COORD_W-1:0] cfg_staged_out_w_q;
   reg [AJG_COORD_W-1:0] cfg_staged_out_h_q;
@@ -568,6 +598,8 @@ module ajg_cfg (
 
   wire [AJG_ADDR_W-1:0] cfg_base_d = cfg_shadow_buf_sel_d ?
       {cfg_shadow_src1_hi_d, cfg_shadow_src1_lo_d} : {cfg_shadow_src0_hi_d, cfg_shadow_src0_lo_d};
+  wire [AJG_ADDR_W-1:0] cfg_hdr_base_d = cfg_shadow_buf_sel_d ?
+      {cfg_shadow_hdr1_hi_d, cfg_shadow_hdr1_lo_d} : {cfg_shadow_hdr0_hi_d, cfg_shadow_hdr0_lo_d};
   wire cfg_transposed_d = (cfg_shadow_rot_d == AJG_ROT_90) || (cfg_shadow_rot_d == AJG_ROT_270);
   wire cfg_band_rising_d = (cfg_shadow_rot_d == AJG_ROT_0)
       || ((cfg_shadow_rot_d == AJG_ROT_90) && !cfg_shadow_mirror_d)
@@ -586,12 +618,14 @@ module ajg_cfg (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cfg_staged_base_q       <= {AJG_ADDR_W{1'b0}};
+      cfg_staged_hdr_base_q   <= {AJG_ADDR_W{1'b0}};
       cfg_staged_transposed_q <= 1'b0;
       cfg_staged_out_w_q      <= {AJG_COORD_W{1'b0}};
       cfg_staged_out_h_q      <= {AJG_COORD_W{1'b0}};
       cfg_staged_band_skip_q  <= {SKIP_W{1'b0}};
     end else begin
       cfg_staged_base_q       <= cfg_base_d;
+      cfg_staged_hdr_base_q   <= cfg_hdr_base_d;
       cfg_staged_transposed_q <= cfg_transposed_d;
       cfg_staged_out_w_q      <= cfg_out_w_d;
       cfg_staged_out_h_q      <= cfg_out_h_d;
@@ -606,8 +640,10 @@ module ajg_cfg (
   // OVERLAY SHADOW SETTINGS
   wire cfg_shadow_ovl_en;
   wire [FMT_W-1:0] cfg_shadow_ovl_fmt;
-  wire cfg_shadow_ovl_layout;
+  wire [LAYOUT_W-1:0] cfg_shadow_ovl_layout;
   wire [TILE_ALIGN_W-1:0] cfg_shadow_ovl_base_low;
+  wire [HDR_ALIGN_W-1:0] cfg_shadow_ovl_hdr_base_low;
+  wire [HDR_ALIGN_W-1:0] cfg_shadow_ovl_hdr_pitch_low;
   wire [TILE_PITCH_W-1:0] cfg_shadow_ovl_pitch_low;
   wire [AJG_COORD_W-1:0] cfg_shadow_ovl_src_x;
   wire [AJG_COORD_W-1:0] cfg_shadow_ovl_src_y;
@@ -631,6 +667,9 @@ module ajg_cfg (
       .cfg_shadow_src1_low      (cfg_shadow_src1_lo_q[TILE_ALIGN_W-1:0]),
       .cfg_shadow_plane1_low    (cfg_shadow_plane1_offset_q[TILE_ALIGN_W-1:0]),
       .cfg_shadow_pitch_low     (cfg_shadow_pitch_q[TILE_PITCH_W-1:0]),
+      .cfg_shadow_hdr0_low      (cfg_shadow_hdr0_lo_q[HDR_ALIGN_W-1:0]),
+      .cfg_shadow_hdr1_low      (cfg_shadow_hdr1_lo_q[HDR_ALIGN_W-1:0]),
+      .cfg_shadow_hdr_pitch_low (cfg_shadow_hdr_pitch_q[HDR_ALIGN_W-1:0]),
       .cfg_shadow_fmt           (cfg_shadow_fmt_q),
       .cfg_shadow_layout        (cfg_shadow_layout_q),
       .cfg_shadow_transposed    (cfg_staged_transposed_q),
@@ -657,6 +696,8 @@ module ajg_cfg (
       .cfg_shadow_ovl_layout    (cfg_shadow_ovl_layout),
       .cfg_shadow_ovl_base_low  (cfg_shadow_ovl_base_low),
       .cfg_shadow_ovl_pitch_low (cfg_shadow_ovl_pitch_low),
+      .cfg_shadow_ovl_hdr_base_low (cfg_shadow_ovl_hdr_base_low),
+      .cfg_shadow_ovl_hdr_pitch_low(cfg_shadow_ovl_hdr_pitch_low),
       .cfg_shadow_ovl_src_x     (cfg_shadow_ovl_src_x),
       .cfg_shadow_ovl_src_y     (cfg_shadow_ovl_src_y),
       .cfg_shadow_ovl_x         (cfg_shadow_ovl_x),
@@ -680,6 +721,12 @@ module ajg_cfg (
   wire cfg_commit_reject = cfg_commit && (cfg_check_cause != {AJG_CHECKS{1'b0}});
   wire cfg_apply = cfg_pending_q && (tgen_latch || !tgen_running);
 
+  // Units see a tiled flag, shared by TILE32 and TILE32C, and a compressed flag. The reserved
+  // code never reaches them, because check 5 rejects it.
+  wire cfg_shadow_tiled = (cfg_shadow_layout_q == AJG_LAYOUT_CODE_TILE32)
+      || (cfg_shadow_layout_q == AJG_LAYOUT_CODE_TILE32C);
+  wire cfg_shadow_compressed = (cfg_shadow_layout_q == AJG_LAYOUT_CODE_TILE32C);
+
   wire [ACTIVE_W-1:0] cfg_active_d = {
     cfg_shadow_lock_mode_q,
     cfg_shadow_buf_sel_q,
@@ -687,7 +734,10 @@ module ajg_cfg (
     cfg_shadow_plane1_offset_q,
     cfg_shadow_pitch_q,
     cfg_shadow_fmt_q,
-    cfg_shadow_layout_q,
+    cfg_shadow_tiled,
+    cfg_shadow_compressed,
+    cfg_staged_hdr_base_q,
+    cfg_shadow_hdr_pitch_q,
     cfg_shadow_rot_q,
     cfg_shadow_mirror_q,
     cfg_staged_transposed_q,
@@ -751,6 +801,9 @@ module ajg_cfg (
     cfg_pitch,
     cfg_fmt,
     cfg_layout,
+    cfg_compressed,
+    cfg_hdr_base,
+    cfg_hdr_pitch,
     cfg_rot,
     cfg_mirror,
     cfg_transposed,
@@ -914,6 +967,8 @@ module ajg_cfg (
       .cfg_shadow_ovl_layout   (cfg_shadow_ovl_layout),
       .cfg_shadow_ovl_base_low (cfg_shadow_ovl_base_low),
       .cfg_shadow_ovl_pitch_low(cfg_shadow_ovl_pitch_low),
+      .cfg_shadow_ovl_hdr_base_low(cfg_shadow_ovl_hdr_base_low),
+      .cfg_shadow_ovl_hdr_pitch_low(cfg_shadow_ovl_hdr_pitch_low),
       .cfg_shadow_ovl_src_x    (cfg_shadow_ovl_src_x),
       .cfg_shadow_ovl_src_y    (cfg_shadow_ovl_src_y),
       .cfg_shadow_ovl_x        (cfg_shadow_ovl_x),
@@ -927,6 +982,9 @@ module ajg_cfg (
       .cfg_ovl_pitch           (cfg_ovl_pitch),
       .cfg_ovl_fmt             (cfg_ovl_fmt),
       .cfg_ovl_layout          (cfg_ovl_layout),
+      .cfg_ovl_compressed      (cfg_ovl_compressed),
+      .cfg_ovl_hdr_base        (cfg_ovl_hdr_base),
+      .cfg_ovl_hdr_pitch       (cfg_ovl_hdr_pitch),
       .cfg_ovl_x               (cfg_ovl_x),
       .cfg_ovl_y               (cfg_ovl_y),
       .cfg_ovl_w               (cfg_ovl_w),
@@ -1054,7 +1112,7 @@ module ajg_cfg (
       AJG_REG_PLANE1_OFFSET: cfg_read_data[AJG_OFFSET_W-1:0] = cfg_shadow_plane1_offset_q;
       AJG_REG_PITCH: cfg_read_data[AJG_PITCH_W-1:0] = cfg_shadow_pitch_q;
       AJG_REG_FMT: cfg_read_data[FMT_W-1:0] = cfg_shadow_fmt_q;
-      AJG_REG_LAYOUT: cfg_read_data[0] = cfg_shadow_layout_q;
+      AJG_REG_LAYOUT: cfg_read_data[LAYOUT_W-1:0] = cfg_shadow_layout_q;
       AJG_REG_ROT: cfg_read_data = cfg_rot_word;
       AJG_REG_CSC_MODE: cfg_read_data[CSC_W-1:0] = cfg_shadow_csc_mode_q;
       AJG_REG_SRC_X: cfg_read_data[AJG_COORD_W-1:0] = cfg_shadow_src_x_q;
@@ -1097,6 +1155,14 @@ module ajg_cfg (
       AJG_REG_OVL_Y: cfg_read_data = cfg_ovl_word;
       AJG_REG_OVL_W: cfg_read_data = cfg_ovl_word;
       AJG_REG_OVL_H: cfg_read_data = cfg_ovl_word;
+      AJG_REG_HDR0_BASE_LO: cfg_read_data = cfg_shadow_hdr0_lo_q;
+      AJG_REG_HDR0_BASE_HI: cfg_read_data[BASE_HI_W-1:0] = cfg_shadow_hdr0_hi_q;
+      AJG_REG_HDR1_BASE_LO: cfg_read_data = cfg_shadow_hdr1_lo_q;
+      AJG_REG_HDR1_BASE_HI: cfg_read_data[BASE_HI_W-1:0] = cfg_shadow_hdr1_hi_q;
+      AJG_REG_HDR_PITCH: cfg_read_data[AJG_PITCH_W-1:0] = cfg_shadow_hdr_pitch_q;
+      AJG_REG_OVL_HDR_BASE_LO: cfg_read_data = cfg_ovl_word;
+      AJG_REG_OVL_HDR_BASE_HI: cfg_read_data = cfg_ovl_word;
+      AJG_REG_OVL_HDR_PITCH: cfg_read_data = cfg_ovl_word;
       default: cfg_mapped = 1'b0;
     endcase
   end

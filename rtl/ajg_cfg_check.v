@@ -8,6 +8,9 @@ module ajg_cfg_check (
     cfg_shadow_src1_low,
     cfg_shadow_plane1_low,
     cfg_shadow_pitch_low,
+    cfg_shadow_hdr0_low,
+    cfg_shadow_hdr1_low,
+    cfg_shadow_hdr_pitch_low,
     cfg_shadow_fmt,
     cfg_shadow_layout,
     cfg_shadow_transposed,
@@ -34,6 +37,8 @@ module ajg_cfg_check (
     cfg_shadow_ovl_layout,
     cfg_shadow_ovl_base_low,
     cfg_shadow_ovl_pitch_low,
+    cfg_shadow_ovl_hdr_base_low,
+    cfg_shadow_ovl_hdr_pitch_low,
     cfg_shadow_ovl_src_x,
     cfg_shadow_ovl_src_y,
     cfg_shadow_ovl_x,
@@ -55,6 +60,8 @@ module ajg_cfg_check (
   localparam TILE_ALIGN_W = 12;  // TILE32 bases on 4 KB
   localparam LINEAR_ALIGN_W = 6;  // LINEAR bases and pitch on 64 bytes
   localparam TILE_PITCH_W = 7;  // TILE32 pitch on 128 bytes
+  localparam HDR_ALIGN_W = AJG_HDR_ALIGN_LOG2;  // header bases and pitches on 32 bytes
+  localparam LAYOUT_W = 2;
   localparam SUM_W = AJG_COORD_W + 1;
   localparam EDGE_W = AJG_COORD_W + 2;  // origin, size and margin
   localparam [AJG_COORD_W-1:0] MAX_OUT_W = MAX_LINE[AJG_COORD_W-1:0];
@@ -81,8 +88,11 @@ module ajg_cfg_check (
   input [TILE_ALIGN_W-1:0] cfg_shadow_src1_low;
   input [TILE_ALIGN_W-1:0] cfg_shadow_plane1_low;
   input [TILE_PITCH_W-1:0] cfg_shadow_pitch_low;
+  input [HDR_ALIGN_W-1:0] cfg_shadow_hdr0_low;
+  input [HDR_ALIGN_W-1:0] cfg_shadow_hdr1_low;
+  input [HDR_ALIGN_W-1:0] cfg_shadow_hdr_pitch_low;
   input [2:0] cfg_shadow_fmt;
-  input cfg_shadow_layout;
+  input [LAYOUT_W-1:0] cfg_shadow_layout;
   input cfg_shadow_transposed;
   input [AJG_COORD_W-1:0] cfg_shadow_src_x;
   input [AJG_COORD_W-1:0] cfg_shadow_src_y;
@@ -104,9 +114,11 @@ module ajg_cfg_check (
   input [AJG_COORD_W-1:0] cfg_shadow_shift_max;
   input cfg_shadow_ovl_en;
   input [2:0] cfg_shadow_ovl_fmt;
-  input cfg_shadow_ovl_layout;
+  input [LAYOUT_W-1:0] cfg_shadow_ovl_layout;
   input [TILE_ALIGN_W-1:0] cfg_shadow_ovl_base_low;
   input [TILE_PITCH_W-1:0] cfg_shadow_ovl_pitch_low;
+  input [HDR_ALIGN_W-1:0] cfg_shadow_ovl_hdr_base_low;
+  input [HDR_ALIGN_W-1:0] cfg_shadow_ovl_hdr_pitch_low;
   input [AJG_COORD_W-1:0] cfg_shadow_ovl_src_x;
   input [AJG_COORD_W-1:0] cfg_shadow_ovl_src_y;
   input [AJG_COORD_W-1:0] cfg_shadow_ovl_x;
@@ -146,8 +158,23 @@ module ajg_cfg_check (
   wire [SUM_W-1:0] cfg_check_ovl_lead_line = {1'b0, cfg_shadow_prefetch_line} + OVL_LEAD;
   wire cfg_check_ovl_tile_bad = (cfg_shadow_ovl_base_low != {TILE_ALIGN_W{1'b0}})
       || (cfg_shadow_ovl_pitch_low != {TILE_PITCH_W{1'b0}});
+  wire cfg_check_ovl_hdr_bad = (cfg_shadow_ovl_hdr_base_low != {HDR_ALIGN_W{1'b0}})
+      || (cfg_shadow_ovl_hdr_pitch_low != {HDR_ALIGN_W{1'b0}});
   wire cfg_check_ovl_linear_bad = (cfg_shadow_ovl_base_low[LINEAR_ALIGN_W-1:0] != {LINEAR_ALIGN_W{1'b0}})
       || (cfg_shadow_ovl_pitch_low[LINEAR_ALIGN_W-1:0] != {LINEAR_ALIGN_W{1'b0}});
+
+  // LAYOUT CODES
+  // TILE32C holds only the two 32-bit formats.
+  wire cfg_check_tiled = (cfg_shadow_layout == AJG_LAYOUT_CODE_TILE32)
+      || (cfg_shadow_layout == AJG_LAYOUT_CODE_TILE32C);
+  wire cfg_check_compressed = (cfg_shadow_layout == AJG_LAYOUT_CODE_TILE32C);
+  wire cfg_check_word_fmt = (cfg_shadow_fmt == AJG_FMT_ARGB8888)
+      || (cfg_shadow_fmt == AJG_FMT_ARGB2101010);
+  wire cfg_check_ovl_tiled = (cfg_shadow_ovl_layout == AJG_LAYOUT_CODE_TILE32)
+      || (cfg_shadow_ovl_layout == AJG_LAYOUT_CODE_TILE32C);
+  wire cfg_check_ovl_compressed = (cfg_shadow_ovl_layout == AJG_LAYOUT_CODE_TILE32C);
+  wire cfg_check_ovl_word_fmt = (cfg_shadow_ovl_fmt == AJG_FMT_ARGB8888)
+      || (cfg_shadow_ovl_fmt == AJG_FMT_ARGB2101010);
 
   // SURFACE ALIGNMENT
   wire [TILE_ALIGN_W-1:0] cfg_check_base = cfg_shadow_buf_sel ? cfg_shadow_src1_low : cfg_shadow_src0_low;
@@ -159,6 +186,9 @@ module ajg_cfg_check (
   wire cfg_check_linear_bad = (cfg_check_base[LINEAR_ALIGN_W-1:0] != {LINEAR_ALIGN_W{1'b0}})
       || (cfg_check_two_plane && (cfg_check_plane1[LINEAR_ALIGN_W-1:0] != {LINEAR_ALIGN_W{1'b0}}))
       || (cfg_shadow_pitch_low[LINEAR_ALIGN_W-1:0] != {LINEAR_ALIGN_W{1'b0}});
+  wire [HDR_ALIGN_W-1:0] cfg_check_hdr_base = cfg_shadow_buf_sel ? cfg_shadow_hdr1_low : cfg_shadow_hdr0_low;
+  wire cfg_check_hdr_bad = (cfg_check_hdr_base != {HDR_ALIGN_W{1'b0}})
+      || (cfg_shadow_hdr_pitch_low != {HDR_ALIGN_W{1'b0}});
 
   // CHECKS
   reg [AJG_CHECKS-1:0] cfg_check_cause_d;
@@ -193,10 +223,13 @@ module ajg_cfg_check (
         || (cfg_shadow_cadence_num == {AJG_CAD_W{1'b0}})
         || (cfg_shadow_cadence_num > cfg_shadow_cadence_den);
 
-    cfg_check_cause_d[AJG_CHECK_CODES] = (cfg_shadow_fmt > AJG_FMT_P010);
+    cfg_check_cause_d[AJG_CHECK_CODES] = (cfg_shadow_fmt > AJG_FMT_P010)
+        || (cfg_shadow_layout > AJG_LAYOUT_CODE_TILE32C)
+        || (cfg_check_compressed && !cfg_check_word_fmt);
 
-    cfg_check_cause_d[AJG_CHECK_ALIGN] = (cfg_shadow_layout == AJG_LAYOUT_TILE32) ?
-        cfg_check_tile_bad : cfg_check_linear_bad;
+    // The reserved layout code takes the LINEAR rule here, and check 5 rejects it anyway.
+    cfg_check_cause_d[AJG_CHECK_ALIGN] = cfg_check_tiled ?
+        (cfg_check_tile_bad || (cfg_check_compressed && cfg_check_hdr_bad)) : cfg_check_linear_bad;
 
     cfg_check_cause_d[AJG_CHECK_LOCK] = (cfg_shadow_lock_mode == LOCK_RESERVED);
 
@@ -218,11 +251,14 @@ module ajg_cfg_check (
     // Without the overlay the other overlay registers stay zero, so check 11 fails beside this
     // one whenever OVL_EN is set.
     cfg_check_cause_d[AJG_CHECK_OVL_FMT] = cfg_shadow_ovl_en
-        && (!BUILT || (cfg_shadow_ovl_fmt > OVL_FMT_LAST));
+        && (!BUILT || (cfg_shadow_ovl_fmt > OVL_FMT_LAST)
+        || (cfg_shadow_ovl_layout > AJG_LAYOUT_CODE_TILE32C)
+        || (cfg_check_ovl_compressed && !cfg_check_ovl_word_fmt));
 
     cfg_check_cause_d[AJG_CHECK_OVL_ALIGN] = cfg_shadow_ovl_en
-        && ((cfg_shadow_ovl_layout == AJG_LAYOUT_TILE32) ?
-        cfg_check_ovl_tile_bad : cfg_check_ovl_linear_bad);
+        && (cfg_check_ovl_tiled ?
+        (cfg_check_ovl_tile_bad || (cfg_check_ovl_compressed && cfg_check_ovl_hdr_bad)) :
+        cfg_check_ovl_linear_bad);
 
     cfg_check_cause_d[AJG_CHECK_OVL_SRC] = cfg_shadow_ovl_en
         && ((cfg_check_ovl_src_right > COORD_LIMIT)

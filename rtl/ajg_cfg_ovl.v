@@ -19,6 +19,8 @@ module ajg_cfg_ovl (
     cfg_shadow_ovl_layout,
     cfg_shadow_ovl_base_low,
     cfg_shadow_ovl_pitch_low,
+    cfg_shadow_ovl_hdr_base_low,
+    cfg_shadow_ovl_hdr_pitch_low,
     cfg_shadow_ovl_src_x,
     cfg_shadow_ovl_src_y,
     cfg_shadow_ovl_x,
@@ -32,6 +34,9 @@ module ajg_cfg_ovl (
     cfg_ovl_pitch,
     cfg_ovl_fmt,
     cfg_ovl_layout,
+    cfg_ovl_compressed,
+    cfg_ovl_hdr_base,
+    cfg_ovl_hdr_pitch,
     cfg_ovl_x,
     cfg_ovl_y,
     cfg_ovl_w,
@@ -56,6 +61,8 @@ module ajg_cfg_ovl (
   localparam WORD_W = 32;
   localparam BASE_HI_W = AJG_ADDR_W - WORD_W;
   localparam FMT_W = 3;
+  localparam LAYOUT_W = 2;
+  localparam HDR_ALIGN_W = AJG_HDR_ALIGN_LOG2;
   localparam TILE_ALIGN_W = 12;
   localparam TILE_PITCH_W = 7;
   localparam ALPHA_MSB = AJG_OVL_CTRL_ALPHA_MSB;
@@ -81,9 +88,11 @@ module ajg_cfg_ovl (
   /* verilator lint_on UNUSEDSIGNAL */
   output cfg_shadow_ovl_en;
   output [FMT_W-1:0] cfg_shadow_ovl_fmt;
-  output cfg_shadow_ovl_layout;
+  output [LAYOUT_W-1:0] cfg_shadow_ovl_layout;
   output [TILE_ALIGN_W-1:0] cfg_shadow_ovl_base_low;
   output [TILE_PITCH_W-1:0] cfg_shadow_ovl_pitch_low;
+  output [HDR_ALIGN_W-1:0] cfg_shadow_ovl_hdr_base_low;
+  output [HDR_ALIGN_W-1:0] cfg_shadow_ovl_hdr_pitch_low;
   output [AJG_COORD_W-1:0] cfg_shadow_ovl_src_x;
   output [AJG_COORD_W-1:0] cfg_shadow_ovl_src_y;
   output [AJG_COORD_W-1:0] cfg_shadow_ovl_x;
@@ -96,7 +105,10 @@ module ajg_cfg_ovl (
   output [AJG_ADDR_W-1:0] cfg_ovl_base;
   output [AJG_PITCH_W-1:0] cfg_ovl_pitch;
   output [FMT_W-1:0] cfg_ovl_fmt;
-  output cfg_ovl_layout;
+  output cfg_ovl_layout;  // tiled flag, TILE32 or TILE32C
+  output cfg_ovl_compressed;
+  output [AJG_ADDR_W-1:0] cfg_ovl_hdr_base;
+  output [AJG_PITCH_W-1:0] cfg_ovl_hdr_pitch;
   output [AJG_COORD_W-1:0] cfg_ovl_x;
   output [AJG_COORD_W-1:0] cfg_ovl_y;
   output [AJG_COORD_W-1:0] cfg_ovl_w;
@@ -124,6 +136,9 @@ module ajg_cfg_ovl (
   wire cfg_wr_ovl_y = cfg_write && (cfg_addr == AJG_REG_OVL_Y) && BUILT;
   wire cfg_wr_ovl_w = cfg_write && (cfg_addr == AJG_REG_OVL_W) && BUILT;
   wire cfg_wr_ovl_h = cfg_write && (cfg_addr == AJG_REG_OVL_H) && BUILT;
+  wire cfg_wr_ovl_hdr_lo = cfg_write && (cfg_addr == AJG_REG_OVL_HDR_BASE_LO) && BUILT;
+  wire cfg_wr_ovl_hdr_hi = cfg_write && (cfg_addr == AJG_REG_OVL_HDR_BASE_HI) && BUILT;
+  wire cfg_wr_ovl_hdr_pitch = cfg_write && (cfg_addr == AJG_REG_OVL_HDR_PITCH) && BUILT;
 
   // SHADOW REGISTERS
   reg cfg_shadow_ovl_en_q;
@@ -133,13 +148,16 @@ module ajg_cfg_ovl (
   reg [BASE_HI_W-1:0] cfg_shadow_ovl_base_hi_q;
   reg [AJG_PITCH_W-1:0] cfg_shadow_ovl_pitch_q;
   reg [FMT_W-1:0] cfg_shadow_ovl_fmt_q;
-  reg cfg_shadow_ovl_layout_q;
+  reg [LAYOUT_W-1:0] cfg_shadow_ovl_layout_q;
   reg [AJG_COORD_W-1:0] cfg_shadow_ovl_src_x_q;
   reg [AJG_COORD_W-1:0] cfg_shadow_ovl_src_y_q;
   reg [AJG_COORD_W-1:0] cfg_shadow_ovl_x_q;
   reg [AJG_COORD_W-1:0] cfg_shadow_ovl_y_q;
   reg [AJG_COORD_W-1:0] cfg_shadow_ovl_w_q;
   reg [AJG_COORD_W-1:0] cfg_shadow_ovl_h_q;
+  reg [WORD_W-1:0] cfg_shadow_ovl_hdr_lo_q;
+  reg [BASE_HI_W-1:0] cfg_shadow_ovl_hdr_hi_q;
+  reg [AJG_PITCH_W-1:0] cfg_shadow_ovl_hdr_pitch_q;
 
   wire cfg_shadow_ovl_en_d = cfg_wr_ovl_ctrl ?
       (cfg_shadow_ovl_en_q & cfg_wkeep[AJG_OVL_CTRL_EN]) | cfg_wset[AJG_OVL_CTRL_EN] :
@@ -160,8 +178,9 @@ module ajg_cfg_ovl (
       cfg_shadow_ovl_pitch_q;
   wire [FMT_W-1:0] cfg_shadow_ovl_fmt_d = cfg_wr_ovl_fmt ?
       (cfg_shadow_ovl_fmt_q & cfg_wkeep[FMT_W-1:0]) | cfg_wset[FMT_W-1:0] : cfg_shadow_ovl_fmt_q;
-  wire cfg_shadow_ovl_layout_d = cfg_wr_ovl_layout ?
-      (cfg_shadow_ovl_layout_q & cfg_wkeep[0]) | cfg_wset[0] : cfg_shadow_ovl_layout_q;
+  wire [LAYOUT_W-1:0] cfg_shadow_ovl_layout_d = cfg_wr_ovl_layout ?
+      (cfg_shadow_ovl_layout_q & cfg_wkeep[LAYOUT_W-1:0]) | cfg_wset[LAYOUT_W-1:0] :
+      cfg_shadow_ovl_layout_q;
   wire [AJG_COORD_W-1:0] cfg_shadow_ovl_src_x_d = cfg_wr_ovl_src_x ?
       (cfg_shadow_ovl_src_x_q & cfg_wkeep[AJG_COORD_W-1:0]) | cfg_wset[AJG_COORD_W-1:0] :
       cfg_shadow_ovl_src_x_q;
@@ -180,6 +199,14 @@ module ajg_cfg_ovl (
   wire [AJG_COORD_W-1:0] cfg_shadow_ovl_h_d = cfg_wr_ovl_h ?
       (cfg_shadow_ovl_h_q & cfg_wkeep[AJG_COORD_W-1:0]) | cfg_wset[AJG_COORD_W-1:0] :
       cfg_shadow_ovl_h_q;
+  wire [WORD_W-1:0] cfg_shadow_ovl_hdr_lo_d = cfg_wr_ovl_hdr_lo ?
+      (cfg_shadow_ovl_hdr_lo_q & cfg_wkeep) | cfg_wset : cfg_shadow_ovl_hdr_lo_q;
+  wire [BASE_HI_W-1:0] cfg_shadow_ovl_hdr_hi_d = cfg_wr_ovl_hdr_hi ?
+      (cfg_shadow_ovl_hdr_hi_q & cfg_wkeep[BASE_HI_W-1:0]) | cfg_wset[BASE_HI_W-1:0] :
+      cfg_shadow_ovl_hdr_hi_q;
+  wire [AJG_PITCH_W-1:0] cfg_shadow_ovl_hdr_pitch_d = cfg_wr_ovl_hdr_pitch ?
+      (cfg_shadow_ovl_hdr_pitch_q & cfg_wkeep[AJG_PITCH_W-1:0]) | cfg_wset[AJG_PITCH_W-1:0] :
+      cfg_shadow_ovl_hdr_pitch_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -190,13 +217,16 @@ module ajg_cfg_ovl (
       cfg_shadow_ovl_base_hi_q <= {BASE_HI_W{1'b0}};
       cfg_shadow_ovl_pitch_q   <= {AJG_PITCH_W{1'b0}};
       cfg_shadow_ovl_fmt_q     <= {FMT_W{1'b0}};
-      cfg_shadow_ovl_layout_q  <= 1'b0;
+      cfg_shadow_ovl_layout_q  <= {LAYOUT_W{1'b0}};
       cfg_shadow_ovl_src_x_q   <= {AJG_COORD_W{1'b0}};
       cfg_shadow_ovl_src_y_q   <= {AJG_COORD_W{1'b0}};
       cfg_shadow_ovl_x_q       <= {AJG_COORD_W{1'b0}};
       cfg_shadow_ovl_y_q       <= {AJG_COORD_W{1'b0}};
       cfg_shadow_ovl_w_q       <= {AJG_COORD_W{1'b0}};
       cfg_shadow_ovl_h_q       <= {AJG_COORD_W{1'b0}};
+      cfg_shadow_ovl_hdr_lo_q  <= {WORD_W{1'b0}};
+      cfg_shadow_ovl_hdr_hi_q  <= {BASE_HI_W{1'b0}};
+      cfg_shadow_ovl_hdr_pitch_q <= {AJG_PITCH_W{1'b0}};
     end else begin
       cfg_shadow_ovl_en_q      <= cfg_shadow_ovl_en_d;
       cfg_shadow_ovl_premult_q <= cfg_shadow_ovl_premult_d;
@@ -212,6 +242,9 @@ module ajg_cfg_ovl (
       cfg_shadow_ovl_y_q       <= cfg_shadow_ovl_y_d;
       cfg_shadow_ovl_w_q       <= cfg_shadow_ovl_w_d;
       cfg_shadow_ovl_h_q       <= cfg_shadow_ovl_h_d;
+      cfg_shadow_ovl_hdr_lo_q  <= cfg_shadow_ovl_hdr_lo_d;
+      cfg_shadow_ovl_hdr_hi_q  <= cfg_shadow_ovl_hdr_hi_d;
+      cfg_shadow_ovl_hdr_pitch_q <= cfg_shadow_ovl_hdr_pitch_d;
     end
   end
 
@@ -225,6 +258,13 @@ module ajg_cfg_ovl (
   reg [AJG_PITCH_W-1:0] cfg_ovl_pitch_q;
   reg [FMT_W-1:0] cfg_ovl_fmt_q;
   reg cfg_ovl_layout_q;
+  reg cfg_ovl_compressed_q;
+  reg [AJG_ADDR_W-1:0] cfg_ovl_hdr_base_q;
+  reg [AJG_PITCH_W-1:0] cfg_ovl_hdr_pitch_q;
+
+  wire cfg_shadow_ovl_tiled = (cfg_shadow_ovl_layout_q == AJG_LAYOUT_CODE_TILE32)
+      || (cfg_shadow_ovl_layout_q == AJG_LAYOUT_CODE_TILE32C);
+  wire cfg_shadow_ovl_compressed = (cfg_shadow_ovl_layout_q == AJG_LAYOUT_CODE_TILE32C);
   // The overlay origin is read only by the footprint
   /* verilator lint_off UNUSEDSIGNAL */
   reg [AJG_COORD_W-1:0] cfg_ovl_src_x_q;
@@ -244,6 +284,9 @@ module ajg_cfg_ovl (
       cfg_ovl_pitch_q   <= {AJG_PITCH_W{1'b0}};
       cfg_ovl_fmt_q     <= {FMT_W{1'b0}};
       cfg_ovl_layout_q  <= 1'b0;
+      cfg_ovl_compressed_q <= 1'b0;
+      cfg_ovl_hdr_base_q <= {AJG_ADDR_W{1'b0}};
+      cfg_ovl_hdr_pitch_q <= {AJG_PITCH_W{1'b0}};
       cfg_ovl_src_x_q   <= {AJG_COORD_W{1'b0}};
       cfg_ovl_src_y_q   <= {AJG_COORD_W{1'b0}};
       cfg_ovl_x_q       <= {AJG_COORD_W{1'b0}};
@@ -257,7 +300,10 @@ module ajg_cfg_ovl (
       cfg_ovl_base_q    <= {cfg_shadow_ovl_base_hi_q, cfg_shadow_ovl_base_lo_q};
       cfg_ovl_pitch_q   <= cfg_shadow_ovl_pitch_q;
       cfg_ovl_fmt_q     <= cfg_shadow_ovl_fmt_q;
-      cfg_ovl_layout_q  <= cfg_shadow_ovl_layout_q;
+      cfg_ovl_layout_q  <= cfg_shadow_ovl_tiled;
+      cfg_ovl_compressed_q <= cfg_shadow_ovl_compressed;
+      cfg_ovl_hdr_base_q <= {cfg_shadow_ovl_hdr_hi_q, cfg_shadow_ovl_hdr_lo_q};
+      cfg_ovl_hdr_pitch_q <= cfg_shadow_ovl_hdr_pitch_q;
       cfg_ovl_src_x_q   <= cfg_shadow_ovl_src_x_q;
       cfg_ovl_src_y_q   <= cfg_shadow_ovl_src_y_q;
       cfg_ovl_x_q       <= cfg_shadow_ovl_x_q;
@@ -396,13 +442,16 @@ module ajg_cfg_ovl (
       AJG_REG_OVL_BASE_HI: cfg_ovl_read[BASE_HI_W-1:0] = cfg_shadow_ovl_base_hi_q;
       AJG_REG_OVL_PITCH: cfg_ovl_read[AJG_PITCH_W-1:0] = cfg_shadow_ovl_pitch_q;
       AJG_REG_OVL_FMT: cfg_ovl_read[FMT_W-1:0] = cfg_shadow_ovl_fmt_q;
-      AJG_REG_OVL_LAYOUT: cfg_ovl_read[0] = cfg_shadow_ovl_layout_q;
+      AJG_REG_OVL_LAYOUT: cfg_ovl_read[LAYOUT_W-1:0] = cfg_shadow_ovl_layout_q;
       AJG_REG_OVL_SRC_X: cfg_ovl_read[AJG_COORD_W-1:0] = cfg_shadow_ovl_src_x_q;
       AJG_REG_OVL_SRC_Y: cfg_ovl_read[AJG_COORD_W-1:0] = cfg_shadow_ovl_src_y_q;
       AJG_REG_OVL_X: cfg_ovl_read[AJG_COORD_W-1:0] = cfg_shadow_ovl_x_q;
       AJG_REG_OVL_Y: cfg_ovl_read[AJG_COORD_W-1:0] = cfg_shadow_ovl_y_q;
       AJG_REG_OVL_W: cfg_ovl_read[AJG_COORD_W-1:0] = cfg_shadow_ovl_w_q;
       AJG_REG_OVL_H: cfg_ovl_read[AJG_COORD_W-1:0] = cfg_shadow_ovl_h_q;
+      AJG_REG_OVL_HDR_BASE_LO: cfg_ovl_read = cfg_shadow_ovl_hdr_lo_q;
+      AJG_REG_OVL_HDR_BASE_HI: cfg_ovl_read[BASE_HI_W-1:0] = cfg_shadow_ovl_hdr_hi_q;
+      AJG_REG_OVL_HDR_PITCH: cfg_ovl_read[AJG_PITCH_W-1:0] = cfg_shadow_ovl_hdr_pitch_q;
       default: cfg_ovl_read = {WORD_W{1'b0}};
     endcase
     if (!BUILT) begin
@@ -416,6 +465,8 @@ module ajg_cfg_ovl (
   assign cfg_shadow_ovl_layout = cfg_shadow_ovl_layout_q;
   assign cfg_shadow_ovl_base_low = cfg_shadow_ovl_base_lo_q[TILE_ALIGN_W-1:0];
   assign cfg_shadow_ovl_pitch_low = cfg_shadow_ovl_pitch_q[TILE_PITCH_W-1:0];
+  assign cfg_shadow_ovl_hdr_base_low = cfg_shadow_ovl_hdr_lo_q[HDR_ALIGN_W-1:0];
+  assign cfg_shadow_ovl_hdr_pitch_low = cfg_shadow_ovl_hdr_pitch_q[HDR_ALIGN_W-1:0];
   assign cfg_shadow_ovl_src_x = cfg_shadow_ovl_src_x_q;
   assign cfg_shadow_ovl_src_y = cfg_shadow_ovl_src_y_q;
   assign cfg_shadow_ovl_x = cfg_shadow_ovl_x_q;
@@ -429,6 +480,9 @@ module ajg_cfg_ovl (
   assign cfg_ovl_pitch = cfg_ovl_pitch_q;
   assign cfg_ovl_fmt = cfg_ovl_fmt_q;
   assign cfg_ovl_layout = cfg_ovl_layout_q;
+  assign cfg_ovl_compressed = cfg_ovl_compressed_q;
+  assign cfg_ovl_hdr_base = cfg_ovl_hdr_base_q;
+  assign cfg_ovl_hdr_pitch = cfg_ovl_hdr_pitch_q;
   assign cfg_ovl_x = cfg_ovl_x_q;
   assign cfg_ovl_y = cfg_ovl_y_q;
   assign cfg_ovl_w = cfg_ovl_w_q;

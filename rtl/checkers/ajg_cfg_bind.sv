@@ -97,5 +97,14 @@ bind ajg_cfg ajg_cfg_chk #(
     .cfg_ovl_crop_w       (cfg_ovl_crop_w),
     .cfg_ovl_crop_h       (cfg_ovl_crop_h),
     .cfg_ovl_dx           (cfg_ovl_dx),
-    .cfg_ovl_dy           (cfg_ovl_dy)
+    .cfg_ovl_dy           (cfg_ovl_dy),
+    .cfg_ovl_compressed   (cfg_ovl_compressed),
+    .cfg_ovl_hdr_base     (cfg_ovl_hdr_base),
+    .cfg_ovl_hdr_pitch    (cfg_ovl_hdr_pitch),
+    .cfg_compressed       (cfg_compressed),
+    .cfg_layout           (cfg_layout),
+    .buf_sel_shadow       (cfg_shadow_buf_sel_q),
+    .layout_shadow        (cfg_shadow_layout_q),
+    .cfg_hdr_base         (cfg_hdr_base),
+    .cfg_hdr_pitch        (cfg_hdr_pitch)
 );

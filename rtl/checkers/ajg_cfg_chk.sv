@@ -97,7 +97,16 @@ module ajg_cfg_chk #(
     input logic [        12:0] cfg_ovl_crop_w,
     input logic [        12:0] cfg_ovl_crop_h,
     input logic [        14:0] cfg_ovl_dx,
-    input logic [        14:0] cfg_ovl_dy
+    input logic [        14:0] cfg_ovl_dy,
+    input logic                cfg_ovl_compressed,
+    input logic [        39:0] cfg_ovl_hdr_base,
+    input logic [        15:0] cfg_ovl_hdr_pitch,
+    input logic                cfg_compressed,
+    input logic                cfg_layout,
+    input logic                buf_sel_shadow,
+    input logic [         1:0] layout_shadow,
+    input logic [        39:0] cfg_hdr_base,
+    input logic [        15:0] cfg_hdr_pitch
 );
 
   `include "ajg_defs.vh"
@@ -555,13 +564,14 @@ module ajg_cfg_chk #(
   localparam int OVL_REGS = 12;
   localparam logic BUILT = OVERLAY != 0;
   localparam logic [31:0] COORD_MASK = 32'h0000_1FFF;
+  localparam logic [31:0] HDR_FIELDS[3] = '{32'hFFFF_FFFF, 32'h0000_00FF, 32'h0000_FFFF};
   localparam logic [31:0] OVL_FIELDS[OVL_REGS] = '{
       32'h0000_FF03,
       32'hFFFF_FFFF,
       32'h0000_00FF,
       32'h0000_FFFF,
       32'h0000_0007,
-      32'h0000_0001,
+      32'h0000_0003,
       COORD_MASK,
       COORD_MASK,
       COORD_MASK,
@@ -571,6 +581,14 @@ module ajg_cfg_chk #(
   };
 
   logic [31:0] ovl_q[OVL_REGS];
+  logic [31:0] ovl_hdr_q[3];  // OVL_HDR_BASE_LO, OVL_HDR_BASE_HI, OVL_HDR_PITCH
+  logic [31:0] hdr_q[5];  // HDR0_BASE_LO to HDR_PITCH
+  logic ovl_hdr_write;
+  logic ovl_hdr_read;
+  logic hdr_write;
+  logic hdr_read;
+  int ovl_hdr_index;
+  int hdr_index;
   logic [31:0] ovl_src_x_active_q;
   logic [31:0] ovl_src_y_active_q;
   logic [2:0] applied_q;
@@ -582,10 +600,21 @@ module ajg_cfg_chk #(
   assign ovl_write = access && apb_pwrite && word_addr >= AJG_REG_OVL_CTRL
       && word_addr <= AJG_REG_OVL_H;
   assign ovl_read = read_done && word_addr >= AJG_REG_OVL_CTRL && word_addr <= AJG_REG_OVL_H;
+  assign ovl_hdr_index = (int'(word_addr) - int'(AJG_REG_OVL_HDR_BASE_LO)) / 4;
+  assign ovl_hdr_write = access && apb_pwrite && word_addr >= AJG_REG_OVL_HDR_BASE_LO
+      && word_addr <= AJG_REG_OVL_HDR_PITCH;
+  assign ovl_hdr_read = read_done && word_addr >= AJG_REG_OVL_HDR_BASE_LO
+      && word_addr <= AJG_REG_OVL_HDR_PITCH;
+  assign hdr_index = (int'(word_addr) - int'(AJG_REG_HDR0_BASE_LO)) / 4;
+  assign hdr_write = access && apb_pwrite && word_addr >= AJG_REG_HDR0_BASE_LO
+      && word_addr <= AJG_REG_HDR_PITCH;
+  assign hdr_read = read_done && word_addr >= AJG_REG_HDR0_BASE_LO && word_addr <= AJG_REG_HDR_PITCH;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int i = 0; i < OVL_REGS; i++) ovl_q[i] <= '0;
+      for (int i = 0; i < 3; i++) ovl_hdr_q[i] <= '0;
+      for (int i = 0; i < 5; i++) hdr_q[i] <= '0;
       ovl_src_x_active_q <= '0;
       ovl_src_y_active_q <= '0;
       applied_q <= '0;
@@ -593,6 +622,12 @@ module ajg_cfg_chk #(
       if (ovl_write)
         ovl_q[ovl_index] <= ((ovl_q[ovl_index] & ~wmask) | (apb_pwdata & wmask))
             & (BUILT ? OVL_FIELDS[ovl_index] : (ovl_index == 0 ? 32'd1 : 32'd0));
+      if (ovl_hdr_write && BUILT)
+        ovl_hdr_q[ovl_hdr_index] <= ((ovl_hdr_q[ovl_hdr_index] & ~wmask) | (apb_pwdata & wmask))
+            & HDR_FIELDS[ovl_hdr_index];
+      if (hdr_write)
+        hdr_q[hdr_index] <= ((hdr_q[hdr_index] & ~wmask) | (apb_pwdata & wmask))
+            & HDR_FIELDS[hdr_index == 4 ? 2 : hdr_index % 2];
       if (apply) begin
         ovl_src_x_active_q <= ovl_q[6];
         ovl_src_y_active_q <= ovl_q[7];
@@ -608,8 +643,14 @@ module ajg_cfg_chk #(
   logic [12:0] model_ovl_y;
   logic [12:0] model_ovl_w;
   logic [12:0] model_ovl_h;
+  logic        model_ovl_tile;
+  logic        model_ovl_comp;
+  logic        model_ovl_word_fmt;
 
   assign model_ovl_en = ovl_q[0][AJG_OVL_CTRL_EN];
+  assign model_ovl_tile = ovl_q[5][1:0] inside {AJG_LAYOUT_CODE_TILE32, AJG_LAYOUT_CODE_TILE32C};
+  assign model_ovl_comp = ovl_q[5][1:0] == AJG_LAYOUT_CODE_TILE32C;
+  assign model_ovl_word_fmt = ovl_q[4][2:0] inside {AJG_FMT_ARGB8888, AJG_FMT_ARGB2101010};
   assign model_ovl_src_x = ovl_q[6][12:0];
   assign model_ovl_src_y = ovl_q[7][12:0];
   assign model_ovl_x = ovl_q[8][12:0];
@@ -620,6 +661,14 @@ module ajg_cfg_chk #(
   a_ovl_read :
   assert property (@(posedge clk) disable iff (!rst_n)
       ovl_read |-> apb_prdata == (BUILT ? ovl_q[ovl_index] : 32'd0) && !apb_pslverr);
+
+  a_ovl_hdr_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ovl_hdr_read |-> apb_prdata == (BUILT ? ovl_hdr_q[ovl_hdr_index] : 32'd0) && !apb_pslverr);
+
+  a_hdr_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hdr_read |-> apb_prdata == hdr_q[hdr_index] && !apb_pslverr);
 
   a_caps_read :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -652,12 +701,42 @@ module ajg_cfg_chk #(
     ovl_q[1],
     ovl_q[3][15:0],
     ovl_q[4][2:0],
-    ovl_q[5][0],
+    model_ovl_tile,
     model_ovl_x,
     model_ovl_y,
     model_ovl_w,
     model_ovl_h
   };
+
+  // HEADER SETTINGS
+  // The base layer's header base follows BUF_SEL as the surface base does.
+  logic [39:0] hdr_selected;
+
+  assign hdr_selected = buf_sel_shadow ? {hdr_q[3][7:0], hdr_q[2]} : {hdr_q[1][7:0], hdr_q[0]};
+
+  a_hdr_active_loads :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      apply |=> {cfg_compressed, cfg_hdr_base, cfg_hdr_pitch} == $past(
+      {layout_shadow == AJG_LAYOUT_CODE_TILE32C, hdr_selected, hdr_q[4][15:0]}
+  ));
+
+  a_ovl_hdr_active_loads :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      apply |=> {cfg_ovl_compressed, cfg_ovl_hdr_base, cfg_ovl_hdr_pitch} == $past(
+      {model_ovl_comp, ovl_hdr_q[1][7:0], ovl_hdr_q[0], ovl_hdr_q[2][15:0]}
+  ));
+
+  a_hdr_active_changes :
+  assert property (@(posedge clk) disable iff (!rst_n) !$stable(
+      {cfg_compressed, cfg_hdr_base, cfg_hdr_pitch, cfg_ovl_compressed, cfg_ovl_hdr_base,
+       cfg_ovl_hdr_pitch}
+  ) |-> $past(
+      apply
+  ));
+
+  a_compressed_tiled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (!cfg_compressed || cfg_layout) && (!cfg_ovl_compressed || cfg_ovl_layout));
 
   a_ovl_active_changes :
   assert property (@(posedge clk) disable iff (!rst_n) !$stable(ovl_active) |-> $past(apply));
@@ -672,7 +751,6 @@ module ajg_cfg_chk #(
   logic [ 4:0] model_ovl_cause;
   logic [31:0] model_ovl_base_lo;
   logic [15:0] model_ovl_pitch;
-  logic        model_ovl_tile;
   logic        model_ovl_on;
 
   assign model_out_w = shadow_transposed ? shadow_src_h : shadow_src_w;
@@ -681,7 +759,6 @@ module ajg_cfg_chk #(
   assign model_ovl_sh = shadow_transposed ? model_ovl_w : model_ovl_h;
   assign model_ovl_base_lo = ovl_q[1];
   assign model_ovl_pitch = ovl_q[3][15:0];
-  assign model_ovl_tile = ovl_q[5][0];
   assign model_ovl_on = model_ovl_en;
 
   always_comb begin
@@ -689,9 +766,11 @@ module ajg_cfg_chk #(
     model_ovl_cause[0] = model_ovl_on && (model_ovl_w == 0 || model_ovl_h == 0
         || 32'(model_ovl_x) + 32'(model_ovl_w) > 32'(model_out_w)
         || 32'(model_ovl_y) + 32'(model_ovl_h) > 32'(model_out_h));
-    model_ovl_cause[1] = model_ovl_en && (!BUILT || ovl_q[4][2:0] > 3'd2);
+    model_ovl_cause[1] = model_ovl_en && (!BUILT || ovl_q[4][2:0] > 3'd2
+        || ovl_q[5][1:0] == 2'd3 || (model_ovl_comp && !model_ovl_word_fmt));
     model_ovl_cause[2] = model_ovl_on && (model_ovl_tile ?
-        (model_ovl_base_lo % 4096 != 0 || model_ovl_pitch % 128 != 0) :
+        (model_ovl_base_lo % 4096 != 0 || model_ovl_pitch % 128 != 0
+        || (model_ovl_comp && (ovl_hdr_q[0] % 32 != 0 || ovl_hdr_q[2] % 32 != 0))) :
         (model_ovl_base_lo % 64 != 0 || model_ovl_pitch % 64 != 0));
     model_ovl_cause[3] = model_ovl_on && (32'(model_ovl_src_x) + 32'(model_ovl_sw) > 8192
         || 32'(model_ovl_src_y) + 32'(model_ovl_sh) > 8192);
