@@ -15,6 +15,7 @@ module ajg_cfg_formal (
     input logic tgen_lock_lost,
     input logic walk_idle,
     input logic axr_idle,
+    input logic dec_idle,
     input logic clr_tbl_grant,
     input logic [38:0] clr_tbl_rdata,
     input logic [15:0] walk_shift_last_dx,
@@ -62,7 +63,8 @@ module ajg_cfg_formal (
   );
 
   // UNIT
-  // Frame results and AXI errors are held quiet, because nothing proved here depends on them.
+  // Frame results, AXI errors and decode errors are held quiet, because nothing proved here
+  // depends on them.
   ajg_cfg #(
       .MAX_LINE(512)
   ) u_cfg (
@@ -92,6 +94,14 @@ module ajg_cfg_formal (
       .axr_err_band      ('0),
       .axr_err_old       (1'b0),
       .axr_err_layer     (1'b0),
+      .axr_err_hdr       (1'b0),
+      .dec_err_valid     (1'b0),
+      .dec_err_cause     (2'b00),
+      .dec_err_band      ('0),
+      .dec_err_addr      ('0),
+      .dec_err_layer     (1'b0),
+      .dec_err_old       (1'b0),
+      .dec_idle          (dec_idle),
       .out_crc_valid     (1'b0),
       .out_crc           ('0),
       .mon_frame_done    (1'b0),
@@ -165,6 +175,12 @@ module ajg_cfg_formal (
       .cfg_ovl_crop_h    (),
       .cfg_ovl_dx        (),
       .cfg_ovl_dy        (),
+      .cfg_compressed    (),
+      .cfg_hdr_base      (),
+      .cfg_hdr_pitch     (),
+      .cfg_ovl_compressed(),
+      .cfg_ovl_hdr_base  (),
+      .cfg_ovl_hdr_pitch (),
       .cfg_tbl_req       (cfg_tbl_req),
       .cfg_tbl_write     (cfg_tbl_write),
       .cfg_tbl_sel       (cfg_tbl_sel),

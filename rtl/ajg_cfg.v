@@ -287,12 +287,6 @@ module ajg_cfg (
   input [AJG_LUT_ENTRY_W-1:0] clr_tbl_rdata;
   output irq;
 
-  // DECODE ERRORS
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire cfg_comp_unused = ^{axr_err_hdr, dec_err_valid, dec_err_cause, dec_err_band, dec_err_addr,
-      dec_err_layer, dec_err_old, dec_idle};
-  /* verilator lint_on UNUSEDSIGNAL */
-
   // APB ACCESS
   wire [11:0] cfg_addr = {apb_paddr[11:2], 2'b00};
   wire cfg_write = apb_psel && apb_penable && apb_pwrite;
@@ -871,6 +865,7 @@ module ajg_cfg (
   wire [AJG_BAND_W-1:0] cfg_err_band;
   wire cfg_err_old;
   wire cfg_err_layer;
+  wire [1:0] cfg_err_cause;
   wire [AJG_ADDR_W-1:0] cfg_err_addr;
   wire [AJG_INTS-1:0] cfg_int_status;
 
@@ -896,6 +891,14 @@ module ajg_cfg (
       .axr_err_band       (axr_err_band),
       .axr_err_old        (axr_err_old),
       .axr_err_layer      (axr_err_layer),
+      .axr_err_hdr        (axr_err_hdr),
+      .dec_err_valid      (dec_err_valid),
+      .dec_err_cause      (dec_err_cause),
+      .dec_err_band       (dec_err_band),
+      .dec_err_addr       (dec_err_addr),
+      .dec_err_layer      (dec_err_layer),
+      .dec_err_old        (dec_err_old),
+      .dec_idle           (dec_idle),
       .out_crc_valid      (out_crc_valid),
       .out_crc            (out_crc),
       .mon_frame_done     (mon_frame_done),
@@ -915,6 +918,7 @@ module ajg_cfg (
       .cfg_err_band       (cfg_err_band),
       .cfg_err_old        (cfg_err_old),
       .cfg_err_layer      (cfg_err_layer),
+      .cfg_err_cause      (cfg_err_cause),
       .cfg_err_addr       (cfg_err_addr),
       .cfg_int_status     (cfg_int_status),
       .irq                (irq)
@@ -1068,6 +1072,7 @@ module ajg_cfg (
     cfg_err_info_word[AJG_ERR_BAND_MSB:AJG_ERR_BAND_LSB] = cfg_err_band;
     cfg_err_info_word[AJG_ERR_OLD_FRAME] = cfg_err_old;
     cfg_err_info_word[AJG_ERR_LAYER] = cfg_err_layer;
+    cfg_err_info_word[AJG_ERR_CAUSE_MSB:AJG_ERR_CAUSE_LSB] = cfg_err_cause;
     cfg_err_info_word[AJG_ERR_VALID] = cfg_err_valid;
 
     cfg_rot_word = {WORD_W{1'b0}};

@@ -18,6 +18,14 @@ module ajg_cfg_status (
     axr_err_band,
     axr_err_old,
     axr_err_layer,
+    axr_err_hdr,
+    dec_err_valid,
+    dec_err_cause,
+    dec_err_band,
+    dec_err_addr,
+    dec_err_layer,
+    dec_err_old,
+    dec_idle,
     out_crc_valid,
     out_crc,
     mon_frame_done,
@@ -37,6 +45,7 @@ module ajg_cfg_status (
     cfg_err_band,
     cfg_err_old,
     cfg_err_layer,
+    cfg_err_cause,
     cfg_err_addr,
     cfg_int_status,
     irq
@@ -50,6 +59,8 @@ module ajg_cfg_status (
 
   localparam WORD_W = 32;
   localparam RESP_W = 2;
+  localparam CAUSE_W = 2;
+  localparam [RESP_W-1:0] RESP_OKAY = 2'b00;
   localparam UNDERFLOW_W = 16;
   localparam [UNDERFLOW_W-1:0] UNDERFLOW_MAX = {UNDERFLOW_W{1'b1}};
   localparam [UNDERFLOW_W-1:0] UNDERFLOW_ONE = 1;
@@ -73,6 +84,14 @@ module ajg_cfg_status (
   input [AJG_BAND_W-1:0] axr_err_band;
   input axr_err_old;
   input axr_err_layer;
+  input axr_err_hdr;
+  input dec_err_valid;
+  input [CAUSE_W-1:0] dec_err_cause;
+  input [AJG_BAND_W-1:0] dec_err_band;
+  input [AJG_ADDR_W-1:0] dec_err_addr;
+  input dec_err_layer;
+  input dec_err_old;
+  input dec_idle;
   input out_crc_valid;
   input [WORD_W-1:0] out_crc;
   input mon_frame_done;
@@ -92,6 +111,7 @@ module ajg_cfg_status (
   output [AJG_BAND_W-1:0] cfg_err_band;
   output cfg_err_old;
   output cfg_err_layer;
+  output [CAUSE_W-1:0] cfg_err_cause;
   output [AJG_ADDR_W-1:0] cfg_err_addr;
   output [AJG_INTS-1:0] cfg_int_status;
   output irq;
@@ -105,7 +125,7 @@ module ajg_cfg_status (
   reg [WORD_W-1:0] cfg_frame_crc_q;
   reg [UNDERFLOW_W-1:0] cfg_underflow_count_q;
 
-  wire cfg_idle_d = !tgen_running && walk_idle && axr_idle;
+  wire cfg_idle_d = !tgen_running && walk_idle && axr_idle && dec_idle;
   wire cfg_underflow_full = (cfg_underflow_count_q == UNDERFLOW_MAX);
 
   always @(posedge clk or negedge rst_n) begin
@@ -158,16 +178,20 @@ module ajg_cfg_status (
     end
   end
 
-  // AXI ERROR CAPTURE
+  // ERROR CAPTURE
   reg cfg_err_valid_q;
   reg [RESP_W-1:0] cfg_err_resp_q;
   reg [AJG_BAND_W-1:0] cfg_err_band_q;
   reg cfg_err_old_q;
   reg cfg_err_layer_q;
+  reg [CAUSE_W-1:0] cfg_err_cause_q;
   reg [AJG_ADDR_W-1:0] cfg_err_addr_q;
 
-  // An error that meets the clear of VALID is kept rather than lost.
-  wire cfg_err_capture = axr_err_valid && (!cfg_err_valid_q || cfg_err_clear);
+  // An AXI error beat takes precedence over a decode error reported in the same cycle. An error
+  // that meets the clear of VALID is kept rather than lost.
+  wire cfg_err_any = axr_err_valid || dec_err_valid;
+  wire cfg_err_capture = cfg_err_any && (!cfg_err_valid_q || cfg_err_clear);
+  wire [CAUSE_W-1:0] cfg_err_axr_cause = axr_err_hdr ? AJG_CAUSE_HEADER : AJG_CAUSE_AXI;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -176,15 +200,24 @@ module ajg_cfg_status (
       cfg_err_band_q  <= {AJG_BAND_W{1'b0}};
       cfg_err_old_q   <= 1'b0;
       cfg_err_layer_q <= 1'b0;
+      cfg_err_cause_q <= {CAUSE_W{1'b0}};
       cfg_err_addr_q  <= {AJG_ADDR_W{1'b0}};
     end else begin
       cfg_err_valid_q <= cfg_err_capture || (cfg_err_valid_q && !cfg_err_clear);
-      if (cfg_err_capture) begin
+      if (cfg_err_capture && axr_err_valid) begin
         cfg_err_resp_q  <= axr_err_resp;
         cfg_err_band_q  <= axr_err_band;
         cfg_err_old_q   <= axr_err_old;
         cfg_err_layer_q <= axr_err_layer;
+        cfg_err_cause_q <= cfg_err_axr_cause;
         cfg_err_addr_q  <= axr_err_addr;
+      end else if (cfg_err_capture) begin
+        cfg_err_resp_q  <= RESP_OKAY;
+        cfg_err_band_q  <= dec_err_band;
+        cfg_err_old_q   <= dec_err_old;
+        cfg_err_layer_q <= dec_err_layer;
+        cfg_err_cause_q <= dec_err_cause;
+        cfg_err_addr_q  <= dec_err_addr;
       end
     end
   end
@@ -203,6 +236,7 @@ module ajg_cfg_status (
     cfg_int_set[AJG_INT_AXI_ERROR] = axr_err_valid;
     cfg_int_set[AJG_INT_LOCK_LOST] = tgen_lock_lost;
     cfg_int_set[AJG_INT_IDLE] = cfg_idle_d && !cfg_idle_q;
+    cfg_int_set[AJG_INT_DECODE_ERROR] = dec_err_valid;
   end
 
   wire [AJG_INTS-1:0] cfg_int_status_d = (cfg_int_status_q & ~cfg_int_clear) | cfg_int_set;
@@ -231,6 +265,7 @@ module ajg_cfg_status (
   assign cfg_err_band        = cfg_err_band_q;
   assign cfg_err_old         = cfg_err_old_q;
   assign cfg_err_layer       = cfg_err_layer_q;
+  assign cfg_err_cause       = cfg_err_cause_q;
   assign cfg_err_addr        = cfg_err_addr_q;
   assign cfg_int_status      = cfg_int_status_q;
   assign irq                 = cfg_irq_q;

@@ -33,8 +33,8 @@ module ajg_cfg_chk #(
     input logic [        15:0] reject_cause,
     input logic [ACTIVE_W-1:0] active,
     input logic [ACTIVE_W-1:0] active_next,
-    input logic [         6:0] int_status,
-    input logic [         6:0] int_enable,
+    input logic [         7:0] int_status,
+    input logic [         7:0] int_enable,
     input logic                idle,
     input logic                count_clear,
     input logic [        15:0] underflow_count,
@@ -69,6 +69,20 @@ module ajg_cfg_chk #(
     input logic [        15:0] walk_shift_last_dy,
     input logic                axr_err_layer,
     input logic                err_layer,
+    input logic                axr_err_hdr,
+    input logic [         1:0] axr_err_resp,
+    input logic [         7:0] axr_err_band,
+    input logic                dec_err_valid,
+    input logic [         1:0] dec_err_cause,
+    input logic [         7:0] dec_err_band,
+    input logic [        39:0] dec_err_addr,
+    input logic                dec_err_layer,
+    input logic                dec_err_old,
+    input logic                dec_idle,
+    input logic [         1:0] err_cause,
+    input logic [         1:0] err_resp,
+    input logic [         7:0] err_band,
+    input logic                err_old,
     input logic                shadow_transposed,
     input logic [        12:0] shadow_src_w,
     input logic [        12:0] shadow_src_h,
@@ -114,14 +128,16 @@ module ajg_cfg_chk #(
 
   logic       access;
   logic       write_int_status;
-  logic [6:0] int_clear;
-  logic [6:0] int_set;
+  logic [7:0] int_clear;
+  logic [7:0] int_set;
+  logic       err_any;
   logic       color_access;
 
   assign access = apb_psel && apb_penable && apb_pready;
   assign color_access = apb_psel && apb_penable && {apb_paddr[11:2], 2'b00} == AJG_REG_COLOR_DATA;
   assign write_int_status = access && apb_pwrite && {apb_paddr[11:2], 2'b00} == AJG_REG_INT_STATUS;
-  assign int_clear = write_int_status ? apb_pwdata[6:0] & {7{apb_pstrb[0]}} : '0;
+  assign int_clear = write_int_status ? apb_pwdata[7:0] & {8{apb_pstrb[0]}} : '0;
+  assign err_any = axr_err_valid || dec_err_valid;
 
   // Frame end waits for both the CRC and the frame results.
   logic crc_seen_q;
@@ -148,7 +164,8 @@ module ajg_cfg_chk #(
     int_set[AJG_INT_UNDERFLOW] = mon_underflow;
     int_set[AJG_INT_AXI_ERROR] = axr_err_valid;
     int_set[AJG_INT_LOCK_LOST] = tgen_lock_lost;
-    int_set[AJG_INT_IDLE] = !tgen_running && walk_idle && axr_idle && !idle;
+    int_set[AJG_INT_IDLE] = !tgen_running && walk_idle && axr_idle && dec_idle && !idle;
+    int_set[AJG_INT_DECODE_ERROR] = dec_err_valid;
   end
 
 
@@ -488,6 +505,10 @@ module ajg_cfg_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       axr_err_valid |=> int_status[AJG_INT_AXI_ERROR]);
 
+  a_set_decode_error :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dec_err_valid |=> int_status[AJG_INT_DECODE_ERROR]);
+
   a_set_lock_lost :
   assert property (@(posedge clk) disable iff (!rst_n)
       tgen_lock_lost |=> int_status[AJG_INT_LOCK_LOST]);
@@ -507,7 +528,7 @@ module ajg_cfg_chk #(
   // STATUS AND COUNTERS
   a_idle_follows :
   assert property (@(posedge clk) disable iff (!rst_n) idle == $past(
-      !tgen_running && walk_idle && axr_idle
+      !tgen_running && walk_idle && axr_idle && dec_idle
   ));
 
   a_underflow_saturates :
@@ -535,12 +556,35 @@ module ajg_cfg_chk #(
 
   a_err_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      err_valid && !(err_clear && axr_err_valid) |=> $stable(
-      err_addr
+      err_valid && !(err_clear && err_any) |=> $stable(
+      {err_addr, err_cause, err_resp, err_band, err_old}
   ));
 
   a_err_captured :
-  assert property (@(posedge clk) disable iff (!rst_n) axr_err_valid |=> err_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) err_any |=> err_valid);
+
+  // An AXI error beat wins over a decode error in the same cycle.
+  a_err_axr_captured :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      axr_err_valid && (!err_valid || err_clear) |=>
+      err_cause == ($past(axr_err_hdr) ? AJG_CAUSE_HEADER : AJG_CAUSE_AXI)
+      && err_resp == $past(axr_err_resp) && err_band == $past(axr_err_band));
+
+  a_err_dec_captured :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dec_err_valid && !axr_err_valid && (!err_valid || err_clear) |=>
+      err_cause == $past(dec_err_cause) && err_resp == 2'b00 && err_band == $past(dec_err_band)
+      && err_addr == $past(dec_err_addr) && err_layer == $past(dec_err_layer)
+      && err_old == $past(dec_err_old));
+
+  a_dec_cause_legal :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dec_err_valid |-> dec_err_cause inside {AJG_CAUSE_RESERVED, AJG_CAUSE_FIT});
+
+  a_err_cause_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_done && word_addr == AJG_REG_ERR_INFO
+      |-> apb_prdata[AJG_ERR_CAUSE_MSB:AJG_ERR_CAUSE_LSB] == err_cause);
 
   a_err_layer_captured :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -550,7 +594,7 @@ module ajg_cfg_chk #(
 
   a_err_layer_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      err_valid && !(err_clear && axr_err_valid) |=> $stable(
+      err_valid && !(err_clear && err_any) |=> $stable(
       err_layer
   ));
 
@@ -946,6 +990,17 @@ module ajg_cfg_chk #(
   c_err_layer_overlay :
   cover property (@(posedge clk) disable iff (!rst_n)
       axr_err_valid && axr_err_layer && (!err_valid || err_clear));
+
+  c_err_decode_captured :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      dec_err_valid && !axr_err_valid && (!err_valid || err_clear));
+
+  c_err_header_captured :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      axr_err_valid && axr_err_hdr && (!err_valid || err_clear));
+
+  c_err_both_sources :
+  cover property (@(posedge clk) disable iff (!rst_n) axr_err_valid && dec_err_valid);
 
   c_color_set_flip :
   cover property (@(posedge clk) disable iff (!rst_n) !$stable(
