@@ -125,6 +125,7 @@ module ajg_mon (
   reg mon_underflow_q;
   reg [MON_FS_W-1:0] mon_fs_pipe_q;
   reg mon_pop_cur_q;  // empty pops now belong to this frame
+  reg [AJG_BAND_W-1:0] mon_abort_band_q;  // smallest failed band, 0 for all bands
 
   // FILL STATE
   reg mon_arm_q;
@@ -187,12 +188,27 @@ module ajg_mon (
   // Both readers pop in the same cycle, and an empty pop of either fails the pair.
   wire mon_pop_empty = (trd_pix_valid && trd_pix_empty) || (trd_ovl_pix_valid && trd_ovl_pix_empty);
   wire mon_pop_fail = mon_pop_empty && mon_pop_cur_q && !tgen_frame_start;
-  wire mon_err = axr_err_valid && !axr_err_old && (mon_pref_q || tgen_prefetch);
+  wire mon_axr_err = axr_err_valid && !axr_err_old && (mon_pref_q || tgen_prefetch);
+  wire mon_dec_err = dec_err_valid && !dec_err_old && (mon_pref_q || tgen_prefetch);
+  wire mon_err = mon_axr_err || mon_dec_err;
   wire mon_fail_event = mon_miss || mon_pop_fail || mon_err || mon_dis_q;
   wire mon_first_fail = mon_fail_event && !mon_fail_q;
   wire mon_first_underflow = mon_first_fail && (mon_miss || mon_pop_fail);
   wire mon_de_start = mon_fs_pipe_q[MON_DE_START_BIT];
   wire mon_pop_start = mon_fs_pipe_q[MON_POP_START_BIT];
+
+  // FAILING BAND
+  // Header reads run a band ahead in TILE32C, so a band below the first failing one can still
+  // fail later. The fill and the stop of new reads follow the smallest band failed so far. A
+  // disable or an empty pop stops every band.
+  wire mon_err_dec_lower = mon_dec_err && (!mon_axr_err || (dec_err_band < axr_err_band));
+  wire [AJG_BAND_W-1:0] mon_err_band = mon_err_dec_lower ? dec_err_band : axr_err_band;
+  wire mon_band_err_lower = mon_err && (!mon_miss || (mon_err_band < mon_miss_band));
+  wire [AJG_BAND_W-1:0] mon_event_band = mon_band_err_lower ? mon_err_band : mon_miss_band;
+  wire mon_all_bands = mon_pop_fail || mon_dis_q;
+  wire mon_band_event = mon_miss || mon_err;
+  wire mon_abort_lower = mon_fail_q && mon_band_event && (mon_event_band < mon_abort_band_q);
+  wire mon_arm_lower = mon_arm_q && mon_band_event && (mon_event_band < mon_arm_band_q);
 
   // SLACK MINIMUM
   wire [AJG_SLACK_W-1:0] mon_min_done = (mon_sl4_valid_q && ($signed(
@@ -263,10 +279,19 @@ module ajg_mon (
       mon_underflow_q <= 1'b0;
       mon_arm_q <= 1'b0;
       mon_arm_band_q <= {AJG_BAND_W{1'b0}};
+      mon_abort_band_q <= {AJG_BAND_W{1'b0}};
     end else begin
       mon_underflow_q <= mon_first_underflow;
       mon_latch_q <= {mon_latch_q[0], tgen_latch};
       mon_overdue_q <= mon_latch_q[1] && ({1'b0, tgen_line} >= mon_base_q);
+      if (tgen_frame_start) begin
+        mon_abort_band_q <= {AJG_BAND_W{1'b0}};
+      end else if (mon_all_bands) begin
+        mon_abort_band_q <= {AJG_BAND_W{1'b0}};
+      end else if (mon_first_fail || mon_abort_lower) begin
+        mon_abort_band_q <= mon_event_band;
+      end
+
       if (tgen_frame_start) begin
         mon_dis_frame_q <= mon_dis_q;
         mon_fail_q <= mon_dis_q;
@@ -292,7 +317,9 @@ module ajg_mon (
         mon_arm_q <= 1'b0;
       end else if (mon_first_fail && (mon_miss || mon_err)) begin
         mon_arm_q <= 1'b1;
-        mon_arm_band_q <= mon_miss ? mon_miss_band : axr_err_band;
+        mon_arm_band_q <= mon_event_band;
+      end else if (mon_arm_lower) begin
+        mon_arm_band_q <= mon_event_band;
       end
     end
   end
@@ -421,13 +448,8 @@ module ajg_mon (
     end
   end
 
-  // DECODE ERRORS
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire mon_dec_unused = ^{dec_err_valid, dec_err_band, dec_err_old};
-  /* verilator lint_on UNUSEDSIGNAL */
-
   // OUTPUTS
-  assign mon_abort_band = {AJG_BAND_W{1'b0}};
+  assign mon_abort_band = mon_abort_band_q;
   assign mon_qos = mon_qos_q;
   assign mon_abort = mon_fail_q;
   assign mon_flush = mon_flush_q;

@@ -34,5 +34,18 @@ bind ajg_mon ajg_mon_chk u_mon_chk (
     .mon_ahead_q        (mon_ahead_q),
     .trd_ovl_pix_valid  (trd_ovl_pix_valid),
     .trd_ovl_pix_empty  (trd_ovl_pix_empty),
-    .mon_pop_cur_q      (mon_pop_cur_q)
+    .mon_pop_cur_q      (mon_pop_cur_q),
+    .mon_abort_band     (mon_abort_band),
+    .mon_fail_event     (mon_fail_event),
+    .mon_band_event     (mon_band_event),
+    .mon_event_band     (mon_event_band),
+    .mon_all_bands      (mon_all_bands),
+    .mon_pref_q         (mon_pref_q),
+    .tgen_prefetch      (tgen_prefetch),
+    .axr_err_valid      (axr_err_valid),
+    .axr_err_old        (axr_err_old),
+    .axr_err_band       (axr_err_band),
+    .dec_err_valid      (dec_err_valid),
+    .dec_err_old        (dec_err_old),
+    .dec_err_band       (dec_err_band)
 );

@@ -35,7 +35,20 @@ module ajg_mon_chk (
     input logic        mon_ahead_q,
     input logic        trd_ovl_pix_valid,
     input logic        trd_ovl_pix_empty,
-    input logic        mon_pop_cur_q
+    input logic        mon_pop_cur_q,
+    input logic [ 7:0] mon_abort_band,
+    input logic        mon_fail_event,
+    input logic        mon_band_event,
+    input logic [ 7:0] mon_event_band,
+    input logic        mon_all_bands,
+    input logic        mon_pref_q,
+    input logic        tgen_prefetch,
+    input logic        axr_err_valid,
+    input logic        axr_err_old,
+    input logic [ 7:0] axr_err_band,
+    input logic        dec_err_valid,
+    input logic        dec_err_old,
+    input logic [ 7:0] dec_err_band
 );
 
   // The QoS register loads its first level one cycle after reset.
@@ -98,6 +111,61 @@ module ajg_mon_chk (
 
   a_fail_aborts :
   assert property (@(posedge clk) disable iff (!rst_n) mon_fail_q |-> mon_abort);
+
+  // FAILING BAND
+  // mon_abort_band names the smallest band failed in the frame, 0 after a disable or an empty
+  // pop, and never rises while the frame is failed.
+  a_abort_band_cleared :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tgen_frame_start |=> mon_abort_band == 8'd0);
+
+  a_abort_band_all :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mon_all_bands && !tgen_frame_start |=> mon_abort_band == 8'd0);
+
+  a_abort_band_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mon_band_event && !tgen_frame_start |=> mon_abort_band <= $past(
+      mon_event_band
+  ));
+
+  a_abort_band_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mon_first_fail && !mon_all_bands |=> mon_abort_band == $past(
+      mon_event_band
+  ));
+
+  a_abort_band_never_rises :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mon_fail_q && !tgen_frame_start |=> mon_abort_band <= $past(
+      mon_abort_band
+  ));
+
+  a_abort_band_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mon_fail_q && !mon_fail_event && !tgen_frame_start |=> $stable(
+      mon_abort_band
+  ));
+
+  // The error band is the smaller of the two sources when both report in one cycle.
+  a_event_band_errors :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mon_band_event && (mon_pref_q || tgen_prefetch) |->
+      (!(axr_err_valid && !axr_err_old) || mon_event_band <= axr_err_band)
+      && (!(dec_err_valid && !dec_err_old) || mon_event_band <= dec_err_band));
+
+  a_dec_err_fails :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dec_err_valid && !dec_err_old && (mon_pref_q || tgen_prefetch) && !tgen_frame_start
+      |=> mon_abort);
+
+  c_dec_err_fail :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      dec_err_valid && !dec_err_old && mon_first_fail);
+
+  c_abort_band_lowered :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      mon_fail_q && mon_band_event && mon_event_band < mon_abort_band && !tgen_frame_start);
 
   // RESULTS AND QOS
   a_frame_done :
