@@ -10,7 +10,10 @@ module ajg_tbuf_formal (
     input logic walk_req_bank,
     input logic [2:0] walk_req_len,
     input logic walk_req_last,
+    input logic walk_req_hdr,
+    input logic walk_req_comp,
     input logic mon_abort,
+    input logic [7:0] mon_abort_band,
     input logic mon_flush,
     input logic cfg_ovl_en,
     input logic tbw_wr_bank,
@@ -58,7 +61,10 @@ module ajg_tbuf_formal (
       .walk_req_bank       (walk_req_bank),
       .walk_req_len        (walk_req_len),
       .walk_req_last       (walk_req_last),
+      .walk_req_hdr        (walk_req_hdr),
+      .walk_req_comp       (walk_req_comp),
       .mon_abort           (mon_abort),
+      .mon_abort_band      (mon_abort_band),
       .mon_flush           (mon_flush),
       .cfg_ovl_en          (cfg_ovl_en),
       .tbw_wr_bank         (tbw_wr_bank),
@@ -114,8 +120,9 @@ module ajg_tbuf_formal (
   always_comb if (!started_q) assume (!rst_n);
 
   // ENVIRONMENT MODEL
-  // The walker leaves a band open from its start until its last request, an
-  // abort or a flush. Each reader holds the bank it took until it releases
+  // The walker leaves a band open from its start until its last request, a
+  // flush, or an abort at that band or an earlier one. Header reads may be
+  // taken at any time and belong to no bank. mon_abort_band is left free. Each reader holds the bank it took until it releases
   // it or the buffer is flushed. A band that completes with the overlay
   // enabled is due to the overlay reader until that reader releases it.
   logic [1:0] walk_open_q;
@@ -127,7 +134,7 @@ module ajg_tbuf_formal (
   logic [1:0] drain_q;  // FILL bank that will not complete
   logic [1:0][AJG_BAND_W-1:0] band_q;
 
-  wire req_take = walk_req_valid && axr_req_ready;
+  wire req_take = walk_req_valid && axr_req_ready && !walk_req_hdr;
 
   // A FILL bank completes when its band is issued and counted down, while
   // no flush and no drain holds it.
@@ -137,7 +144,8 @@ module ajg_tbuf_formal (
       tbuf_band_done_next[b] = issued[b] && count[b] == 0 && !drain_q[b] && !mon_flush;
     end
   end
-  wire [SHADOW_W-1:0] req_beats = SHADOW_W'(walk_req_len) + 1'b1;
+  wire [SHADOW_W-1:0] req_beats = walk_req_comp ? SHADOW_W'(AJG_BLOCK_BEATS) :
+      SHADOW_W'(walk_req_len) + 1'b1;
   wire [SHADOW_W-1:0] shadow_total = shadow_q[0] + shadow_q[1];
 
   logic [1:0] start_hit;
@@ -148,6 +156,7 @@ module ajg_tbuf_formal (
   logic [1:0] ovl_take_hit;
   logic [1:0] ovl_release_hit;
   logic [1:0] open_now;
+  logic [1:0] aborted_now;  // the band of the bank is at or past the failing band
 
   always_comb begin
     for (int b = 0; b < 2; b++) begin
@@ -159,6 +168,7 @@ module ajg_tbuf_formal (
       ovl_take_hit[b] = trd_ovl_bank_take && trd_ovl_bank == b;
       ovl_release_hit[b] = trd_ovl_bank_release && trd_ovl_bank == b;
       open_now[b] = walk_open_q[b] || start_hit[b];
+      aborted_now[b] = mon_abort && ((start_hit[b] ? walk_band_band : band_q[b]) >= mon_abort_band);
     end
   end
 
@@ -174,7 +184,7 @@ module ajg_tbuf_formal (
       band_q <= '0;
     end else begin
       for (int b = 0; b < 2; b++) begin
-        if (mon_abort || mon_flush || (req_hit[b] && walk_req_last)) walk_open_q[b] <= 1'b0;
+        if (aborted_now[b] || mon_flush || (req_hit[b] && walk_req_last)) walk_open_q[b] <= 1'b0;
         else if (start_hit[b]) walk_open_q[b] <= 1'b1;
 
         if (mon_flush || release_hit[b]) trd_owned_q[b] <= 1'b0;
@@ -189,9 +199,9 @@ module ajg_tbuf_formal (
         if (mon_flush || state[b] == AJG_BANK_FREE) base_released_q[b] <= 1'b0;
         else if (release_hit[b]) base_released_q[b] <= 1'b1;
 
-        if (start_hit[b]) drain_q[b] <= mon_abort || mon_flush;
+        if (start_hit[b]) drain_q[b] <= aborted_now[b] || mon_flush;
         else if (state[b] != AJG_BANK_FILL) drain_q[b] <= 1'b0;
-        else if (mon_flush || (mon_abort && !issued[b])) drain_q[b] <= 1'b1;
+        else if (mon_flush || (aborted_now[b] && !issued[b])) drain_q[b] <= 1'b1;
 
         if (start_hit[b]) band_q[b] <= walk_band_band;
 
@@ -204,7 +214,7 @@ module ajg_tbuf_formal (
   always_comb begin
     if (rst_n) begin
       if (walk_band_start) assume (tbuf_bank_free[walk_band_bank]);
-      if (req_take) assume (!mon_abort && !mon_flush && open_now[walk_req_bank]);
+      if (req_take) assume (!aborted_now[walk_req_bank] && !mon_flush && open_now[walk_req_bank]);
       if (req_take) assume (shadow_total + req_beats <= MAX_OUTSTANDING);
     end
   end
@@ -244,7 +254,7 @@ module ajg_tbuf_formal (
   logic [1:0] trd_owned_p;
   logic [1:0] ovl_owned_p;
   logic ovl_en_p;
-  logic abort_p;
+  logic [1:0] aborted_p;
   logic flush_p;
 
   always_ff @(posedge clk) begin
@@ -262,7 +272,7 @@ module ajg_tbuf_formal (
     trd_owned_p <= trd_owned_q;
     ovl_owned_p <= ovl_owned_q;
     ovl_en_p  <= cfg_ovl_en;
-    abort_p   <= mon_abort;
+    aborted_p <= aborted_now;
     flush_p   <= mon_flush;
   end
 
@@ -314,7 +324,7 @@ module ajg_tbuf_formal (
           assert (state_p[b] == AJG_BANK_FILL && issued_p[b] && count_p[b] == 0 &&
                                  !drain_p[b] && !flush_p);
         if (state_p[b] == AJG_BANK_FILL && state[b] == AJG_BANK_FREE)
-          a_fill_to_free : assert (drain_p[b] || flush_p || (abort_p && !issued_p[b]));
+          a_fill_to_free : assert (drain_p[b] || flush_p || (aborted_p[b] && !issued_p[b]));
         if (state_p[b] == AJG_BANK_FILL && drain_p[b])
           a_drain_not_full : assert (state[b] != AJG_BANK_FULL);
         if (state_p[b] != AJG_BANK_READ && state[b] == AJG_BANK_READ)
@@ -370,7 +380,12 @@ module ajg_tbuf_formal (
       cover (state_p[1] == AJG_BANK_READ && state[1] == AJG_BANK_FREE && !flush_p);
       c_drain_freed :
       cover (state_p[0] == AJG_BANK_FILL && state[0] == AJG_BANK_FREE && drain_p[0] &&
-                             !abort_p && !flush_p);
+                             !aborted_p[0] && !flush_p);
+      c_earlier_band_full :
+      cover (state_p[0] == AJG_BANK_FILL && state[0] == AJG_BANK_FULL && mon_abort &&
+             band_q[0] < mon_abort_band);
+      c_header_taken : cover (walk_req_valid && axr_req_ready && walk_req_hdr);
+      c_block_taken : cover (req_take && walk_req_comp && walk_req_len == 3'd0);
       c_both_filling :
       cover (state[0] == AJG_BANK_FILL && state[1] == AJG_BANK_FILL && count[0] != 0 &&
                               count[1] != 0);

@@ -125,12 +125,14 @@ module ajg_tbuf (
   reg tbuf_ovl_rd_bank_s1;
   reg [AJG_SUBBANKS-1:0] tbuf_ovl_rd_en_s1;
 
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire tbuf_comp_unused = ^{walk_req_hdr, walk_req_comp, mon_abort_band};
-  /* verilator lint_on UNUSEDSIGNAL */
+  // A header read belongs to no bank. A compressed block always reaches the scatter as 8 beats,
+  // whatever its coded length.
+  localparam [AJG_CNT_W-1:0] BLOCK_BEATS = AJG_BLOCK_BEATS;
 
-  wire tbuf_req_take = walk_req_valid && axr_req_ready;
-  wire [AJG_CNT_W-1:0] tbuf_req_beats = {{(AJG_CNT_W - AJG_LEN_W) {1'b0}}, walk_req_len} + 1'b1;
+  wire tbuf_req_take = walk_req_valid && axr_req_ready && !walk_req_hdr;
+  wire [AJG_CNT_W-1:0] tbuf_req_beats = walk_req_comp ? BLOCK_BEATS :
+      {{(AJG_CNT_W - AJG_LEN_W) {1'b0}}, walk_req_len} + 1'b1;
+  wire tbuf_start_abort = mon_abort && (walk_band_band >= mon_abort_band);
 
   wire [AJG_SUBBANKS*AJG_WORD_W-1:0] tbuf_ram_rdata[0:BANKS-1];
   wire [BANKS-1:0] tbuf_fill_done;  // a FILL bank completes its band
@@ -147,7 +149,8 @@ module ajg_tbuf (
       wire ovl_take_hit = HAS_OVERLAY && trd_ovl_bank_take && (trd_ovl_bank == b);
       wire ovl_release_hit = HAS_OVERLAY && trd_ovl_bank_release && (trd_ovl_bank == b);
       wire count_zero = (tbuf_count_q[b] == CNT_ZERO);
-      wire draining = tbuf_drain_q[b] || mon_flush || (mon_abort && !tbuf_issued_q[b]);
+      wire aborted = mon_abort && (tbuf_band_q[b] >= mon_abort_band);
+      wire draining = tbuf_drain_q[b] || mon_flush || (aborted && !tbuf_issued_q[b]);
 
       // A READ bank is done with once the base reader has released it and the
       // overlay reader has released it or owes it nothing.
@@ -166,11 +169,12 @@ module ajg_tbuf (
         end
       end
 
-      // After a failure the walker issues no more requests, so a band not
-      // fully issued drains back to FREE. A fully issued band still
-      // completes, because the bands ahead of the failing one must reach
-      // the display. The flush, which starts once the fill is on screen,
-      // drains every band left and frees the banks of complete ones.
+      // After a failure the walker issues no more requests for the failing
+      // band and later ones, so such a band not fully issued drains back to
+      // FREE. An earlier band, or a fully issued one, still completes,
+      // because the bands ahead of the failing one must reach the display.
+      // The flush, which starts once the fill is on screen, drains every
+      // band left and frees the banks of complete ones.
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           tbuf_state_q[b]  <= AJG_BANK_FREE;
@@ -183,7 +187,7 @@ module ajg_tbuf (
               if (start_hit) begin
                 tbuf_state_q[b]  <= AJG_BANK_FILL;
                 tbuf_issued_q[b] <= req_hit && walk_req_last;
-                tbuf_drain_q[b]  <= mon_abort || mon_flush;
+                tbuf_drain_q[b]  <= tbuf_start_abort || mon_flush;
                 tbuf_band_q[b]   <= walk_band_band;
               end
             end

@@ -10,7 +10,10 @@ module ajg_tbuf_chk (
     walk_req_bank,
     walk_req_len,
     walk_req_last,
+    walk_req_hdr,
+    walk_req_comp,
     mon_abort,
+    mon_abort_band,
     mon_flush,
     cfg_ovl_en,
     tbw_wr_bank,
@@ -58,9 +61,10 @@ module ajg_tbuf_chk (
   parameter OVERLAY = 1;
 
   // A tag is freed at RLAST while its beats still wait in the read master's
-  // beat queue and the scatter pipeline, so the count can pass tags times
-  // beats by what those hold.
-  localparam MAX_OUTSTANDING = 64 * 8 + 32;
+  // beat queue, the decoder and the scatter pipeline, so the count can pass
+  // tags times beats by what those hold. The decoder holds at most one block
+  // an ID.
+  localparam MAX_OUTSTANDING = 64 * 8 + 32 + (1 << AJG_AXI_ID_W) * AJG_BLOCK_BEATS;
 
   input logic clk;
   input logic rst_n;
@@ -72,7 +76,10 @@ module ajg_tbuf_chk (
   input logic walk_req_bank;
   input logic [AJG_LEN_W-1:0] walk_req_len;
   input logic walk_req_last;
+  input logic walk_req_hdr;
+  input logic walk_req_comp;
   input logic mon_abort;
+  input logic [AJG_BAND_W-1:0] mon_abort_band;
   input logic mon_flush;
   input logic cfg_ovl_en;
   input logic tbw_wr_bank;
@@ -118,7 +125,10 @@ module ajg_tbuf_chk (
   wire [1:0][AJG_CNT_W-1:0] count = {count1, count0};
   wire [1:0][AJG_BAND_W-1:0] band = {band1, band0};
 
-  wire req_take = walk_req_valid && axr_req_ready;
+  // Header reads touch no bank.
+  wire req_take = walk_req_valid && axr_req_ready && !walk_req_hdr;
+  wire [AJG_CNT_W-1:0] req_beats = walk_req_comp ? AJG_CNT_W'(AJG_BLOCK_BEATS) :
+      AJG_CNT_W'(walk_req_len) + 1'b1;
 
   // PORT RULES
   a_start_free :
@@ -205,9 +215,9 @@ module ajg_tbuf_chk (
     ) ? '0 : $past(
         count[b]
     )) + ($past(
-        walk_req_valid && axr_req_ready && walk_req_bank == b
+        walk_req_valid && axr_req_ready && !walk_req_hdr && walk_req_bank == b
     ) ? $past(
-        AJG_CNT_W'(walk_req_len) + 1'b1
+        req_beats
     ) : '0) - AJG_CNT_W'($past(
         tbw_beat_done && tbw_beat_bank == b
     )));
@@ -243,8 +253,22 @@ module ajg_tbuf_chk (
     assert property (@(posedge clk) disable iff (!rst_n) $past(
         state[b] == AJG_BANK_FILL
     ) && state[b] == AJG_BANK_FREE |-> $past(
-        (drain[b] || mon_flush || (mon_abort && !issued[b])) && count[b] == 0
+        (drain[b] || mon_flush || (mon_abort && band[b] >= mon_abort_band && !issued[b]))
+        && count[b] == 0
     ));
+
+    // A failure spares the bands below the failing one.
+    a_earlier_band_spared :
+    assert property (@(posedge clk) disable iff (!rst_n) $past(
+        state[b] == AJG_BANK_FILL && !drain[b] && !mon_flush && mon_abort && band[b] < mon_abort_band
+    ) |-> !drain[b] || $past(
+        walk_band_start && walk_band_bank == b
+    ));
+
+    c_earlier_band_completes :
+    cover property (@(posedge clk) disable iff (!rst_n)
+        mon_abort && band[b] < mon_abort_band && state[b] == AJG_BANK_FILL ##1
+        state[b] == AJG_BANK_FULL);
 
     a_fill_stays :
     assert property (@(posedge clk) disable iff (!rst_n)

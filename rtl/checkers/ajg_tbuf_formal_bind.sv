@@ -6,6 +6,8 @@ bind ajg_tbuf ajg_tbuf_formal_chk u_tbuf_formal_chk (
     .axr_req_ready  (axr_req_ready),
     .walk_req_bank  (walk_req_bank),
     .walk_req_len   (walk_req_len),
+    .walk_req_hdr   (walk_req_hdr),
+    .walk_req_comp  (walk_req_comp),
     .tbw_beat_done  (tbw_beat_done),
     .tbw_beat_bank  (tbw_beat_bank),
     .state0         (tbuf_state_q[0]),

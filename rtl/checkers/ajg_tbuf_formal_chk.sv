@@ -6,6 +6,8 @@ module ajg_tbuf_formal_chk (
     input logic axr_req_ready,
     input logic walk_req_bank,
     input logic [2:0] walk_req_len,
+    input logic walk_req_hdr,
+    input logic walk_req_comp,
     input logic tbw_beat_done,
     input logic tbw_beat_bank,
     input logic [1:0] state0,
@@ -36,8 +38,9 @@ module ajg_tbuf_formal_chk (
     end else begin
       for (int b = 0; b < 2; b++) begin
         logic req_hit;
-        req_hit = walk_req_valid && axr_req_ready && walk_req_bank == b;
-        shadow[b] <= shadow[b] + (req_hit ? 16'(walk_req_len) + 16'd1 : 16'd0) -
+        req_hit = walk_req_valid && axr_req_ready && !walk_req_hdr && walk_req_bank == b;
+        shadow[b] <= shadow[b] + (req_hit ? (walk_req_comp ? 16'(AJG_BLOCK_BEATS) :
+            16'(walk_req_len) + 16'd1) : 16'd0) -
             16'(tbw_beat_done && tbw_beat_bank == b);
       end
     end

@@ -70,7 +70,10 @@ module tb;
   logic walk_req_bank;
   logic [AJG_LEN_W-1:0] walk_req_len;
   logic walk_req_last;
+  logic walk_req_hdr;
+  logic walk_req_comp;
   logic mon_abort;
+  logic [AJG_BAND_W-1:0] mon_abort_band;
   logic mon_flush;
   logic trd_rd_bank;
   logic [AJG_SUBBANKS-1:0] trd_rd_en;
@@ -152,7 +155,10 @@ module tb;
       .walk_req_bank       (walk_req_bank),
       .walk_req_len        (walk_req_len),
       .walk_req_last       (walk_req_last),
+      .walk_req_hdr        (walk_req_hdr),
+      .walk_req_comp       (walk_req_comp),
       .mon_abort           (mon_abort),
+      .mon_abort_band      (mon_abort_band),
       .mon_flush           (mon_flush),
       .cfg_ovl_en          (cfg_ovl_en),
       .tbw_wr_bank         (tbw_wr_bank),
@@ -234,6 +240,9 @@ module tb;
   int ovl_beats;
   int ovl_seen[3][2][4][2];  // overlay bands by OVL_FMT, OVL_LAYOUT, ROT and MIRROR
   int release_seen[5];  // two-reader release orders run
+  int header_reads;  // header reads taken, which belong to no bank
+  int block_reads;  // 8-beat requests taken as compressed blocks
+  int block_codes[8];  // those blocks by coded length minus one
 
   always @(posedge clk) cycle <= cycle + 1;
 
@@ -756,7 +765,10 @@ module tb;
     walk_req_bank = 1'b0;
     walk_req_len = '0;
     walk_req_last = 1'b0;
+    walk_req_hdr = 1'b0;
+    walk_req_comp = 1'b0;
     mon_abort = 1'b0;
+    mon_abort_band = '0;
     mon_flush = 1'b0;
     trd_rd_bank = 1'b0;
     trd_rd_en = '0;
@@ -790,7 +802,11 @@ module tb;
     walk_band_start = 1'b0;
   endtask
 
-  // Requests are offered in order with random stalls on both sides.
+  // Requests are offered in order with random stalls on both sides. Header
+  // reads, with random bank, length and last flag, are mixed in and must
+  // leave every bank count alone. An 8-beat request is offered as a
+  // compressed block of a random coded length about half the time, and its
+  // 8 scatter beats must close the count.
   task automatic issue_requests(int stop_after);
     int issued = 0;
     while (req_list.size() != 0 && issued != stop_after) begin
@@ -802,22 +818,40 @@ module tb;
         @(negedge clk);
         continue;
       end
-      walk_req_valid = ($urandom_range(0, 3) != 0);
-      walk_req_bank = r.bank;
-      walk_req_len = r.beats - 1;
-      walk_req_last = r.last;
       ready_now = ($urandom_range(0, 3) != 0);
       axr_req_ready = ready_now;
+      if ($urandom_range(0, 7) == 0) begin
+        walk_req_valid = 1'b1;
+        walk_req_hdr = 1'b1;
+        walk_req_comp = 1'b0;
+        walk_req_bank = 1'($urandom);
+        walk_req_len = AJG_LEN_W'($urandom);
+        walk_req_last = 1'($urandom);
+        if (ready_now) header_reads++;
+        @(negedge clk);
+        walk_req_hdr = 1'b0;
+        continue;
+      end
+      walk_req_valid = ($urandom_range(0, 3) != 0);
+      walk_req_bank = r.bank;
+      walk_req_comp = (r.beats == AJG_BLOCK_BEATS) && ($urandom_range(0, 1) != 0);
+      walk_req_len = walk_req_comp ? AJG_LEN_W'($urandom_range(0, 6)) : AJG_LEN_W'(r.beats - 1);
+      walk_req_last = r.last;
       if (walk_req_valid && ready_now) begin
         void'(req_list.pop_front());
         flight.push_back(r);
         flight_next.push_back(0);
         if (r.last) last_taken[r.bank] = 1'b1;
+        if (walk_req_comp) begin
+          block_reads++;
+          block_codes[walk_req_len]++;
+        end
         issued++;
       end
       @(negedge clk);
     end
     walk_req_valid = 1'b0;
+    walk_req_comp  = 1'b0;
     axr_req_ready  = 1'b0;
   endtask
 
@@ -1569,6 +1603,66 @@ module tb;
       check(tbuf_bank_free[0] && !tbuf_ovl_bank_full[0], "flush left a bank held by a reader");
       band_index[0] = -1;
     end
+
+    abort_by_band();
+  endtask
+
+  // A failure at a band stops only that band and later ones. Band 110 in bank
+  // 0 and band 111 in bank 1 are both partly issued when the frame fails at
+  // band 111: bank 1 drains once its beats are back, and bank 0 goes on
+  // taking requests and completes. A second failure then lowers the band to
+  // 112 for a band started during the abort, which drains at once.
+  task automatic abort_by_band();
+    request_t list0[$];
+    request_t list1[$];
+    int guard;
+    set_overlay(1'b0, 0, 0, 0, 0);
+    plan_expect(0, 1);
+    plan_expect(1, 2);
+    plan_requests(0, 1, list0);
+    plan_requests(1, 2, list1);
+    check(list0.size() >= 2 && list1.size() >= 2, "abort by band: bands too small");
+    start_band(0, 110);
+    start_band(1, 111);
+    req_list = list0;
+    issue_requests(list0.size() / 2);
+    list0 = req_list;
+    req_list = list1;
+    issue_requests(1);
+    req_list.delete();
+
+    mon_abort = 1'b1;
+    mon_abort_band = 8'd111;
+    return_beats(-1);
+    guard = 0;
+    while (!tbuf_bank_free[1] && guard < 20) begin
+      @(negedge clk);
+      guard++;
+    end
+    check(tbuf_bank_free[1], "abort by band: failing band not drained");
+    check(!tbuf_bank_free[0], "abort by band: earlier band drained");
+
+    req_list = list0;
+    fork
+      issue_requests(-1);
+      return_beats(-1);
+    join
+    wait_full(0);
+    check(done_seen[0] == 1 && done_seen[1] == 0, "abort by band: band_done of the wrong band");
+
+    // a band started at the failing band drains at once, an earlier one is kept
+    mon_abort_band = 8'd112;
+    start_band(1, 112);
+    repeat (2) @(negedge clk);
+    check(tbuf_bank_free[1], "abort by band: band started at the failing band not drained");
+    check(tbuf_bank_full[0], "abort by band: complete earlier band lost");
+    // the bank was last written by flushed bands, so only the band's words are known
+    shadow[0][0].delete();
+    shadow[1][0].delete();
+    read_out(0);
+    mon_abort = 1'b0;
+    mon_abort_band = '0;
+    band_index = '{-1, -1};
   endtask
 
   task automatic reset_scenario();
@@ -1711,6 +1805,10 @@ module tb;
              ovl_beats, release_seen[0], release_seen[1], release_seen[2], release_seen[3],
              release_seen[4]);
     $display("beats starting before the unshifted source origin: %0d", edge_beats);
+    $display("header reads %0d, compressed blocks %0d, by coded length 1 to 7: %0d %0d %0d %0d %0d %0d %0d",
+             header_reads, block_reads, block_codes[0], block_codes[1], block_codes[2],
+             block_codes[3], block_codes[4], block_codes[5], block_codes[6]);
+    check(header_reads != 0 && block_reads != 0, "no header read or compressed block taken");
     if (errors == 0) $display("PASS tb_tbuf seed %0d", seed);
     else $error("FAIL tb_tbuf seed %0d: %0d errors", seed, errors);
     $finish;
