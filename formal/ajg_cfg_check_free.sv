@@ -8,6 +8,9 @@ module ajg_cfg_check (
     cfg_shadow_src1_low,
     cfg_shadow_plane1_low,
     cfg_shadow_pitch_low,
+    cfg_shadow_hdr0_low,
+    cfg_shadow_hdr1_low,
+    cfg_shadow_hdr_pitch_low,
     cfg_shadow_fmt,
     cfg_shadow_layout,
     cfg_shadow_transposed,
@@ -34,6 +37,8 @@ module ajg_cfg_check (
     cfg_shadow_ovl_layout,
     cfg_shadow_ovl_base_low,
     cfg_shadow_ovl_pitch_low,
+    cfg_shadow_ovl_hdr_base_low,
+    cfg_shadow_ovl_hdr_pitch_low,
     cfg_shadow_ovl_src_x,
     cfg_shadow_ovl_src_y,
     cfg_shadow_ovl_x,
@@ -54,6 +59,7 @@ module ajg_cfg_check (
 
   localparam TILE_ALIGN_W = 12;  // TILE32 bases on 4 KB
   localparam TILE_PITCH_W = 7;  // TILE32 pitch on 128 bytes
+  localparam HDR_ALIGN_W = AJG_HDR_ALIGN_LOG2;
 
   input clk;
   input rst_n;
@@ -63,8 +69,11 @@ module ajg_cfg_check (
   input [TILE_ALIGN_W-1:0] cfg_shadow_src1_low;
   input [TILE_ALIGN_W-1:0] cfg_shadow_plane1_low;
   input [TILE_PITCH_W-1:0] cfg_shadow_pitch_low;
+  input [HDR_ALIGN_W-1:0] cfg_shadow_hdr0_low;
+  input [HDR_ALIGN_W-1:0] cfg_shadow_hdr1_low;
+  input [HDR_ALIGN_W-1:0] cfg_shadow_hdr_pitch_low;
   input [2:0] cfg_shadow_fmt;
-  input cfg_shadow_layout;
+  input [1:0] cfg_shadow_layout;
   input cfg_shadow_transposed;
   input [AJG_COORD_W-1:0] cfg_shadow_src_x;
   input [AJG_COORD_W-1:0] cfg_shadow_src_y;
@@ -86,9 +95,11 @@ module ajg_cfg_check (
   input [AJG_COORD_W-1:0] cfg_shadow_shift_max;
   input cfg_shadow_ovl_en;
   input [2:0] cfg_shadow_ovl_fmt;
-  input cfg_shadow_ovl_layout;
+  input [1:0] cfg_shadow_ovl_layout;
   input [TILE_ALIGN_W-1:0] cfg_shadow_ovl_base_low;
   input [TILE_PITCH_W-1:0] cfg_shadow_ovl_pitch_low;
+  input [HDR_ALIGN_W-1:0] cfg_shadow_ovl_hdr_base_low;
+  input [HDR_ALIGN_W-1:0] cfg_shadow_ovl_hdr_pitch_low;
   input [AJG_COORD_W-1:0] cfg_shadow_ovl_src_x;
   input [AJG_COORD_W-1:0] cfg_shadow_ovl_src_y;
   input [AJG_COORD_W-1:0] cfg_shadow_ovl_x;
