@@ -33,8 +33,8 @@ module ajg_cfg_chk #(
     input logic [        15:0] reject_cause,
     input logic [ACTIVE_W-1:0] active,
     input logic [ACTIVE_W-1:0] active_next,
-    input logic [         6:0] int_status,
-    input logic [         6:0] int_enable,
+    input logic [         7:0] int_status,
+    input logic [         7:0] int_enable,
     input logic                idle,
     input logic                count_clear,
     input logic [        15:0] underflow_count,
@@ -69,6 +69,20 @@ module ajg_cfg_chk #(
     input logic [        15:0] walk_shift_last_dy,
     input logic                axr_err_layer,
     input logic                err_layer,
+    input logic                axr_err_hdr,
+    input logic [         1:0] axr_err_resp,
+    input logic [         7:0] axr_err_band,
+    input logic                dec_err_valid,
+    input logic [         1:0] dec_err_cause,
+    input logic [         7:0] dec_err_band,
+    input logic [        39:0] dec_err_addr,
+    input logic                dec_err_layer,
+    input logic                dec_err_old,
+    input logic                dec_idle,
+    input logic [         1:0] err_cause,
+    input logic [         1:0] err_resp,
+    input logic [         7:0] err_band,
+    input logic                err_old,
     input logic                shadow_transposed,
     input logic [        12:0] shadow_src_w,
     input logic [        12:0] shadow_src_h,
@@ -97,7 +111,16 @@ module ajg_cfg_chk #(
     input logic [        12:0] cfg_ovl_crop_w,
     input logic [        12:0] cfg_ovl_crop_h,
     input logic [        14:0] cfg_ovl_dx,
-    input logic [        14:0] cfg_ovl_dy
+    input logic [        14:0] cfg_ovl_dy,
+    input logic                cfg_ovl_compressed,
+    input logic [        39:0] cfg_ovl_hdr_base,
+    input logic [        15:0] cfg_ovl_hdr_pitch,
+    input logic                cfg_compressed,
+    input logic                cfg_layout,
+    input logic                buf_sel_shadow,
+    input logic [         1:0] layout_shadow,
+    input logic [        39:0] cfg_hdr_base,
+    input logic [        15:0] cfg_hdr_pitch
 );
 
   `include "ajg_defs.vh"
@@ -105,14 +128,16 @@ module ajg_cfg_chk #(
 
   logic       access;
   logic       write_int_status;
-  logic [6:0] int_clear;
-  logic [6:0] int_set;
+  logic [7:0] int_clear;
+  logic [7:0] int_set;
+  logic       err_any;
   logic       color_access;
 
   assign access = apb_psel && apb_penable && apb_pready;
   assign color_access = apb_psel && apb_penable && {apb_paddr[11:2], 2'b00} == AJG_REG_COLOR_DATA;
   assign write_int_status = access && apb_pwrite && {apb_paddr[11:2], 2'b00} == AJG_REG_INT_STATUS;
-  assign int_clear = write_int_status ? apb_pwdata[6:0] & {7{apb_pstrb[0]}} : '0;
+  assign int_clear = write_int_status ? apb_pwdata[7:0] & {8{apb_pstrb[0]}} : '0;
+  assign err_any = axr_err_valid || dec_err_valid;
 
   // Frame end waits for both the CRC and the frame results.
   logic crc_seen_q;
@@ -139,7 +164,8 @@ module ajg_cfg_chk #(
     int_set[AJG_INT_UNDERFLOW] = mon_underflow;
     int_set[AJG_INT_AXI_ERROR] = axr_err_valid;
     int_set[AJG_INT_LOCK_LOST] = tgen_lock_lost;
-    int_set[AJG_INT_IDLE] = !tgen_running && walk_idle && axr_idle && !idle;
+    int_set[AJG_INT_IDLE] = !tgen_running && walk_idle && axr_idle && dec_idle && !idle;
+    int_set[AJG_INT_DECODE_ERROR] = dec_err_valid;
   end
 
 
@@ -479,6 +505,10 @@ module ajg_cfg_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       axr_err_valid |=> int_status[AJG_INT_AXI_ERROR]);
 
+  a_set_decode_error :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dec_err_valid |=> int_status[AJG_INT_DECODE_ERROR]);
+
   a_set_lock_lost :
   assert property (@(posedge clk) disable iff (!rst_n)
       tgen_lock_lost |=> int_status[AJG_INT_LOCK_LOST]);
@@ -498,7 +528,7 @@ module ajg_cfg_chk #(
   // STATUS AND COUNTERS
   a_idle_follows :
   assert property (@(posedge clk) disable iff (!rst_n) idle == $past(
-      !tgen_running && walk_idle && axr_idle
+      !tgen_running && walk_idle && axr_idle && dec_idle
   ));
 
   a_underflow_saturates :
@@ -526,12 +556,35 @@ module ajg_cfg_chk #(
 
   a_err_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      err_valid && !(err_clear && axr_err_valid) |=> $stable(
-      err_addr
+      err_valid && !(err_clear && err_any) |=> $stable(
+      {err_addr, err_cause, err_resp, err_band, err_old}
   ));
 
   a_err_captured :
-  assert property (@(posedge clk) disable iff (!rst_n) axr_err_valid |=> err_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) err_any |=> err_valid);
+
+  // An AXI error beat wins over a decode error in the same cycle.
+  a_err_axr_captured :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      axr_err_valid && (!err_valid || err_clear) |=>
+      err_cause == ($past(axr_err_hdr) ? AJG_CAUSE_HEADER : AJG_CAUSE_AXI)
+      && err_resp == $past(axr_err_resp) && err_band == $past(axr_err_band));
+
+  a_err_dec_captured :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dec_err_valid && !axr_err_valid && (!err_valid || err_clear) |=>
+      err_cause == $past(dec_err_cause) && err_resp == 2'b00 && err_band == $past(dec_err_band)
+      && err_addr == $past(dec_err_addr) && err_layer == $past(dec_err_layer)
+      && err_old == $past(dec_err_old));
+
+  a_dec_cause_legal :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dec_err_valid |-> dec_err_cause inside {AJG_CAUSE_RESERVED, AJG_CAUSE_FIT});
+
+  a_err_cause_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_done && word_addr == AJG_REG_ERR_INFO
+      |-> apb_prdata[AJG_ERR_CAUSE_MSB:AJG_ERR_CAUSE_LSB] == err_cause);
 
   a_err_layer_captured :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -541,7 +594,7 @@ module ajg_cfg_chk #(
 
   a_err_layer_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      err_valid && !(err_clear && axr_err_valid) |=> $stable(
+      err_valid && !(err_clear && err_any) |=> $stable(
       err_layer
   ));
 
@@ -555,13 +608,14 @@ module ajg_cfg_chk #(
   localparam int OVL_REGS = 12;
   localparam logic BUILT = OVERLAY != 0;
   localparam logic [31:0] COORD_MASK = 32'h0000_1FFF;
+  localparam logic [31:0] HDR_FIELDS[3] = '{32'hFFFF_FFFF, 32'h0000_00FF, 32'h0000_FFFF};
   localparam logic [31:0] OVL_FIELDS[OVL_REGS] = '{
       32'h0000_FF03,
       32'hFFFF_FFFF,
       32'h0000_00FF,
       32'h0000_FFFF,
       32'h0000_0007,
-      32'h0000_0001,
+      32'h0000_0003,
       COORD_MASK,
       COORD_MASK,
       COORD_MASK,
@@ -571,6 +625,14 @@ module ajg_cfg_chk #(
   };
 
   logic [31:0] ovl_q[OVL_REGS];
+  logic [31:0] ovl_hdr_q[3];  // OVL_HDR_BASE_LO, OVL_HDR_BASE_HI, OVL_HDR_PITCH
+  logic [31:0] hdr_q[5];  // HDR0_BASE_LO to HDR_PITCH
+  logic ovl_hdr_write;
+  logic ovl_hdr_read;
+  logic hdr_write;
+  logic hdr_read;
+  int ovl_hdr_index;
+  int hdr_index;
   logic [31:0] ovl_src_x_active_q;
   logic [31:0] ovl_src_y_active_q;
   logic [2:0] applied_q;
@@ -582,10 +644,21 @@ module ajg_cfg_chk #(
   assign ovl_write = access && apb_pwrite && word_addr >= AJG_REG_OVL_CTRL
       && word_addr <= AJG_REG_OVL_H;
   assign ovl_read = read_done && word_addr >= AJG_REG_OVL_CTRL && word_addr <= AJG_REG_OVL_H;
+  assign ovl_hdr_index = (int'(word_addr) - int'(AJG_REG_OVL_HDR_BASE_LO)) / 4;
+  assign ovl_hdr_write = access && apb_pwrite && word_addr >= AJG_REG_OVL_HDR_BASE_LO
+      && word_addr <= AJG_REG_OVL_HDR_PITCH;
+  assign ovl_hdr_read = read_done && word_addr >= AJG_REG_OVL_HDR_BASE_LO
+      && word_addr <= AJG_REG_OVL_HDR_PITCH;
+  assign hdr_index = (int'(word_addr) - int'(AJG_REG_HDR0_BASE_LO)) / 4;
+  assign hdr_write = access && apb_pwrite && word_addr >= AJG_REG_HDR0_BASE_LO
+      && word_addr <= AJG_REG_HDR_PITCH;
+  assign hdr_read = read_done && word_addr >= AJG_REG_HDR0_BASE_LO && word_addr <= AJG_REG_HDR_PITCH;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int i = 0; i < OVL_REGS; i++) ovl_q[i] <= '0;
+      for (int i = 0; i < 3; i++) ovl_hdr_q[i] <= '0;
+      for (int i = 0; i < 5; i++) hdr_q[i] <= '0;
       ovl_src_x_active_q <= '0;
       ovl_src_y_active_q <= '0;
       applied_q <= '0;
@@ -593,6 +666,12 @@ module ajg_cfg_chk #(
       if (ovl_write)
         ovl_q[ovl_index] <= ((ovl_q[ovl_index] & ~wmask) | (apb_pwdata & wmask))
             & (BUILT ? OVL_FIELDS[ovl_index] : (ovl_index == 0 ? 32'd1 : 32'd0));
+      if (ovl_hdr_write && BUILT)
+        ovl_hdr_q[ovl_hdr_index] <= ((ovl_hdr_q[ovl_hdr_index] & ~wmask) | (apb_pwdata & wmask))
+            & HDR_FIELDS[ovl_hdr_index];
+      if (hdr_write)
+        hdr_q[hdr_index] <= ((hdr_q[hdr_index] & ~wmask) | (apb_pwdata & wmask))
+            & HDR_FIELDS[hdr_index == 4 ? 2 : hdr_index % 2];
       if (apply) begin
         ovl_src_x_active_q <= ovl_q[6];
         ovl_src_y_active_q <= ovl_q[7];
@@ -608,8 +687,14 @@ module ajg_cfg_chk #(
   logic [12:0] model_ovl_y;
   logic [12:0] model_ovl_w;
   logic [12:0] model_ovl_h;
+  logic        model_ovl_tile;
+  logic        model_ovl_comp;
+  logic        model_ovl_word_fmt;
 
   assign model_ovl_en = ovl_q[0][AJG_OVL_CTRL_EN];
+  assign model_ovl_tile = ovl_q[5][1:0] inside {AJG_LAYOUT_CODE_TILE32, AJG_LAYOUT_CODE_TILE32C};
+  assign model_ovl_comp = ovl_q[5][1:0] == AJG_LAYOUT_CODE_TILE32C;
+  assign model_ovl_word_fmt = ovl_q[4][2:0] inside {AJG_FMT_ARGB8888, AJG_FMT_ARGB2101010};
   assign model_ovl_src_x = ovl_q[6][12:0];
   assign model_ovl_src_y = ovl_q[7][12:0];
   assign model_ovl_x = ovl_q[8][12:0];
@@ -620,6 +705,14 @@ module ajg_cfg_chk #(
   a_ovl_read :
   assert property (@(posedge clk) disable iff (!rst_n)
       ovl_read |-> apb_prdata == (BUILT ? ovl_q[ovl_index] : 32'd0) && !apb_pslverr);
+
+  a_ovl_hdr_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ovl_hdr_read |-> apb_prdata == (BUILT ? ovl_hdr_q[ovl_hdr_index] : 32'd0) && !apb_pslverr);
+
+  a_hdr_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hdr_read |-> apb_prdata == hdr_q[hdr_index] && !apb_pslverr);
 
   a_caps_read :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -652,12 +745,42 @@ module ajg_cfg_chk #(
     ovl_q[1],
     ovl_q[3][15:0],
     ovl_q[4][2:0],
-    ovl_q[5][0],
+    model_ovl_tile,
     model_ovl_x,
     model_ovl_y,
     model_ovl_w,
     model_ovl_h
   };
+
+  // HEADER SETTINGS
+  // The base layer's header base follows BUF_SEL as the surface base does.
+  logic [39:0] hdr_selected;
+
+  assign hdr_selected = buf_sel_shadow ? {hdr_q[3][7:0], hdr_q[2]} : {hdr_q[1][7:0], hdr_q[0]};
+
+  a_hdr_active_loads :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      apply |=> {cfg_compressed, cfg_hdr_base, cfg_hdr_pitch} == $past(
+      {layout_shadow == AJG_LAYOUT_CODE_TILE32C, hdr_selected, hdr_q[4][15:0]}
+  ));
+
+  a_ovl_hdr_active_loads :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      apply |=> {cfg_ovl_compressed, cfg_ovl_hdr_base, cfg_ovl_hdr_pitch} == $past(
+      {model_ovl_comp, ovl_hdr_q[1][7:0], ovl_hdr_q[0], ovl_hdr_q[2][15:0]}
+  ));
+
+  a_hdr_active_changes :
+  assert property (@(posedge clk) disable iff (!rst_n) !$stable(
+      {cfg_compressed, cfg_hdr_base, cfg_hdr_pitch, cfg_ovl_compressed, cfg_ovl_hdr_base,
+       cfg_ovl_hdr_pitch}
+  ) |-> $past(
+      apply
+  ));
+
+  a_compressed_tiled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (!cfg_compressed || cfg_layout) && (!cfg_ovl_compressed || cfg_ovl_layout));
 
   a_ovl_active_changes :
   assert property (@(posedge clk) disable iff (!rst_n) !$stable(ovl_active) |-> $past(apply));
@@ -672,7 +795,6 @@ module ajg_cfg_chk #(
   logic [ 4:0] model_ovl_cause;
   logic [31:0] model_ovl_base_lo;
   logic [15:0] model_ovl_pitch;
-  logic        model_ovl_tile;
   logic        model_ovl_on;
 
   assign model_out_w = shadow_transposed ? shadow_src_h : shadow_src_w;
@@ -681,7 +803,6 @@ module ajg_cfg_chk #(
   assign model_ovl_sh = shadow_transposed ? model_ovl_w : model_ovl_h;
   assign model_ovl_base_lo = ovl_q[1];
   assign model_ovl_pitch = ovl_q[3][15:0];
-  assign model_ovl_tile = ovl_q[5][0];
   assign model_ovl_on = model_ovl_en;
 
   always_comb begin
@@ -689,9 +810,11 @@ module ajg_cfg_chk #(
     model_ovl_cause[0] = model_ovl_on && (model_ovl_w == 0 || model_ovl_h == 0
         || 32'(model_ovl_x) + 32'(model_ovl_w) > 32'(model_out_w)
         || 32'(model_ovl_y) + 32'(model_ovl_h) > 32'(model_out_h));
-    model_ovl_cause[1] = model_ovl_en && (!BUILT || ovl_q[4][2:0] > 3'd2);
+    model_ovl_cause[1] = model_ovl_en && (!BUILT || ovl_q[4][2:0] > 3'd2
+        || ovl_q[5][1:0] == 2'd3 || (model_ovl_comp && !model_ovl_word_fmt));
     model_ovl_cause[2] = model_ovl_on && (model_ovl_tile ?
-        (model_ovl_base_lo % 4096 != 0 || model_ovl_pitch % 128 != 0) :
+        (model_ovl_base_lo % 4096 != 0 || model_ovl_pitch % 128 != 0
+        || (model_ovl_comp && (ovl_hdr_q[0] % 32 != 0 || ovl_hdr_q[2] % 32 != 0))) :
         (model_ovl_base_lo % 64 != 0 || model_ovl_pitch % 64 != 0));
     model_ovl_cause[3] = model_ovl_on && (32'(model_ovl_src_x) + 32'(model_ovl_sw) > 8192
         || 32'(model_ovl_src_y) + 32'(model_ovl_sh) > 8192);
@@ -867,6 +990,17 @@ module ajg_cfg_chk #(
   c_err_layer_overlay :
   cover property (@(posedge clk) disable iff (!rst_n)
       axr_err_valid && axr_err_layer && (!err_valid || err_clear));
+
+  c_err_decode_captured :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      dec_err_valid && !axr_err_valid && (!err_valid || err_clear));
+
+  c_err_header_captured :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      axr_err_valid && axr_err_hdr && (!err_valid || err_clear));
+
+  c_err_both_sources :
+  cover property (@(posedge clk) disable iff (!rst_n) axr_err_valid && dec_err_valid);
 
   c_color_set_flip :
   cover property (@(posedge clk) disable iff (!rst_n) !$stable(
