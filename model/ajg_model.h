@@ -77,7 +77,15 @@ long long ajg_comp_header_beats(void);
    read, for the savings report */
 long long ajg_comp_raw_beats(void);
 
-/* Decoder unit test: one block in a scratch slot */
+/* 64 elements whose smallest encoding has exactly the given code (0 to 7),
+   drawn from the seed. Returns the code, or -1 for a code out of range. */
+int ajg_comp_block_for_code(unsigned fmt, uint64_t seed, unsigned code, uint32_t element[64]);
+
+/* Decoder unit test: one block in a scratch slot. ajg_comp_scratch_fill
+   writes a block whose smallest encoding has the wanted code (a random code
+   for any value outside 0 to 7), with random bits past a compressed stream,
+   and returns its code. Until ajg_comp_scratch_decode, ajg_comp_scratch_element
+   returns the block's own elements, after it the decoded ones. */
 int  ajg_comp_scratch_fill(int fmt, int seed, int code_wanted);
 int  ajg_comp_scratch_word(int index);
 void ajg_comp_scratch_set_word(int index, int word);

@@ -1,4 +1,4 @@
-MODEL_SRCS    := model/ajg_model.c model/ajg_mem.c model/ajg_color.c
+MODEL_SRCS    := model/ajg_model.c model/ajg_mem.c model/ajg_color.c model/ajg_comp.c
 MODEL_HEADERS := model/ajg_model.h sw/ajg_regs.h
 
 # Table loaders for the command line and the checks, kept out of the DPI sources

@@ -7,7 +7,7 @@ include $(ROOT)/tools/tools.mk
 # The mutant runner's copies link tools/ back to the tree and carry no model,
 # so the model is found beside the real tools/.
 MODEL_DIR     := $(realpath $(ROOT)/tools/..)/model
-MODEL_SOURCES := $(MODEL_DIR)/ajg_model.c $(MODEL_DIR)/ajg_mem.c $(MODEL_DIR)/ajg_color.c
+MODEL_SOURCES := $(MODEL_DIR)/ajg_model.c $(MODEL_DIR)/ajg_mem.c $(MODEL_DIR)/ajg_color.c $(MODEL_DIR)/ajg_comp.c
 
 .PHONY: test verilate
 
