@@ -19,6 +19,7 @@ static size_t slot_count;  /* power of two */
 static size_t page_count;
 static uint64_t last_key = NO_KEY;
 static uint8_t *last_data;
+static uint64_t version;
 
 /* PAGE TABLE */
 static size_t slot_index(uint64_t key)
@@ -104,6 +105,12 @@ void ajg_mem_poke(uint64_t addr, uint8_t value)
 {
     addr &= ADDR_MASK;
     page_get(addr >> PAGE_BITS)[addr & (PAGE_BYTES - 1)] = value;
+    version++;
+}
+
+uint64_t ajg_mem_version(void)
+{
+    return version;
 }
 
 /* DPI-C */
@@ -119,6 +126,7 @@ void ajg_mem_clear(void)
     page_count = 0;
     last_key = NO_KEY;
     last_data = NULL;
+    version++;
     ajg_model_invalidate();
 }
 

@@ -97,15 +97,32 @@ static uint32_t write_mask(unsigned offset)
     case AJG_REG_OVL_W:
     case AJG_REG_OVL_H:
         return AJG_COORD_MASK;
+    case AJG_REG_HDR0_BASE_LO:
+    case AJG_REG_HDR1_BASE_LO:
+    case AJG_REG_OVL_HDR_BASE_LO:
+        return 0xFFFFFFFFu;
+    case AJG_REG_HDR0_BASE_HI:
+    case AJG_REG_HDR1_BASE_HI:
+    case AJG_REG_OVL_HDR_BASE_HI:
+        return AJG_BASE_HI_MASK;
+    case AJG_REG_HDR_PITCH:
+    case AJG_REG_OVL_HDR_PITCH:
+        return AJG_PITCH_MASK;
     default:
         return 0;
     }
 }
 
+static int overlay_register(unsigned offset)
+{
+    return (offset >= AJG_REG_OVL_CTRL && offset <= AJG_REG_OVL_H)
+        || (offset >= AJG_REG_OVL_HDR_BASE_LO && offset <= AJG_REG_OVL_HDR_PITCH);
+}
+
 /* A block built without the overlay keeps OVL_EN alone, for commit check 12 */
 static uint32_t build_mask(unsigned offset)
 {
-    if (overlay_built || offset < AJG_REG_OVL_CTRL)
+    if (overlay_built || !overlay_register(offset))
         return 0xFFFFFFFFu;
     return offset == AJG_REG_OVL_CTRL ? AJG_OVL_CTRL_EN : 0;
 }
@@ -246,6 +263,11 @@ static int two_plane(unsigned fmt)
     return fmt == AJG_FMT_NV12 || fmt == AJG_FMT_P010;
 }
 
+static int compressible(unsigned fmt)
+{
+    return fmt == AJG_FMT_ARGB8888 || fmt == AJG_FMT_ARGB2101010;
+}
+
 unsigned ajg_element_bytes(unsigned fmt, unsigned plane)
 {
     switch (fmt) {
@@ -278,29 +300,64 @@ struct surface {
     uint64_t pitch;
     unsigned bytes;  /* element size */
     int tiled;
+    int compressed;
+    struct ajg_comp_surface comp;
 };
+
+static uint64_t reg_address(unsigned lo, unsigned hi)
+{
+    return (((uint64_t)ajg_model_reg(hi) << 32) | ajg_model_reg(lo)) & ADDR_MASK;
+}
+
+static uint64_t header_base(void)
+{
+    if (ajg_model_reg(AJG_REG_CTRL) & AJG_CTRL_BUF_SEL)
+        return reg_address(AJG_REG_HDR1_BASE_LO, AJG_REG_HDR1_BASE_HI);
+    return reg_address(AJG_REG_HDR0_BASE_LO, AJG_REG_HDR0_BASE_HI);
+}
 
 static struct surface base_surface(unsigned plane)
 {
+    unsigned layout = ajg_model_reg(AJG_REG_LAYOUT);
     struct surface s;
 
     s.start = plane_start(plane);
     s.pitch = ajg_model_reg(AJG_REG_PITCH);
     s.bytes = ajg_element_bytes(format(), plane);
-    s.tiled = ajg_model_reg(AJG_REG_LAYOUT) == AJG_LAYOUT_TILE32;
+    s.tiled = layout == AJG_LAYOUT_TILE32 || layout == AJG_LAYOUT_TILE32C;
+    s.compressed = layout == AJG_LAYOUT_TILE32C && plane == 0;
+    s.comp.start = s.start;
+    s.comp.pitch = s.pitch;
+    s.comp.header = header_base();
+    s.comp.header_pitch = ajg_model_reg(AJG_REG_HDR_PITCH);
+    s.comp.fmt = format();
     return s;
 }
 
 static struct surface overlay_surface(void)
 {
+    unsigned layout = ajg_model_reg(AJG_REG_OVL_LAYOUT);
     struct surface s;
 
-    s.start = (((uint64_t)ajg_model_reg(AJG_REG_OVL_BASE_HI) << 32) | ajg_model_reg(AJG_REG_OVL_BASE_LO))
-            & ADDR_MASK;
+    s.start = reg_address(AJG_REG_OVL_BASE_LO, AJG_REG_OVL_BASE_HI);
     s.pitch = ajg_model_reg(AJG_REG_OVL_PITCH);
     s.bytes = ajg_element_bytes(ajg_model_reg(AJG_REG_OVL_FMT), 0);
-    s.tiled = ajg_model_reg(AJG_REG_OVL_LAYOUT) == AJG_LAYOUT_TILE32;
+    s.tiled = layout == AJG_LAYOUT_TILE32 || layout == AJG_LAYOUT_TILE32C;
+    s.compressed = layout == AJG_LAYOUT_TILE32C;
+    s.comp.start = s.start;
+    s.comp.pitch = s.pitch;
+    s.comp.header = reg_address(AJG_REG_OVL_HDR_BASE_LO, AJG_REG_OVL_HDR_BASE_HI);
+    s.comp.header_pitch = ajg_model_reg(AJG_REG_OVL_HDR_PITCH);
+    s.comp.fmt = ajg_model_reg(AJG_REG_OVL_FMT);
     return s;
+}
+
+int ajg_comp_layer(int layer, struct ajg_comp_surface *s)
+{
+    struct surface surface = layer ? overlay_surface() : base_surface(0);
+
+    *s = surface.comp;
+    return surface.compressed && (layer == 0 || overlay_active());
 }
 
 static uint64_t surface_addr(const struct surface *s, unsigned x, unsigned y)
@@ -325,6 +382,9 @@ static uint32_t surface_read(const struct surface *s, unsigned x, unsigned y)
     uint64_t addr = surface_addr(s, x, y);
     uint32_t value = 0;
     unsigned i;
+
+    if (s->compressed)
+        return ajg_comp_element(&s->comp, x, y);
 
     for (i = s->bytes; i > 0; i--)
         value = (value << 8) | ajg_mem_peek(addr + i - 1);
@@ -412,19 +472,23 @@ int ajg_model_shift_latched(int shift)
 }
 
 /* Bands stay on the grid of the unshifted crop */
-static unsigned band_of_line(unsigned v)
+static unsigned band_skip(void)
 {
     unsigned rot = rotation();
     int mirror = mirrored();
     int rising = rot == AJG_ROT_0 || (rot == AJG_ROT_90 && !mirror)
               || (rot == AJG_ROT_270 && mirror);
-    unsigned x, y, first, skip;
+    unsigned x, y, first;
 
     ajg_map_window(rot, mirror, ajg_model_reg(AJG_REG_SRC_W), ajg_model_reg(AJG_REG_SRC_H),
                    0, 0, &x, &y);
     first = transposed() ? ajg_model_reg(AJG_REG_SRC_X) + x : ajg_model_reg(AJG_REG_SRC_Y) + y;
-    skip = rising ? first % 16 : 15 - first % 16;
-    return (v + skip) / 16;
+    return rising ? first % 16 : 15 - first % 16;
+}
+
+static unsigned band_of_line(unsigned v)
+{
+    return (v + band_skip()) / 16;
 }
 
 static void line_shift(unsigned v, int *dx, int *dy)
@@ -434,6 +498,74 @@ static void line_shift(unsigned v, int *dx, int *dy)
 
     *dx = latched_component(word, AJG_SHIFT_DX_SHIFT);
     *dy = latched_component(word, AJG_SHIFT_DY_SHIFT);
+}
+
+/* BAND FETCH */
+unsigned ajg_model_band_count(void)
+{
+    unsigned out_h = ajg_model_out_h();
+
+    return out_h && ajg_model_out_w() ? band_of_line(out_h - 1) + 1 : 0;
+}
+
+static void box_add(int box[4], int x, int y, int first)
+{
+    if (first || x < box[0])
+        box[0] = x;
+    if (first || x > box[1])
+        box[1] = x;
+    if (first || y < box[2])
+        box[2] = y;
+    if (first || y > box[3])
+        box[3] = y;
+}
+
+/* The source positions of a rectangle of window pixels are bounded by those
+   of its corners, because the orientation maps are affine. */
+int ajg_model_band_box(int layer, unsigned band, int box[4])
+{
+    unsigned out_w = ajg_model_out_w();
+    unsigned out_h = ajg_model_out_h();
+    unsigned skip = band_skip();
+    unsigned v0 = 16 * band > skip ? 16 * band - skip : 0;
+    unsigned v1 = 16 * band + 15 - skip;
+    unsigned u0 = 0, u1 = out_w - 1;
+    unsigned corner, x, y;
+    uint32_t word = band < BAND_COUNT ? band_shift[band] : 0;
+    int dx = latched_component(word, AJG_SHIFT_DX_SHIFT);
+    int dy = latched_component(word, AJG_SHIFT_DY_SHIFT);
+
+    if (out_w == 0 || out_h == 0 || band >= ajg_model_band_count())
+        return 0;
+    if (v1 > out_h - 1)
+        v1 = out_h - 1;
+
+    if (layer) {
+        unsigned top = ajg_model_reg(AJG_REG_OVL_Y);
+        unsigned bottom = top + ajg_model_reg(AJG_REG_OVL_H) - 1;
+
+        if (!overlay_active() || ajg_model_reg(AJG_REG_OVL_W) == 0 || ajg_model_reg(AJG_REG_OVL_H) == 0
+            || v1 < top || v0 > bottom)
+            return 0;
+        v0 = v0 > top ? v0 : top;
+        v1 = v1 < bottom ? v1 : bottom;
+        u0 = ajg_model_reg(AJG_REG_OVL_X);
+        u1 = u0 + ajg_model_reg(AJG_REG_OVL_W) - 1;
+        for (corner = 0; corner < 4; corner++) {
+            if (!ajg_overlay_source(corner & 1 ? u1 : u0, corner & 2 ? v1 : v0, &x, &y))
+                return 0;
+            box_add(box, (int)x, (int)y, corner == 0);
+        }
+        return 1;
+    }
+
+    for (corner = 0; corner < 4; corner++) {
+        ajg_map_window(rotation(), mirrored(), ajg_model_reg(AJG_REG_SRC_W), ajg_model_reg(AJG_REG_SRC_H),
+                       corner & 1 ? u1 : u0, corner & 2 ? v1 : v0, &x, &y);
+        box_add(box, (int)(ajg_model_reg(AJG_REG_SRC_X) + x) + dx, (int)(ajg_model_reg(AJG_REG_SRC_Y) + y) + dy,
+                corner == 0);
+    }
+    return 1;
 }
 
 /* TEST IMAGE */
@@ -516,10 +648,27 @@ struct image {
     int overlay;
     unsigned fmt;
     int premult;
+    int pattern;            /* -1 for the coordinate hash */
+    uint64_t pattern_key;
+    int block_x, block_y;   /* block held in block_elements */
+    uint32_t block_elements[64];
 };
 
-static uint32_t image_value(const struct image *im, int x, int y)
+/* Pattern images are made a block at a time, so the block last made is kept */
+static uint32_t image_value(struct image *im, int x, int y)
 {
+    int bx = x >> 4;
+    int by = y >> 2;
+
+    if (im->pattern >= 0) {
+        if (bx != im->block_x || by != im->block_y) {
+            ajg_comp_pattern_block(im->fmt, im->pattern_key, im->pattern, (unsigned)bx, (unsigned)by,
+                                   im->block_elements);
+            im->block_x = bx;
+            im->block_y = by;
+        }
+        return im->block_elements[((x & 15) >> 2) * 16 + (y & 3) * 4 + (x & 3)];
+    }
     if (im->overlay)
         return overlay_value(im->seed, im->fmt, im->premult, x, y);
     return element_hash(im->seed, im->buffer, im->plane, x, y);
@@ -538,7 +687,7 @@ static void write_element(uint64_t addr, uint32_t value, unsigned bytes)
  * the crop takes the value of the element that would hold it in the same
  * row, so a stray read sees a plausible but distinct value.
  */
-static void fill_linear_row(const struct image *im, unsigned x0, unsigned x1, unsigned y)
+static void fill_linear_row(struct image *im, unsigned x0, unsigned x1, unsigned y)
 {
     unsigned bytes = im->surface.bytes;
     uint64_t row = im->surface.start + (uint64_t)y * im->surface.pitch;
@@ -556,10 +705,44 @@ static void fill_linear_row(const struct image *im, unsigned x0, unsigned x1, un
     }
 }
 
-static void fill_surface(const struct image *im, unsigned x0, unsigned x1, unsigned y0, unsigned y1)
+/*
+ * A TILE32C surface is written a block at a time, over the tiles of the
+ * region and one tile more on every side where the pitches leave room, so
+ * that reads past the region meet well-formed blocks and records.
+ */
+static void fill_compressed(struct image *im, unsigned x0, unsigned x1, unsigned y0, unsigned y1)
+{
+    const struct ajg_comp_surface *s = &im->surface.comp;
+    uint64_t columns = s->pitch / 128;
+    uint64_t rows = s->header_pitch / 8;
+    unsigned tx0 = x0 / 32 ? x0 / 32 - 1 : 0;
+    unsigned ty0 = y0 / 32 ? y0 / 32 - 1 : 0;
+    unsigned tx1 = x1 / 32;
+    unsigned ty1 = y1 / 32;
+    uint32_t element[64];
+    unsigned bx, by, i;
+
+    if (tx1 + 1 < columns)
+        tx1++;
+    if (ty1 + 1 < rows)
+        ty1++;
+    for (by = ty0 * 8; by < ty1 * 8 + 8; by++)
+        for (bx = tx0 * 2; bx < tx1 * 2 + 2; bx++) {
+            for (i = 0; i < 64; i++)
+                element[i] = image_value(im, (int)(16 * bx + 4 * (i / 16) + i % 4),
+                                         (int)(4 * by + (i / 4) % 4));
+            ajg_comp_write_block(s, bx, by, element);
+        }
+}
+
+static void fill_surface(struct image *im, unsigned x0, unsigned x1, unsigned y0, unsigned y1)
 {
     unsigned x, y;
 
+    if (im->surface.compressed) {
+        fill_compressed(im, x0, x1, y0, y1);
+        return;
+    }
     if (!im->surface.tiled) {
         for (y = y0; y <= y1; y++)
             fill_linear_row(im, x0, x1, y);
@@ -579,54 +762,100 @@ static void fill_plane(int seed, unsigned buffer, unsigned plane,
 
     memset(&im, 0, sizeof im);
     im.surface = base_surface(plane);
+    im.pattern = -1;
     im.seed = seed;
     im.buffer = buffer;
     im.plane = plane;
     fill_surface(&im, x0, x1, y0, y1);
 }
 
-void ajg_model_fill_image(int seed)
+/* Source region of every shifted crop, or 0 when the crop is empty */
+static int crop_region(unsigned *x0, unsigned *x1, unsigned *y0, unsigned *y1)
 {
-    unsigned buffer = (ajg_model_reg(AJG_REG_CTRL) & AJG_CTRL_BUF_SEL) ? 1 : 0;
     unsigned src_x = ajg_model_reg(AJG_REG_SRC_X);
     unsigned src_y = ajg_model_reg(AJG_REG_SRC_Y);
     unsigned src_w = ajg_model_reg(AJG_REG_SRC_W);
     unsigned src_h = ajg_model_reg(AJG_REG_SRC_H);
     unsigned margin = shift_enabled() ? (unsigned)shift_max() : 0;
-    unsigned x0 = src_x > margin ? src_x - margin : 0;
-    unsigned y0 = src_y > margin ? src_y - margin : 0;
-    unsigned x1 = src_x + src_w - 1 + margin;
-    unsigned y1 = src_y + src_h - 1 + margin;
+
+    *x0 = src_x > margin ? src_x - margin : 0;
+    *y0 = src_y > margin ? src_y - margin : 0;
+    *x1 = src_x + src_w - 1 + margin;
+    *y1 = src_y + src_h - 1 + margin;
+    return src_w != 0 && src_h != 0;
+}
+
+static int overlay_region(unsigned *x0, unsigned *x1, unsigned *y0, unsigned *y1)
+{
+    unsigned width = ajg_model_overlay_src_w();
+    unsigned height = ajg_model_overlay_src_h();
+
+    *x0 = ajg_model_reg(AJG_REG_OVL_SRC_X);
+    *y0 = ajg_model_reg(AJG_REG_OVL_SRC_Y);
+    *x1 = *x0 + width - 1;
+    *y1 = *y0 + height - 1;
+    return width != 0 && height != 0;
+}
+
+void ajg_model_fill_image(int seed)
+{
+    unsigned buffer = (ajg_model_reg(AJG_REG_CTRL) & AJG_CTRL_BUF_SEL) ? 1 : 0;
+    unsigned x0, x1, y0, y1;
 
     ajg_model_invalidate();
-    if (src_w == 0 || src_h == 0)
+    if (!crop_region(&x0, &x1, &y0, &y1))
         return;
 
-    /* image for every shifted crop */
     fill_plane(seed, buffer, 0, x0, x1, y0, y1);
     if (two_plane(format()))
         fill_plane(seed, buffer, 1, x0 / 2, x1 / 2, y0 / 2, y1 / 2);
 }
 
+void ajg_model_fill_pattern(int layer, int seed, int pattern)
+{
+    unsigned fmt = layer ? ajg_model_reg(AJG_REG_OVL_FMT) : format();
+    unsigned x0, x1, y0, y1;
+    struct image im;
+
+    if (!compressible(fmt)) {
+        if (layer)
+            ajg_model_fill_overlay(seed, 0);
+        else
+            ajg_model_fill_image(seed);
+        return;
+    }
+
+    ajg_model_invalidate();
+    if (!(layer ? overlay_region(&x0, &x1, &y0, &y1) : crop_region(&x0, &x1, &y0, &y1)))
+        return;
+    memset(&im, 0, sizeof im);
+    im.surface = layer ? overlay_surface() : base_surface(0);
+    im.seed = seed;
+    im.overlay = layer != 0;
+    im.fmt = fmt;
+    im.pattern = pattern;
+    im.pattern_key = mix64(element_key(seed, 0, 0, 0, 0) ^ (layer ? OVERLAY_KEY : 0));
+    im.block_x = im.block_y = -1;
+    fill_surface(&im, x0, x1, y0, y1);
+}
+
 void ajg_model_fill_overlay(int seed, int premult)
 {
-    unsigned width = ajg_model_overlay_src_w();
-    unsigned height = ajg_model_overlay_src_h();
-    unsigned x0 = ajg_model_reg(AJG_REG_OVL_SRC_X);
-    unsigned y0 = ajg_model_reg(AJG_REG_OVL_SRC_Y);
+    unsigned x0, x1, y0, y1;
     struct image im;
 
     ajg_model_invalidate();
-    if (width == 0 || height == 0)
+    if (!overlay_region(&x0, &x1, &y0, &y1))
         return;
 
     memset(&im, 0, sizeof im);
     im.surface = overlay_surface();
+    im.pattern = -1;
     im.seed = seed;
     im.overlay = 1;
     im.fmt = ajg_model_reg(AJG_REG_OVL_FMT);
     im.premult = premult;
-    fill_surface(&im, x0, x0 + width - 1, y0, y0 + height - 1);
+    fill_surface(&im, x0, x1, y0, y1);
 }
 
 /* CONVERSION */
@@ -961,6 +1190,7 @@ unsigned int ajg_crc_pixel(unsigned int state, int pixel)
 }
 
 /* COMMIT CHECKS */
+
 /* Checks 11 to 15, which apply with OVL_EN set. A block built without the
    overlay reads its other overlay registers as zero, so check 11 fails
    with check 12 there. */
@@ -971,15 +1201,21 @@ static int overlay_cause(unsigned out_w, unsigned out_h, unsigned prefetch, unsi
     unsigned ovl_w = ajg_model_reg(AJG_REG_OVL_W);
     unsigned ovl_h = ajg_model_reg(AJG_REG_OVL_H);
     unsigned coord_span = AJG_COORD_MASK + 1;
-    int tiled = ajg_model_reg(AJG_REG_OVL_LAYOUT) == AJG_LAYOUT_TILE32;
-    uint64_t base = ((uint64_t)ajg_model_reg(AJG_REG_OVL_BASE_HI) << 32) | ajg_model_reg(AJG_REG_OVL_BASE_LO);
+    unsigned fmt = ajg_model_reg(AJG_REG_OVL_FMT);
+    unsigned layout = ajg_model_reg(AJG_REG_OVL_LAYOUT);
+    int tiled = layout != AJG_LAYOUT_LINEAR;
+    uint64_t base = reg_address(AJG_REG_OVL_BASE_LO, AJG_REG_OVL_BASE_HI);
+    uint64_t header = reg_address(AJG_REG_OVL_HDR_BASE_LO, AJG_REG_OVL_HDR_BASE_HI);
     int cause = 0;
 
     if (ovl_w < 1 || ovl_h < 1 || ovl_x + ovl_w > out_w || ovl_y + ovl_h > out_h)
         cause |= AJG_REJECT_OVL_RECT;
-    if (ajg_model_reg(AJG_REG_OVL_FMT) > AJG_FMT_ARGB2101010 || !overlay_built)
+    if (fmt > AJG_FMT_ARGB2101010 || layout > AJG_LAYOUT_TILE32C
+        || (layout == AJG_LAYOUT_TILE32C && !compressible(fmt)) || !overlay_built)
         cause |= AJG_REJECT_OVL_FMT;
-    if (base % (tiled ? 4096 : 64) || ajg_model_reg(AJG_REG_OVL_PITCH) % (tiled ? 128 : 64))
+    if (base % (tiled ? 4096 : 64) || ajg_model_reg(AJG_REG_OVL_PITCH) % (tiled ? 128 : 64)
+        || (layout == AJG_LAYOUT_TILE32C
+            && (header % AJG_HDR_ALIGN || ajg_model_reg(AJG_REG_OVL_HDR_PITCH) % AJG_HDR_ALIGN)))
         cause |= AJG_REJECT_OVL_ALIGN;
     if (ajg_model_reg(AJG_REG_OVL_SRC_X) + ajg_model_overlay_src_w() > coord_span
         || ajg_model_reg(AJG_REG_OVL_SRC_Y) + ajg_model_overlay_src_h() > coord_span)
@@ -1012,7 +1248,9 @@ int ajg_model_reject_cause(int max_line)
     unsigned margin = (unsigned)shift_max();
     unsigned coord_span = AJG_COORD_MASK + 1;
     unsigned fmt = format();
-    int tiled = ajg_model_reg(AJG_REG_LAYOUT) == AJG_LAYOUT_TILE32;
+    unsigned layout = ajg_model_reg(AJG_REG_LAYOUT);
+    int tiled = layout != AJG_LAYOUT_LINEAR;
+    uint64_t header = header_base();
     uint64_t base_align = tiled ? 4096 : 64;
     unsigned pitch_align = tiled ? 128 : 64;
     int cause = 0;
@@ -1029,10 +1267,13 @@ int ajg_model_reject_cause(int max_line)
         || h_start + h_active > h_total || v_active < 1 || v_start + v_active > v_total
         || num < 1 || num > den)
         cause |= AJG_REJECT_TIMING;
-    if (fmt > AJG_FMT_P010)
+    if (fmt > AJG_FMT_P010 || layout > AJG_LAYOUT_TILE32C
+        || (layout == AJG_LAYOUT_TILE32C && !compressible(fmt)))
         cause |= AJG_REJECT_CODES;
     if (plane_start(0) % base_align || (two_plane(fmt) && plane_start(1) % base_align)
-        || ajg_model_reg(AJG_REG_PITCH) % pitch_align)
+        || ajg_model_reg(AJG_REG_PITCH) % pitch_align
+        || (layout == AJG_LAYOUT_TILE32C
+            && (header % AJG_HDR_ALIGN || ajg_model_reg(AJG_REG_HDR_PITCH) % AJG_HDR_ALIGN)))
         cause |= AJG_REJECT_ALIGN;
     if (reg_field(AJG_REG_CTRL, AJG_CTRL_LOCK_MODE_MASK, AJG_CTRL_LOCK_MODE_SHIFT)
         == AJG_LOCK_MODE_RESERVED)

@@ -113,8 +113,9 @@ int  ajg_color_pixel(int ctrl, int pixel);
 void ajg_model_invalidate(void);
 
 /* MEMORY */
-uint8_t ajg_mem_peek(uint64_t addr);
-void    ajg_mem_poke(uint64_t addr, uint8_t value);
+uint8_t  ajg_mem_peek(uint64_t addr);
+void     ajg_mem_poke(uint64_t addr, uint8_t value);
+uint64_t ajg_mem_version(void);  /* changes with every write and clear */
 
 /* GEOMETRY */
 uint32_t ajg_model_reg(unsigned offset);
@@ -132,6 +133,31 @@ uint64_t ajg_element_addr(unsigned plane, unsigned x, unsigned y);
 uint32_t ajg_element_read(unsigned plane, unsigned x, unsigned y);
 uint64_t ajg_overlay_addr(unsigned x, unsigned y);
 uint32_t ajg_overlay_read(unsigned x, unsigned y);
+
+/* TILE32C SURFACES */
+struct ajg_comp_surface {
+    uint64_t start;         /* TILE32 base */
+    uint64_t pitch;
+    uint64_t header;        /* header base */
+    uint64_t header_pitch;
+    unsigned fmt;
+};
+
+/* Fills s for layer 0 (base) or 1 (overlay) and returns 1 when that layer
+   is enabled in TILE32C */
+int      ajg_comp_layer(int layer, struct ajg_comp_surface *s);
+uint32_t ajg_comp_element(const struct ajg_comp_surface *s, unsigned x, unsigned y);
+/* Block (bx, by) holds the 16 x 4 elements from (16 bx, 4 by). Element i of
+   the block lies at x = 16 bx + 4 (i / 16) + i % 4, y = 4 by + (i / 4) % 4. */
+void     ajg_comp_write_block(const struct ajg_comp_surface *s, unsigned bx, unsigned by,
+                              const uint32_t element[64]);
+/* Test pattern block (see ajg_model_fill_pattern) of a layer's key */
+void     ajg_comp_pattern_block(unsigned fmt, uint64_t key, int pattern, unsigned bx, unsigned by,
+                                uint32_t element[64]);
+/* Bands of the frame, and the box of elements that band b needs in a layer,
+   in surface coordinates, or 0 when it needs none */
+unsigned ajg_model_band_count(void);
+int      ajg_model_band_box(int layer, unsigned band, int box[4]);
 
 /* CONVERSION */
 void     ajg_csc(unsigned mode, int y, int cb, int cr, int *r, int *g, int *b);

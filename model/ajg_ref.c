@@ -12,6 +12,9 @@
 #define SRC0_BASE      0x0100000000ull
 #define SRC1_BASE      0x0200000000ull
 #define OVL_BASE       0x0300000000ull
+#define HDR0_BASE      0x0400000000ull
+#define HDR1_BASE      0x0500000000ull
+#define OVL_HDR_BASE   0x0600000000ull
 #define H_ACTIVE_START 32
 #define V_ACTIVE_START 24
 #define LATCH_LINE     2
@@ -46,6 +49,8 @@ struct settings {
     int premult;
     const char *overlay_file;
     const char *overlay_source_file;
+    int pattern;            /* -1 for the coordinate hash */
+    int print_beats;
 };
 
 static const char usage_text[] =
@@ -55,7 +60,7 @@ static const char usage_text[] =
     "model's memory and reports the expected frame.\n"
     "\n"
     "  --fmt F              rgb565, argb8888, argb2101010, nv12 or p010 (argb8888)\n"
-    "  --layout L           linear or tile32 (linear)\n"
+    "  --layout L           linear, tile32 or tile32c (linear)\n"
     "  --rot R              0, 90, 180 or 270 degrees clockwise (0)\n"
     "  --mirror             flip the crop horizontally before turning it\n"
     "  --src WxH            crop size in source pixels (required)\n"
@@ -75,11 +80,16 @@ static const char usage_text[] =
     "  --shift-max M        SHIFT_MAX (the largest magnitude given, up to 8191)\n"
     "  --ovl-rect X,Y,W,H   enable the overlay on this rectangle of the window\n"
     "  --ovl-fmt F          overlay format rgb565, argb8888 or argb2101010 (argb8888)\n"
-    "  --ovl-layout L       overlay layout linear or tile32 (linear)\n"
+    "  --ovl-layout L       overlay layout linear, tile32 or tile32c (linear)\n"
     "  --ovl-src X,Y        overlay source origin (0,0)\n"
     "  --ovl-alpha N        PLANE_ALPHA 0 to 255 (255)\n"
     "  --premult            premultiplied blend, and a premultiplied overlay image\n"
+    "  --pattern N          fill both layers with test pattern N: 0 random, 1\n"
+    "                       gradients, 2 solid blocks, 3 every coded length,\n"
+    "                       4 a mix (argb8888 and argb2101010 only)\n"
     "  --crc                print the expected FRAME_CRC as 8 hex digits\n"
+    "  --beats              print the beats of the frame's TILE32C layers: total,\n"
+    "                       header, and the same blocks read as TILE32\n"
     "  --dump-source FILE   write the crop as raw elements in the source format\n"
     "  --dump-rotated FILE  write the turned crop before conversion, OUT_W x OUT_H\n"
     "                       elements in the source format\n"
@@ -240,7 +250,7 @@ static int parse_curve(const char *text)
 static void parse_options(int argc, char **argv, struct settings *s)
 {
     static const char *const formats[] = {"rgb565", "argb8888", "argb2101010", "nv12", "p010"};
-    static const char *const layouts[] = {"linear", "tile32"};
+    static const char *const layouts[] = {"linear", "tile32", "tile32c"};
     static const char *const rotations[] = {"0", "90", "180", "270"};
     static const struct option options[] = {
         {"fmt", required_argument, NULL, 'f'},
@@ -270,6 +280,8 @@ static void parse_options(int argc, char **argv, struct settings *s)
         {"dump-overlay", required_argument, NULL, 'V'},
         {"dump-overlay-source", required_argument, NULL, 'W'},
         {"crc", no_argument, NULL, 'C'},
+        {"pattern", required_argument, NULL, 'T'},
+        {"beats", no_argument, NULL, 'B'},
         {"dump-source", required_argument, NULL, 'S'},
         {"dump-rotated", required_argument, NULL, 'R'},
         {"help", no_argument, NULL, 'h'},
@@ -286,11 +298,12 @@ static void parse_options(int argc, char **argv, struct settings *s)
     s->regamma = -1;
     s->ovl_fmt = AJG_FMT_ARGB8888;
     s->plane_alpha = 255;
+    s->pattern = -1;
 
     while ((option = getopt_long(argc, argv, "", options, NULL)) != -1) {
         switch (option) {
         case 'f': s->fmt = parse_choice(optarg, formats, 5); break;
-        case 'l': s->layout = parse_choice(optarg, layouts, 2); break;
+        case 'l': s->layout = parse_choice(optarg, layouts, 3); break;
         case 'r': s->rot = parse_choice(optarg, rotations, 4); break;
         case 'm': s->mirror = 1; break;
         case 's': parse_pair(optarg, 'x', &s->src_w, &s->src_h); break;
@@ -329,13 +342,15 @@ static void parse_options(int argc, char **argv, struct settings *s)
             break;
         case 'q': parse_rect(optarg, s); break;
         case 'F': s->ovl_fmt = parse_choice(optarg, formats, 3); break;
-        case 'Y': s->ovl_layout = parse_choice(optarg, layouts, 2); break;
+        case 'Y': s->ovl_layout = parse_choice(optarg, layouts, 3); break;
         case 'O': parse_pair(optarg, ',', &s->ovl_src_x, &s->ovl_src_y); break;
         case 'A': s->plane_alpha = parse_number(optarg, 255); break;
         case 'P': s->premult = 1; break;
         case 'V': s->overlay_file = optarg; break;
         case 'W': s->overlay_source_file = optarg; break;
         case 'C': s->print_crc = 1; break;
+        case 'T': s->pattern = (int)parse_number(optarg, 4); break;
+        case 'B': s->print_beats = 1; break;
         case 'S': s->source_file = optarg; break;
         case 'R': s->rotated_file = optarg; break;
         case 'h':
@@ -350,7 +365,7 @@ static void parse_options(int argc, char **argv, struct settings *s)
         fail("unexpected argument", argv[optind]);
     if (s->src_w == 0 || s->src_h == 0)
         fail("--src WxH is required and nonzero", NULL);
-    if (!s->print_crc && !s->rotated_file && !s->source_file && !s->overlay_file
+    if (!s->print_crc && !s->print_beats && !s->rotated_file && !s->source_file && !s->overlay_file
         && !s->overlay_source_file)
         fail("nothing to do, give --crc or a dump", NULL);
     if ((s->overlay_file || s->overlay_source_file) && !s->overlay)
@@ -423,11 +438,18 @@ static void program_shift(const struct settings *s, unsigned out_h)
     }
 }
 
+/* Header records for every tile row, and one more for the fill's margin */
+static unsigned header_pitch(unsigned height)
+{
+    return round_up((round_up(height, 32) / 32 + 1) * 8, 32);
+}
+
 /* OVERLAY REGISTERS */
 static void program_overlay(const struct settings *s, int transposed)
 {
-    int tiled = s->ovl_layout == AJG_LAYOUT_TILE32;
+    int tiled = s->ovl_layout != AJG_LAYOUT_LINEAR;
     unsigned width = s->ovl_src_x + (transposed ? s->ovl_h : s->ovl_w);
+    unsigned height = s->ovl_src_y + (transposed ? s->ovl_w : s->ovl_h);
     unsigned row = (tiled ? round_up(width, 32) : width) * ajg_element_bytes(s->ovl_fmt, 0);
     unsigned ctrl = AJG_OVL_CTRL_EN | (s->plane_alpha << AJG_OVL_CTRL_PLANE_ALPHA_SHIFT);
 
@@ -447,11 +469,14 @@ static void program_overlay(const struct settings *s, int transposed)
     ajg_model_set(AJG_REG_OVL_Y, (int)s->ovl_y);
     ajg_model_set(AJG_REG_OVL_W, (int)s->ovl_w);
     ajg_model_set(AJG_REG_OVL_H, (int)s->ovl_h);
+    ajg_model_set(AJG_REG_OVL_HDR_BASE_LO, (int)(uint32_t)OVL_HDR_BASE);
+    ajg_model_set(AJG_REG_OVL_HDR_BASE_HI, (int)(OVL_HDR_BASE >> 32));
+    ajg_model_set(AJG_REG_OVL_HDR_PITCH, (int)header_pitch(height));
 }
 
 static void program(const struct settings *s)
 {
-    int tiled = s->layout == AJG_LAYOUT_TILE32;
+    int tiled = s->layout != AJG_LAYOUT_LINEAR;
     unsigned luma_bytes = ajg_element_bytes(s->fmt, 0);
     unsigned chroma_bytes = ajg_element_bytes(s->fmt, 1);
     unsigned margin = s->shifted ? s->shift_max : 0;
@@ -482,6 +507,11 @@ static void program(const struct settings *s)
     ajg_model_set(AJG_REG_SRC1_BASE_HI, (int)(SRC1_BASE >> 32));
     ajg_model_set(AJG_REG_PLANE1_OFFSET, (int)plane1_offset);
     ajg_model_set(AJG_REG_PITCH, (int)pitch);
+    ajg_model_set(AJG_REG_HDR0_BASE_LO, (int)(uint32_t)HDR0_BASE);
+    ajg_model_set(AJG_REG_HDR0_BASE_HI, (int)(HDR0_BASE >> 32));
+    ajg_model_set(AJG_REG_HDR1_BASE_LO, (int)(uint32_t)HDR1_BASE);
+    ajg_model_set(AJG_REG_HDR1_BASE_HI, (int)(HDR1_BASE >> 32));
+    ajg_model_set(AJG_REG_HDR_PITCH, (int)header_pitch(height));
     ajg_model_set(AJG_REG_FMT, (int)s->fmt);
     ajg_model_set(AJG_REG_LAYOUT, (int)s->layout);
     ajg_model_set(AJG_REG_ROT, (int)(s->rot | (s->mirror ? AJG_ROT_MIRROR : 0)));
@@ -612,9 +642,15 @@ int main(int argc, char **argv)
     parse_options(argc, argv, &s);
     program(&s);
     ajg_mem_clear();
-    ajg_model_fill_image(s.seed);
-    if (s.overlay)
-        ajg_model_fill_overlay(s.seed, s.premult);
+    if (s.pattern >= 0) {
+        ajg_model_fill_pattern(0, s.seed, s.pattern);
+        if (s.overlay)
+            ajg_model_fill_pattern(1, s.seed, s.pattern);
+    } else {
+        ajg_model_fill_image(s.seed);
+        if (s.overlay)
+            ajg_model_fill_overlay(s.seed, s.premult);
+    }
 
     if (s.source_file)
         dump(s.source_file, 0);
@@ -626,5 +662,7 @@ int main(int argc, char **argv)
         dump_overlay(s.overlay_file, 1);
     if (s.print_crc)
         printf("%08x\n", (unsigned)ajg_model_frame_crc());
+    if (s.print_beats)
+        printf("%lld %lld %lld\n", ajg_comp_frame_beats(), ajg_comp_header_beats(), ajg_comp_raw_beats());
     return 0;
 }
