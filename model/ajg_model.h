@@ -58,19 +58,23 @@ int ajg_comp_decode(unsigned fmt, unsigned code, const uint8_t slot[256], uint32
    (incompressible), 1 smooth gradients, 2 solid blocks, 3 blocks of every
    coded length in turn, 4 a random mix of the others. A TILE32C layer is
    written compressed with its header records, which cover every tile the
-   layer's crop touches plus a margin of one tile on every side. */
+   layer's crop touches plus a margin of one tile on every side. The margin
+   is left out where the pitch or the header pitch has no room for it.
+   Layers in other formats than ARGB8888 and ARGB2101010 take the image of
+   ajg_model_fill_image or ajg_model_fill_overlay instead. */
 void ajg_model_fill_pattern(int layer, int seed, int pattern);
 long long ajg_comp_header_addr(int layer, int tx, int ty);
 int  ajg_comp_code(int layer, int tx, int ty, int block);
 void ajg_comp_set_code(int layer, int tx, int ty, int block, int code);
 /* Rewrites the block's payload so that it is not well formed for its code:
    kind 0 a width above its component's, kind 1 widths too wide for the
-   coded length. The code is kept. */
+   coded length. The code is kept, and a raw or reserved block is left as it
+   is. */
 void ajg_comp_break_block(int layer, int tx, int ty, int block, int kind);
 
 /* Beats a frame reads at the AXI port with the current registers and band
    shifts, by the reads of the specification's Compressed fetch section.
-   Valid when every enabled layer is TILE32C. */
+   Only TILE32C layers are counted, and a failed frame reads fewer. */
 long long ajg_comp_frame_beats(void);
 long long ajg_comp_header_beats(void);
 /* Beats the frame's layers would read as TILE32 blocks, 8 for every block

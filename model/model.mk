@@ -8,7 +8,7 @@ MODEL_BUILD   := $(BUILD)/model
 MODEL_CFLAGS  := -O2 -Wall -Wextra
 
 MODEL_CHECKS := $(MODEL_BUILD)/model_check $(MODEL_BUILD)/csc_check $(MODEL_BUILD)/shift_check \
-                $(MODEL_BUILD)/blend_check $(MODEL_BUILD)/overlay_check
+                $(MODEL_BUILD)/blend_check $(MODEL_BUILD)/overlay_check $(MODEL_BUILD)/comp_check
 MODEL_COLOR  := $(MODEL_BUILD)/color_check $(MODEL_BUILD)/lut3d_check
 MODEL_CASES  := dv/tests/cases
 MODEL_CUBES  := $(wildcard $(MODEL_CASES)/lut3d_*.cube)
