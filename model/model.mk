@@ -1,4 +1,4 @@
-MODEL_SRCS    := model/ajg_model.c model/ajg_mem.c model/ajg_color.c
+MODEL_SRCS    := model/ajg_model.c model/ajg_mem.c model/ajg_color.c model/ajg_comp.c
 MODEL_HEADERS := model/ajg_model.h sw/ajg_regs.h
 
 # Table loaders for the command line and the checks, kept out of the DPI sources
@@ -8,7 +8,7 @@ MODEL_BUILD   := $(BUILD)/model
 MODEL_CFLAGS  := -O2 -Wall -Wextra
 
 MODEL_CHECKS := $(MODEL_BUILD)/model_check $(MODEL_BUILD)/csc_check $(MODEL_BUILD)/shift_check \
-                $(MODEL_BUILD)/blend_check $(MODEL_BUILD)/overlay_check
+                $(MODEL_BUILD)/blend_check $(MODEL_BUILD)/overlay_check $(MODEL_BUILD)/comp_check
 MODEL_COLOR  := $(MODEL_BUILD)/color_check $(MODEL_BUILD)/lut3d_check
 MODEL_CASES  := dv/tests/cases
 MODEL_CUBES  := $(wildcard $(MODEL_CASES)/lut3d_*.cube)
