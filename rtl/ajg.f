@@ -14,6 +14,7 @@ ajg_walk_shift.v
 ajg_walk.v
 ajg_walk_plane.v
 ajg_axr.v
+ajg_dec_unpack.v
 ajg_dec.v
 ajg_tbw.v
 ajg_tbuf.v
