@@ -127,14 +127,18 @@ module ajg_dec_unpack (
   end
 
   // FIELD SELECT AND BASE ADD
-  wire [FIELD_W+COMP_W-1:0] dec_field_pad = {{COMP_W{1'b0}}, dec_field_q};
+  // Padded to every value of an 8-bit offset. Offsets stay below 217 in
+  // every block, because the widths are zero in a block that is not well
+  // formed.
+  localparam PAD_W = (1 << OFFSET_W) + COMP_W - 1;
+  wire [PAD_W-1:0] dec_field_pad = {{(PAD_W - FIELD_W) {1'b0}}, dec_field_q};
   wire [AJG_BEAT_W-1:0] dec_data;
 
   generate
     for (gj = 0; gj < ELEMENTS; gj = gj + 1) begin : g_element
       wire [COMP_W-1:0] value[0:3];
       for (gc = 0; gc < 4; gc = gc + 1) begin : g_comp
-        wire [COMP_W-1:0] part = dec_field_pad[dec_offsets_q[4*gj+gc]+:COMP_W];
+        wire [COMP_W-1:0] part = dec_field_pad[{1'b0, dec_offsets_q[4*gj+gc]}+:COMP_W];
         assign value[gc] = dec_bases_q[gc] + (part & dec_masks_q[gc]);
       end
       assign dec_data[AJG_WORD_W*gj+:AJG_WORD_W] = dec_fmt10_q ?

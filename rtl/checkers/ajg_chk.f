@@ -3,6 +3,8 @@ ajg_walk_chk.sv
 ajg_walk_bind.sv
 ajg_axr_chk.sv
 ajg_axr_bind.sv
+ajg_dec_chk.sv
+ajg_dec_bind.sv
 ajg_tbw_chk.sv
 ajg_tbw_bind.sv
 ajg_tbuf_chk.sv
