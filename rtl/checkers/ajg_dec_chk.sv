@@ -90,11 +90,13 @@ module ajg_dec_chk #(
     dec_beat_valid && !tbw_beat_ready |=> dec_beat_valid &&
       $stable({dec_beat_data, dec_beat_resp, dec_beat_index, dec_beat_desc}));
 
+  // A random start state lasts until the first edge in reset, so these
+  // checks need two edges in reset.
   a_no_take_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !dec_beat_ready);
+  assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !dec_beat_ready);
 
   a_no_take_after_reset :
-  assert property (@(posedge clk) $rose(rst_n) |-> !dec_beat_ready);
+  assert property (@(posedge clk) !rst_n ##1 !rst_n ##1 rst_n |-> !dec_beat_ready);
 
   // PASS-THROUGH
   a_pass_unchanged :
