@@ -34,9 +34,10 @@ module ajg_axr_formal (
   logic axr_err_layer;
 
   // The layer is free and every other descriptor field except the bank is
-  // held at zero. The bank marks the one watched read. The unit moves
+  // held constant. The bank marks the one watched read. The unit moves
   // descriptors without looking at them, so one marked read stands for any
-  // read.
+  // read. Header reads, which leave for the walker instead, are left to the
+  // unit testbench and the bound checker.
   wire walk_req_bank;
 
   // UNIT
@@ -54,6 +55,9 @@ module ajg_axr_formal (
       .walk_req_group  (9'd0),
       .walk_req_band   (8'd0),
       .walk_req_layer  (walk_req_layer),
+      .walk_req_hdr    (1'b0),
+      .walk_req_comp   (1'b0),
+      .walk_req_code   (4'd7),
       .tgen_frame_start(tgen_frame_start),
       .mon_qos         (4'd0),
       .axi_arvalid     (axi_arvalid),
@@ -340,6 +344,7 @@ module ajg_axr_formal (
   localparam AR_ID_LSB = 43;  // AR queue entry {id, address, length}
   localparam DESC_BANK_BIT = 36;  // descriptor {length, layer, bank, plane, x, y, group}
   localparam DESC_LAYER_BIT = 37;
+  localparam DESC_HDR_BIT = 46;
   localparam OUT_BANK_BIT = 297;  // beat queue entry {position, index, response, data}
   localparam OUT_LAYER_BIT = 298;
   localparam OUT_INDEX_LSB = 258;
@@ -484,6 +489,9 @@ module ajg_axr_formal (
       if (watch_owned)
         h_watch_window :
         assert (in_window(watch_tag, head_now[watch_tag[5:3]], count_q[watch_tag[5:3]]));
+      h_acc_data : assert (!u_axr.axr_acc_desc_s1[DESC_HDR_BIT]);
+      if (s2_valid) h_s2_data : assert (!u_axr.axr_desc_s2[DESC_HDR_BIT]);
+      if (lookup_valid) h_s1_data : assert (!u_axr.axr_desc_mem[lookup_tag][DESC_HDR_BIT]);
       if (acc_valid) h_acc_marker : assert (u_axr.axr_acc_desc_s1[DESC_BANK_BIT] == watch_new);
       if (watch_new) h_acc_layer : assert (u_axr.axr_acc_desc_s1[DESC_LAYER_BIT] == watch_layer);
 
@@ -574,7 +582,7 @@ module ajg_axr_formal (
   end
 
   for (genvar k = 0; k < 8; k++) begin : g_out_entry
-    wire [298:0] entry = u_axr.axr_out_mem[3'(out_read+k)];
+    wire [355:0] entry = u_axr.axr_out_mem[3'(out_read+k)];
     always_comb begin
       if (rst_n && k < out_count) begin
         h_out_beat :
@@ -592,6 +600,7 @@ module ajg_axr_formal (
       if (rst_n && in_window(
               6'(t), head_now[t/8], count_q[t/8]
           ) && !(acc_valid && acc_tag == t)) begin
+        h_desc_data : assert (!u_axr.axr_desc_mem[t][DESC_HDR_BIT]);
         h_desc_marker :
         assert (u_axr.axr_desc_mem[t][DESC_BANK_BIT] == (watch_owned && watch_tag == t));
         if (watch_owned && watch_tag == t)

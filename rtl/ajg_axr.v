@@ -158,7 +158,8 @@ module ajg_axr (
 
   // DESCRIPTOR FIELDS
   localparam AXR_POS_W = 3 + 2 * AJG_COORD_W + AJG_GROUP_W;  // layer, bank, plane, x, y, group
-  localparam AXR_DESC_W = AJG_LEN_W + AXR_POS_W;
+  localparam AXR_KIND_W = 2 + AJG_CODE_W;  // header, compressed, code
+  localparam AXR_DESC_W = AXR_KIND_W + AJG_LEN_W + AXR_POS_W;
   localparam AXR_INFO_W = AJG_ADDR_W + AJG_BAND_W;  // burst address and band
   localparam AXR_POS_GROUP_LSB = 0;
   localparam AXR_POS_Y_LSB = AXR_POS_GROUP_LSB + AJG_GROUP_W;
@@ -166,6 +167,10 @@ module ajg_axr (
   localparam AXR_POS_PLANE_BIT = AXR_POS_X_LSB + AJG_COORD_W;
   localparam AXR_POS_BANK_BIT = AXR_POS_PLANE_BIT + 1;
   localparam AXR_POS_LAYER_BIT = AXR_POS_BANK_BIT + 1;
+  localparam AXR_DESC_LEN_LSB = AXR_POS_W;
+  localparam AXR_DESC_CODE_LSB = AXR_DESC_LEN_LSB + AJG_LEN_W;
+  localparam AXR_DESC_COMP_BIT = AXR_DESC_CODE_LSB + AJG_CODE_W;
+  localparam AXR_DESC_HDR_BIT = AXR_DESC_COMP_BIT + 1;
 
   // AR QUEUE
   localparam AXR_AR_DEPTH = 4;
@@ -178,7 +183,10 @@ module ajg_axr (
   localparam AXR_OUT_PTR_W = 3;
   localparam AXR_OUT_CNT_W = AXR_OUT_PTR_W + 1;
   localparam [AXR_OUT_CNT_W-1:0] AXR_OUT_DEPTH = 1 << AXR_OUT_PTR_W;
-  localparam AXR_OUT_ENTRY_W = AXR_POS_W + AJG_LEN_W + 2 + AJG_BEAT_W;
+  localparam AXR_OUT_ROUTE_W = 1 + AJG_ADDR_W + AJG_BAND_W + AJG_CODE_W + 1 + AJG_AXI_ID_W;
+  localparam AXR_OUT_ENTRY_W = AXR_OUT_ROUTE_W + AXR_POS_W + AJG_LEN_W + 2 + AJG_BEAT_W;
+  localparam AXR_OUT_POS_LSB = AJG_LEN_W + 2 + AJG_BEAT_W;
+  localparam AXR_OUT_ROUTE_LSB = AXR_OUT_POS_LSB + AXR_POS_W;
 
   integer i;
   genvar gi;
@@ -251,7 +259,10 @@ module ajg_axr (
 
   reg axr_valid_s2;
   reg axr_err_valid_s2;
-  reg axr_err_old_s2;
+  reg axr_old_s2;  // beat of a read taken up to the last frame start
+  reg [AJG_AXI_ID_W-1:0] axr_id_s2;
+  wire axr_hdr_s2;
+  wire axr_queue_s2;
   reg [AXR_DESC_W-1:0] axr_desc_s2;
   reg [AXR_INFO_W-1:0] axr_info_s2;
   reg [AJG_LEN_W-1:0] axr_index_s2;
@@ -273,6 +284,7 @@ module ajg_axr (
   wire [AXR_OUT_PTR_W-1:0] axr_out_rd_next;
   wire [AXR_OUT_ENTRY_W-1:0] axr_out_head;
   wire [AXR_POS_W-1:0] axr_out_pos;
+  wire [AXR_OUT_ROUTE_W-1:0] axr_out_route;
 
   // ID CHOICE
   // An ID wins when every other ID with a free slot was issued to more
@@ -381,6 +393,9 @@ module ajg_axr (
       axr_acc_tag_s1 <= {axr_pick_id, axr_tail[axr_pick_id*AXR_SLOT_W+:AXR_SLOT_W]};
       axr_acc_addr_s1 <= walk_req_addr;
       axr_acc_desc_s1 <= {
+        walk_req_hdr,
+        walk_req_comp,
+        walk_req_code,
         walk_req_len,
         walk_req_layer,
         walk_req_bank,
@@ -436,7 +451,7 @@ module ajg_axr (
       axr_ar_mem[axr_ar_wr_ptr_q] <= {
         axr_acc_tag_s1[AJG_TAG_W-1:AXR_SLOT_W],
         axr_acc_addr_s1,
-        axr_acc_desc_s1[AXR_DESC_W-1:AXR_POS_W]
+        axr_acc_desc_s1[AXR_DESC_LEN_LSB+:AJG_LEN_W]
       };
     end
   end
@@ -506,19 +521,16 @@ module ajg_axr (
   assign axi_arqos   = axr_arqos_q;
 
   // R CREDITS
-  // A credit is held for every beat from its R handshake until tbw takes it,
-  // and RREADY is registered from the count. The beat queue then never
+  // A credit is held for every beat from its R handshake until the decoder
+  // takes it, or until it leaves stage 2 for the walker when it is a header
+  // beat, and RREADY is registered from the count. The beat queue then never
   // overflows, and RREADY does not depend on dec_beat_ready in the same cycle.
   assign axr_r_fire  = axi_rvalid & axr_rready_q;
   assign axr_out_pop = axr_beat_valid & dec_beat_ready;
 
   always @(*) begin
-    axr_rcredit_d = axr_rcredit_q;
-    if (axr_r_fire & ~axr_out_pop) begin
-      axr_rcredit_d = axr_rcredit_q + 1'b1;
-    end else if (axr_out_pop & ~axr_r_fire) begin
-      axr_rcredit_d = axr_rcredit_q - 1'b1;
-    end
+    axr_rcredit_d = axr_rcredit_q + {{(AXR_OUT_CNT_W - 1) {1'b0}}, axr_r_fire} -
+        {{(AXR_OUT_CNT_W - 1) {1'b0}}, axr_out_pop} - {{(AXR_OUT_CNT_W - 1) {1'b0}}, axr_hdr_s2};
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -579,16 +591,17 @@ module ajg_axr (
     if (!rst_n) begin
       axr_valid_s2     <= 1'b0;
       axr_err_valid_s2 <= 1'b0;
-      axr_err_old_s2   <= 1'b0;
+      axr_old_s2       <= 1'b0;
     end else begin
       axr_valid_s2     <= axr_valid_s1;
       axr_err_valid_s2 <= axr_valid_s1 & axr_resp_s1[1];
-      axr_err_old_s2   <= axr_valid_s1 & axr_resp_s1[1] & (axr_old_q[axr_tag_s1] | axr_mark_q[1]);
+      axr_old_s2       <= axr_valid_s1 & (axr_old_q[axr_tag_s1] | axr_mark_q[1]);
     end
   end
 
   always @(posedge clk) begin
     if (axr_valid_s1) begin
+      axr_id_s2    <= axr_id_s1;
       axr_desc_s2  <= axr_desc_mem[axr_tag_s1];
       axr_info_s2  <= axr_info_mem[axr_tag_s1];
       axr_index_s2 <= axr_index_s1;
@@ -598,29 +611,55 @@ module ajg_axr (
     end
   end
 
-  assign axr_len_s2    = axr_desc_s2[AXR_DESC_W-1:AXR_POS_W];
+  assign axr_len_s2    = axr_desc_s2[AXR_DESC_LEN_LSB+:AJG_LEN_W];
+  assign axr_hdr_s2    = axr_valid_s2 & axr_desc_s2[AXR_DESC_HDR_BIT];
+  assign axr_queue_s2  = axr_valid_s2 & ~axr_desc_s2[AXR_DESC_HDR_BIT];
 
   assign axr_err_valid = axr_err_valid_s2;
   assign axr_err_addr  = axr_info_s2[AXR_INFO_W-1:AJG_BAND_W];
   assign axr_err_resp  = axr_resp_s2;
   assign axr_err_band  = axr_info_s2[AJG_BAND_W-1:0];
-  assign axr_err_old   = axr_err_old_s2;
+  assign axr_err_old   = axr_err_valid_s2 & axr_old_s2;
   assign axr_err_layer = axr_desc_s2[AXR_POS_LAYER_BIT];
+  assign axr_err_hdr   = axr_err_valid_s2 & axr_desc_s2[AXR_DESC_HDR_BIT];
+
+  // HEADER BEATS
+  // Header beats go to the walker from stage 2, which takes every one.
+  assign axr_hdr_valid = axr_hdr_s2;
+  assign axr_hdr_data  = axr_data_s2;
+  assign axr_hdr_resp  = axr_resp_s2;
+  assign axr_hdr_index = axr_index_s2;
+  assign axr_hdr_x     = axr_desc_s2[AXR_POS_X_LSB+:AJG_COORD_W];
+  assign axr_hdr_y     = axr_desc_s2[AXR_POS_Y_LSB+:AJG_COORD_W];
+  assign axr_hdr_group = axr_desc_s2[AXR_POS_GROUP_LSB+:AJG_GROUP_W];
+  assign axr_hdr_band  = axr_info_s2[AJG_BAND_W-1:0];
+  assign axr_hdr_layer = axr_desc_s2[AXR_POS_LAYER_BIT];
+  assign axr_hdr_old   = axr_old_s2;
 
   // BEAT QUEUE
   // The head register is loaded with the entry that the read pointer will
   // select in the next cycle, taking a write to that entry as it happens.
   // The beat fields then leave from flops, and the scatter's first stage
   // does not wait for the read pointer's select.
-  assign axr_out_entry = {axr_desc_s2[AXR_POS_W-1:0], axr_index_s2, axr_resp_s2, axr_data_s2};
+  assign axr_out_entry = {
+    axr_old_s2,
+    axr_info_s2,
+    axr_desc_s2[AXR_DESC_CODE_LSB+:AJG_CODE_W],
+    axr_desc_s2[AXR_DESC_COMP_BIT],
+    axr_id_s2,
+    axr_desc_s2[AXR_POS_W-1:0],
+    axr_index_s2,
+    axr_resp_s2,
+    axr_data_s2
+  };
   assign axr_out_rd_next = axr_out_rd_ptr_q + {{(AXR_OUT_PTR_W - 1) {1'b0}}, axr_out_pop};
 
   always @(posedge clk) begin
-    if (axr_valid_s2) begin
+    if (axr_queue_s2) begin
       axr_out_mem[axr_out_wr_ptr_q] <= axr_out_entry;
     end
 
-    if (axr_valid_s2 && (axr_out_wr_ptr_q == axr_out_rd_next)) begin
+    if (axr_queue_s2 && (axr_out_wr_ptr_q == axr_out_rd_next)) begin
       axr_out_head_q <= axr_out_entry;
     end else begin
       axr_out_head_q <= axr_out_mem[axr_out_rd_next];
@@ -633,7 +672,7 @@ module ajg_axr (
       axr_out_rd_ptr_q <= {AXR_OUT_PTR_W{1'b0}};
       axr_out_count_q  <= {AXR_OUT_CNT_W{1'b0}};
     end else begin
-      if (axr_valid_s2) begin
+      if (axr_queue_s2) begin
         axr_out_wr_ptr_q <= axr_out_wr_ptr_q + 1'b1;
       end
 
@@ -641,16 +680,17 @@ module ajg_axr (
         axr_out_rd_ptr_q <= axr_out_rd_ptr_q + 1'b1;
       end
 
-      if (axr_valid_s2 & ~axr_out_pop) begin
+      if (axr_queue_s2 & ~axr_out_pop) begin
         axr_out_count_q <= axr_out_count_q + 1'b1;
-      end else if (axr_out_pop & ~axr_valid_s2) begin
+      end else if (axr_out_pop & ~axr_queue_s2) begin
         axr_out_count_q <= axr_out_count_q - 1'b1;
       end
     end
   end
 
   assign axr_out_head = axr_out_head_q;
-  assign axr_out_pos = axr_out_head[AXR_OUT_ENTRY_W-1:AJG_LEN_W+2+AJG_BEAT_W];
+  assign axr_out_pos = axr_out_head[AXR_OUT_POS_LSB+:AXR_POS_W];
+  assign axr_out_route = axr_out_head[AXR_OUT_ROUTE_LSB+:AXR_OUT_ROUTE_W];
 
   assign axr_beat_valid = axr_out_count_q != {AXR_OUT_CNT_W{1'b0}};
   assign axr_beat_data = axr_out_head[AJG_BEAT_W-1:0];
@@ -663,28 +703,13 @@ module ajg_axr (
   assign axr_beat_group = axr_out_pos[AXR_POS_GROUP_LSB+:AJG_GROUP_W];
   assign axr_beat_layer = axr_out_pos[AXR_POS_LAYER_BIT];
 
-  // COMPRESSED AND HEADER READS
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire axr_comp_unused = ^{walk_req_hdr, walk_req_comp, walk_req_code};
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  assign axr_beat_id   = {AJG_AXI_ID_W{1'b0}};
-  assign axr_beat_comp = 1'b0;
-  assign axr_beat_code = AJG_CODE_RAW;
-  assign axr_beat_band = {AJG_BAND_W{1'b0}};
-  assign axr_beat_addr = {AJG_ADDR_W{1'b0}};
-  assign axr_beat_old  = 1'b0;
-  assign axr_hdr_valid = 1'b0;
-  assign axr_hdr_data  = {AJG_BEAT_W{1'b0}};
-  assign axr_hdr_resp  = AJG_RESP_OKAY;
-  assign axr_hdr_index = {AJG_LEN_W{1'b0}};
-  assign axr_hdr_x     = {AJG_COORD_W{1'b0}};
-  assign axr_hdr_y     = {AJG_COORD_W{1'b0}};
-  assign axr_hdr_group = {AJG_GROUP_W{1'b0}};
-  assign axr_hdr_band  = {AJG_BAND_W{1'b0}};
-  assign axr_hdr_layer = AJG_LAYER_BASE;
-  assign axr_hdr_old   = 1'b0;
-  assign axr_err_hdr   = 1'b0;
+  // Route fields: {old, address, band, code, comp, ID}
+  assign axr_beat_id = axr_out_route[0+:AJG_AXI_ID_W];
+  assign axr_beat_comp = axr_out_route[AJG_AXI_ID_W];
+  assign axr_beat_code = axr_out_route[AJG_AXI_ID_W+1+:AJG_CODE_W];
+  assign axr_beat_band = axr_out_route[AJG_AXI_ID_W+1+AJG_CODE_W+:AJG_BAND_W];
+  assign axr_beat_addr = axr_out_route[AJG_AXI_ID_W+1+AJG_CODE_W+AJG_BAND_W+:AJG_ADDR_W];
+  assign axr_beat_old = axr_out_route[AXR_OUT_ROUTE_W-1];
 
   // IDLE
   assign axr_idle = ~(|axr_count) & (axr_ar_pending_q == {AXR_AR_CNT_W{1'b0}}) &

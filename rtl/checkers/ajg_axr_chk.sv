@@ -5,6 +5,7 @@ module ajg_axr_chk (
     input logic         walk_req_valid,
     input logic         axr_req_ready,
     input logic         walk_req_layer,
+    input logic         walk_req_hdr,
     input logic         axi_arvalid,
     input logic         axi_arready,
     input logic [ 39:0] axi_araddr,
@@ -33,6 +34,15 @@ module ajg_axr_chk (
     input logic [ 12:0] axr_beat_y,
     input logic [  8:0] axr_beat_group,
     input logic         axr_beat_layer,
+    input logic [  2:0] axr_beat_id,
+    input logic         axr_beat_comp,
+    input logic [  3:0] axr_beat_code,
+    input logic [  7:0] axr_beat_band,
+    input logic [ 39:0] axr_beat_addr,
+    input logic         axr_beat_old,
+    input logic         axr_hdr_valid,
+    input logic         axr_hdr_old,
+    input logic         axr_err_hdr,
     input logic         axr_err_valid,
     input logic [  1:0] axr_err_resp,
     input logic         axr_err_old,
@@ -91,6 +101,12 @@ module ajg_axr_chk (
   logic [        3:0] beat_read;
   logic [ERR_LAT-1:0] err_layer_pipe;
 
+  logic [  SLOTS-1:0] read_hdr        [IDS];  // per ID, in acceptance order
+  logic               r_hdr;
+  logic [  BEATS-1:0] beat_old_queue;
+  logic [ERR_LAT-1:0] hdr_pipe;
+  logic [ERR_LAT-1:0] hdr_old_pipe;
+
   assign ar_fire = axi_arvalid && axi_arready;
   assign r_fire  = axi_rvalid && axi_rready;
 
@@ -126,31 +142,43 @@ module ajg_axr_chk (
 
   assign beat_old = read_old[axi_rid][old_head[axi_rid]] || tgen_frame_start;
 
-  // LAYERS
-  // The ring above names the read of every R beat (r_layer is its layer),
-  // and the beats keep their R order up to tbw, so a queue of their layers
-  // in that order is what the beat port must show.
+  // LAYERS AND HEADER READS
+  // The ring above names the read of every R beat (r_layer is its layer,
+  // r_hdr marks a header read). Header beats leave for the walker, and the
+  // other beats keep their R order up to the decoder, so a queue of their
+  // layers and old bits in that order is what the beat port must show.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int id = 0; id < IDS; id++) read_layer[id] <= '0;
+      for (int id = 0; id < IDS; id++) begin
+        read_layer[id] <= '0;
+        read_hdr[id]   <= '0;
+      end
       beat_write <= '0;
       beat_read <= '0;
       err_layer_pipe <= '0;
+      hdr_pipe <= '0;
+      hdr_old_pipe <= '0;
     end else begin
       for (int id = 0; id < IDS; id++) begin
-        if (walk_req_valid && axr_req_ready && pick[id])
+        if (walk_req_valid && axr_req_ready && pick[id]) begin
           read_layer[id][old_tail[id]] <= walk_req_layer;
+          read_hdr[id][old_tail[id]]   <= walk_req_hdr;
+        end
       end
-      if (r_fire) begin
+      if (r_fire && !r_hdr) begin
         beat_layer[beat_write] <= r_layer;
+        beat_old_queue[beat_write] <= beat_old;
         beat_write <= beat_write + 4'd1;
       end
       if (axr_beat_valid && dec_beat_ready) beat_read <= beat_read + 4'd1;
       err_layer_pipe <= {err_layer_pipe[ERR_LAT-2:0], r_layer};
+      hdr_pipe <= {hdr_pipe[ERR_LAT-2:0], r_fire && r_hdr};
+      hdr_old_pipe <= {hdr_old_pipe[ERR_LAT-2:0], r_fire && r_hdr && beat_old};
     end
   end
 
   assign r_layer = read_layer[axi_rid][old_head[axi_rid]];
+  assign r_hdr   = read_hdr[axi_rid][old_head[axi_rid]];
 
   // SHADOW BOOKKEEPING
   always_ff @(posedge clk or negedge rst_n) begin
@@ -294,7 +322,8 @@ module ajg_axr_chk (
     axr_beat_valid && !dec_beat_ready |=> axr_beat_valid &&
       $stable(
       {axr_beat_data, axr_beat_resp, axr_beat_index, axr_beat_bank, axr_beat_plane,
-               axr_beat_x, axr_beat_y, axr_beat_group, axr_beat_layer}
+               axr_beat_x, axr_beat_y, axr_beat_group, axr_beat_layer, axr_beat_id, axr_beat_comp,
+               axr_beat_code, axr_beat_band, axr_beat_addr, axr_beat_old}
   ))
   else $error("beat changed while waiting for dec_beat_ready");
 
@@ -333,6 +362,28 @@ module ajg_axr_chk (
     axr_err_valid |-> axr_err_layer == err_layer_pipe[ERR_LAT-1])
   else $error("error beat of layer %b, expected %b", axr_err_layer, err_layer_pipe[ERR_LAT-1]);
 
+  a_beat_old :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    axr_beat_valid && beat_read != beat_write |-> axr_beat_old == beat_old_queue[beat_read])
+  else $error("beat old bit %b, expected %b", axr_beat_old, beat_old_queue[beat_read]);
+
+  // HEADER BEATS
+  a_hdr_beat :
+  assert property (@(posedge clk) disable iff (!rst_n) axr_hdr_valid == hdr_pipe[ERR_LAT-1])
+  else $error("header beat %b, header R beat %0d cycles before %b", axr_hdr_valid, ERR_LAT,
+              hdr_pipe[ERR_LAT-1]);
+
+  a_hdr_old :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    axr_hdr_valid |-> axr_hdr_old == hdr_old_pipe[ERR_LAT-1])
+  else $error("header beat old bit %b, expected %b", axr_hdr_old, hdr_old_pipe[ERR_LAT-1]);
+
+  a_err_hdr :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    axr_err_hdr == (err_pipe[ERR_LAT-1] && hdr_pipe[ERR_LAT-1]))
+  else $error("axr_err_hdr %b on an error beat %b of a header read %b", axr_err_hdr,
+              err_pipe[ERR_LAT-1], hdr_pipe[ERR_LAT-1]);
+
   // IDLE
   a_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -368,5 +419,9 @@ module ajg_axr_chk (
     axr_beat_valid && dec_beat_ready && axr_beat_layer);
   c_err_overlay :
   cover property (@(posedge clk) disable iff (!rst_n) axr_err_valid && axr_err_layer);
+  c_hdr_beat :
+  cover property (@(posedge clk) disable iff (!rst_n) axr_hdr_valid && axr_beat_valid);
+  c_err_hdr :
+  cover property (@(posedge clk) disable iff (!rst_n) axr_err_valid && axr_err_hdr);
 
 endmodule

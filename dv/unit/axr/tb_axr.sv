@@ -20,6 +20,9 @@ module tb_axr;
   logic [  8:0] walk_req_group = '0;
   logic [  7:0] walk_req_band = '0;
   logic         walk_req_layer = 1'b0;
+  logic         walk_req_hdr = 1'b0;
+  logic         walk_req_comp = 1'b0;
+  logic [  3:0] walk_req_code = 4'd7;
   logic         tgen_frame_start = 1'b0;
   logic [  3:0] mon_qos = '0;
   logic         axi_arvalid;
@@ -50,6 +53,23 @@ module tb_axr;
   logic [ 12:0] axr_beat_y;
   logic [  8:0] axr_beat_group;
   logic         axr_beat_layer;
+  logic [  2:0] axr_beat_id;
+  logic         axr_beat_comp;
+  logic [  3:0] axr_beat_code;
+  logic [  7:0] axr_beat_band;
+  logic [ 39:0] axr_beat_addr;
+  logic         axr_beat_old;
+  logic         axr_hdr_valid;
+  logic [255:0] axr_hdr_data;
+  logic [  1:0] axr_hdr_resp;
+  logic [  2:0] axr_hdr_index;
+  logic [ 12:0] axr_hdr_x;
+  logic [ 12:0] axr_hdr_y;
+  logic [  8:0] axr_hdr_group;
+  logic [  7:0] axr_hdr_band;
+  logic         axr_hdr_layer;
+  logic         axr_hdr_old;
+  logic         axr_err_hdr;
   logic         axr_err_valid;
   logic [ 39:0] axr_err_addr;
   logic [  1:0] axr_err_resp;
@@ -74,6 +94,9 @@ module tb_axr;
       .walk_req_group  (walk_req_group),
       .walk_req_band   (walk_req_band),
       .walk_req_layer  (walk_req_layer),
+      .walk_req_hdr    (walk_req_hdr),
+      .walk_req_comp   (walk_req_comp),
+      .walk_req_code   (walk_req_code),
       .tgen_frame_start(tgen_frame_start),
       .mon_qos         (mon_qos),
       .axi_arvalid     (axi_arvalid),
@@ -104,12 +127,29 @@ module tb_axr;
       .axr_beat_y      (axr_beat_y),
       .axr_beat_group  (axr_beat_group),
       .axr_beat_layer  (axr_beat_layer),
+      .axr_beat_id     (axr_beat_id),
+      .axr_beat_comp   (axr_beat_comp),
+      .axr_beat_code   (axr_beat_code),
+      .axr_beat_band   (axr_beat_band),
+      .axr_beat_addr   (axr_beat_addr),
+      .axr_beat_old    (axr_beat_old),
+      .axr_hdr_valid   (axr_hdr_valid),
+      .axr_hdr_data    (axr_hdr_data),
+      .axr_hdr_resp    (axr_hdr_resp),
+      .axr_hdr_index   (axr_hdr_index),
+      .axr_hdr_x       (axr_hdr_x),
+      .axr_hdr_y       (axr_hdr_y),
+      .axr_hdr_group   (axr_hdr_group),
+      .axr_hdr_band    (axr_hdr_band),
+      .axr_hdr_layer   (axr_hdr_layer),
+      .axr_hdr_old     (axr_hdr_old),
       .axr_err_valid   (axr_err_valid),
       .axr_err_addr    (axr_err_addr),
       .axr_err_resp    (axr_err_resp),
       .axr_err_band    (axr_err_band),
       .axr_err_old     (axr_err_old),
       .axr_err_layer   (axr_err_layer),
+      .axr_err_hdr     (axr_err_hdr),
       .axr_idle        (axr_idle)
   );
 
@@ -144,6 +184,9 @@ module tb_axr;
     logic [8:0]  group;
     logic [7:0]  band;
     logic        layer;
+    logic        hdr;
+    logic        comp;
+    logic [3:0]  code;
     longint      accept_cycle;
   } req_t;
 
@@ -159,14 +202,32 @@ module tb_axr;
     logic [1:0]  resp;
     logic [7:0]  band;
     logic        layer;
+    logic        hdr;
     bit          old;
   } err_t;
+
+  // What the walker must see of a header beat, and when
+  typedef struct {
+    int unsigned serial;
+    int unsigned beat;
+    logic [1:0]  resp;
+    bit          old;
+    longint      due_cycle;
+  } hdr_beat_t;
+
+  // What the decoder must see of a payload beat beyond its descriptor
+  typedef struct {
+    logic [1:0] resp;
+    logic [2:0] id;
+    bit         old;
+  } beat_t;
 
   req_t current;
   req_t ar_expect_q[$];
   req_t req_table[int unsigned];
   burst_t slave_q[IDS][$];
-  logic [1:0] beat_expect[longint];
+  beat_t beat_expect[longint];
+  hdr_beat_t hdr_q[$];
   err_t err_q[$];
   logic [3:0] qos_log[longint];
 
@@ -202,6 +263,12 @@ module tb_axr;
   int count_err_edge_accept = 0;  // error beats of reads taken within two cycles of a frame start
   int count_beat_overlay = 0;
   int count_err_overlay = 0;
+  int count_hdr_beat = 0;
+  int count_hdr_old = 0;
+  int count_err_hdr = 0;
+  int count_beat_old = 0;
+  int count_beat_comp = 0;
+  int count_hdr_with_beat = 0;  // header and payload beats leaving in one cycle
   int failures = 0;
   bit draining = 1'b0;
   bit reset_check = 1'b0;
@@ -261,6 +328,9 @@ module tb_axr;
     current.group = 9'(rnd());
     current.band = 8'(rnd());
     current.layer = 1'(rnd());
+    current.hdr = chance(15);
+    current.comp = !current.hdr && chance(50);
+    current.code = 4'(rnd());
     walk_req_valid <= 1'b1;
     walk_req_addr <= current.addr;
     walk_req_len <= current.len;
@@ -271,6 +341,9 @@ module tb_axr;
     walk_req_group <= current.group;
     walk_req_band <= current.band;
     walk_req_layer <= current.layer;
+    walk_req_hdr <= current.hdr;
+    walk_req_comp <= current.comp;
+    walk_req_code <= current.code;
   endtask
 
   task automatic new_phase();
@@ -335,6 +408,7 @@ module tb_axr;
       req_table.delete();
       for (int i = 0; i < IDS; i++) slave_q[i].delete();
       beat_expect.delete();
+      hdr_q.delete();
       err_q.delete();
       open_read.delete();
       old_read.delete();
@@ -350,7 +424,8 @@ module tb_axr;
       if (axi_arvalid || axi_rready || axr_req_ready || axr_beat_valid) begin
         fail("channel open in reset");
       end
-      if (axr_err_valid || axr_err_old) fail("error pulse in reset");
+      if (axr_err_valid || axr_err_old || axr_err_hdr) fail("error pulse in reset");
+      if (axr_hdr_valid) fail("header beat in reset");
     end else begin
       qos_log[cycle] = mon_qos;
 
@@ -428,13 +503,28 @@ module tb_axr;
         longint key;
         burst = slave_q[axi_rid][0];
         key = longint'(burst.serial) * 8 + longint'(burst.beat);
-        beat_expect[key] = axi_rresp[1] ? axi_rresp : 2'b00;
+        if (req_table[burst.serial].hdr) begin
+          hdr_beat_t hdr_beat;
+          hdr_beat.serial = burst.serial;
+          hdr_beat.beat = burst.beat;
+          hdr_beat.resp = axi_rresp[1] ? axi_rresp : 2'b00;
+          hdr_beat.old = old_read[burst.serial];
+          hdr_beat.due_cycle = cycle + 3;
+          hdr_q.push_back(hdr_beat);
+        end else begin
+          beat_t payload;
+          payload.resp = axi_rresp[1] ? axi_rresp : 2'b00;
+          payload.id = axi_rid;
+          payload.old = old_read[burst.serial];
+          beat_expect[key] = payload;
+        end
         if (axi_rresp[1]) begin
           err_t error;
           error.addr  = req_table[burst.serial].addr;
           error.resp  = axi_rresp;
           error.band  = req_table[burst.serial].band;
           error.layer = req_table[burst.serial].layer;
+          error.hdr   = req_table[burst.serial].hdr;
           error.old   = old_read[burst.serial];
           err_q.push_back(error);
           if (error.old) count_err_old++;
@@ -472,7 +562,18 @@ module tb_axr;
           req_t expected;
           expected = req_table[serial];
           if (axr_beat_data !== beat_data(serial, beat)) fail("beat data corrupted");
-          if (axr_beat_resp !== beat_expect[key]) fail("beat response wrong");
+          if (axr_beat_resp !== beat_expect[key].resp) fail("beat response wrong");
+          if (axr_beat_id !== beat_expect[key].id || axr_beat_old !== beat_expect[key].old) begin
+            fail($sformatf("beat %0d of read %0d: ID %0d old %b, expected ID %0d old %b", beat,
+                           serial, axr_beat_id, axr_beat_old, beat_expect[key].id,
+                           beat_expect[key].old));
+          end
+          if (axr_beat_comp !== expected.comp || axr_beat_code !== expected.code ||
+              axr_beat_band !== expected.band || axr_beat_addr !== expected.addr) begin
+            fail($sformatf("route fields of read %0d wrong on beat %0d", serial, beat));
+          end
+          if (axr_beat_old) count_beat_old++;
+          if (axr_beat_comp) count_beat_comp++;
           if (axr_beat_index !== 3'(beat)) begin
             fail($sformatf("index %0d for beat %0d", axr_beat_index, beat));
           end
@@ -488,6 +589,41 @@ module tb_axr;
         beat_run = 0;
       end
 
+      // Header beat, due three cycles after its R handshake
+      if (axr_hdr_valid) begin
+        count_hdr_beat++;
+        if (axr_beat_valid) count_hdr_with_beat++;
+        if (hdr_q.size() == 0) begin
+          fail("header beat with no header read behind it");
+        end else begin
+          hdr_beat_t expected_beat;
+          req_t      expected;
+          expected_beat = hdr_q.pop_front();
+          expected = req_table[expected_beat.serial];
+          if (expected_beat.due_cycle != cycle) begin
+            fail($sformatf("header beat %0d cycles after its R handshake",
+                           cycle - expected_beat.due_cycle + 3));
+          end
+          if (axr_hdr_data !== beat_data(expected_beat.serial, expected_beat.beat) ||
+              axr_hdr_resp !== expected_beat.resp || axr_hdr_index !== 3'(expected_beat.beat) ||
+              axr_hdr_old !== expected_beat.old) begin
+            fail($sformatf("header beat %0d of read %0d wrong", expected_beat.beat,
+                           expected_beat.serial));
+          end
+          if (axr_hdr_x !== expected.x || axr_hdr_y !== expected.y ||
+              axr_hdr_group !== expected.group || axr_hdr_band !== expected.band ||
+              axr_hdr_layer !== expected.layer) begin
+            fail($sformatf("descriptor of header read %0d wrong on beat %0d",
+                           expected_beat.serial, expected_beat.beat));
+          end
+          if (axr_hdr_old) count_hdr_old++;
+          if (expected_beat.beat == 32'(expected.len)) req_table.delete(expected_beat.serial);
+        end
+      end else if (hdr_q.size() != 0 && hdr_q[0].due_cycle <= cycle) begin
+        fail($sformatf("header beat of read %0d not delivered", hdr_q[0].serial));
+        void'(hdr_q.pop_front());
+      end
+
       // Error pulse
       if (axr_err_valid) begin
         count_err++;
@@ -498,7 +634,7 @@ module tb_axr;
           expected = err_q.pop_front();
           if (axr_err_addr !== expected.addr || axr_err_resp !== expected.resp ||
               axr_err_band !== expected.band || axr_err_layer !== expected.layer ||
-              axr_err_old !== expected.old) begin
+              axr_err_old !== expected.old || axr_err_hdr !== expected.hdr) begin
             fail($sformatf(
                  "error %h %0d %0d layer %b old %b, expected %h %0d %0d layer %b old %b",
                  axr_err_addr,
@@ -514,9 +650,10 @@ module tb_axr;
                  ));
           end
           if (axr_err_layer) count_err_overlay++;
+          if (axr_err_hdr) count_err_hdr++;
         end
-      end else if (axr_err_old !== 1'b0) begin
-        fail("axr_err_old without an error pulse");
+      end else if (axr_err_old !== 1'b0 || axr_err_hdr !== 1'b0) begin
+        fail("axr_err_old or axr_err_hdr without an error pulse");
       end
 
       // Next cycle
@@ -579,7 +716,7 @@ module tb_axr;
     draining = 1'b1;
     drain_start = cycle;
     wait ((axr_idle && !walk_req_valid && ar_expect_q.size() == 0 && beat_expect.size() == 0 &&
-           err_q.size() == 0 && open_ar == 0) || cycle > drain_start + longint'(DRAIN_LIMIT));
+           err_q.size() == 0 && hdr_q.size() == 0 && open_ar == 0) || cycle > drain_start + longint'(DRAIN_LIMIT));
     @(posedge clk);
     if (!axr_idle || open_ar != 0 || beat_expect.size() != 0 || req_table.size() != 0) begin
       fail($sformatf("did not drain: %0d reads and %0d beats left", open_ar, beat_expect.size()));
@@ -601,6 +738,12 @@ module tb_axr;
     if (count_err_overlay == 0 || count_err_overlay == count_err) begin
       fail("error beats of only one layer were seen");
     end
+    if (count_hdr_beat == 0 || count_hdr_old == 0) fail("no header beat, or no old one, was seen");
+    if (count_err_hdr == 0 || count_err_hdr == count_err) begin
+      fail("error beats of header reads alone or of payload reads alone were seen");
+    end
+    if (count_beat_old == 0 || count_beat_comp == 0) fail("no old or compressed payload beat");
+    if (count_hdr_with_beat == 0) fail("no header beat left beside a payload beat");
 
     $display("seed %0d: %0d requests, %0d beats, %0d error beats, %0d resets", seed, count_req,
              count_beat, count_err, count_reset);
@@ -613,6 +756,9 @@ module tb_axr;
     $display("%0d error beats of reads taken within two cycles of a frame start",
              count_err_edge_accept);
     $display("overlay layer: %0d beats, %0d error beats", count_beat_overlay, count_err_overlay);
+    $display("header reads: %0d beats, %0d old, %0d error beats", count_hdr_beat, count_hdr_old,
+             count_err_hdr);
+    $display("payload beats: %0d old, %0d of compressed blocks", count_beat_old, count_beat_comp);
     if (failures == 0) $display("PASS");
     else $display("FAIL: %0d errors", failures);
     $finish;
