@@ -95,6 +95,7 @@ module ajg_walk (
   localparam PAGE_ROOM_W = 7;  // beats to the next 4 KB boundary, minus one
 
   parameter OVERLAY = 1;  // 0: no overlay fetch
+  parameter MAX_LINE = 2160;  // sizes the header RAM
 
   // CONTROL STATES
   localparam [2:0] ST_IDLE = 3'd0;
@@ -205,6 +206,13 @@ module ajg_walk (
   wire walk_ascending = cfg_rot == AJG_ROT_0 || (cfg_rot == AJG_ROT_90 && !cfg_mirror) ||
       (cfg_rot == AJG_ROT_270 && cfg_mirror);
 
+  // COMPRESSED LAYERS
+  // With neither layer compressed no header read is planned and the lookup
+  // stage is bypassed, so the request stream is that of TILE32.
+  wire walk_base_comp = cfg_compressed;
+  wire walk_ovl_comp = (OVERLAY != 0) && cfg_ovl_en && cfg_ovl_compressed;
+  wire walk_comp_any = walk_base_comp || walk_ovl_comp;
+
   // FRAME CONSTANTS
   reg walk_two_plane_f1;
   reg [1:0] walk_luma_bpp_f1;
@@ -284,6 +292,7 @@ module ajg_walk (
   // Two-plane shifts are even, so the chroma plane takes dx / 2 and dy / 2
   // exactly.
   reg [2:0] walk_state_q;
+  reg [AJG_BAND_W-1:0] walk_band_q;
   reg [BANK_W-1:0] walk_band_dx_q;  // shift of the band being planned
   reg [BANK_W-1:0] walk_band_dy_q;
   wire walk_band_load;
@@ -294,6 +303,7 @@ module ajg_walk (
   wire [AJG_COORD_W-1:0] walk_luma_x;
   wire [AJG_COORD_W-1:0] walk_luma_y;
   wire walk_luma_last;
+  wire walk_kill;
   wire walk_chroma_ready;
   wire walk_chroma_valid;
   wire [OFFSET_W-1:0] walk_chroma_offset;
@@ -319,7 +329,7 @@ module ajg_walk (
       .walk_band_first      (walk_luma_first_q),
       .walk_band_last       (walk_luma_last_q),
       .walk_band_load       (walk_band_load),
-      .walk_plane_flush     (mon_abort),
+      .walk_plane_flush     (walk_kill),
       .walk_run_ready       (walk_luma_ready),
       .walk_run_valid       (walk_luma_valid),
       .walk_run_offset      (walk_luma_offset),
@@ -346,7 +356,7 @@ module ajg_walk (
       .walk_band_first      (walk_chroma_first_q),
       .walk_band_last       (walk_chroma_last_q),
       .walk_band_load       (walk_band_load && walk_two_plane_f1),
-      .walk_plane_flush     (mon_abort),
+      .walk_plane_flush     (walk_kill),
       .walk_run_ready       (walk_chroma_ready),
       .walk_run_valid       (walk_chroma_valid),
       .walk_run_offset      (walk_chroma_offset),
@@ -415,7 +425,7 @@ module ajg_walk (
           .walk_band_first      (walk_luma_first_q),
           .walk_band_last       (walk_luma_last_q),
           .walk_band_load       (walk_band_load && cfg_ovl_en),
-          .walk_plane_flush     (mon_abort),
+          .walk_plane_flush     (walk_kill),
           .walk_run_ready       (walk_ovl_ready),
           .walk_run_valid       (walk_ovl_valid),
           .walk_run_offset      (walk_ovl_offset),
@@ -464,8 +474,17 @@ module ajg_walk (
   reg walk_out_valid_q;
   wire walk_sp_final;
 
-  wire walk_adv = !walk_out_valid_q || axr_req_ready;
-  wire walk_run_take = walk_state_q == ST_RUN && walk_adv && (!walk_sp_valid_q || walk_sp_final);
+  reg walk_c1_valid_q;
+  wire walk_hdr_req_valid;
+  wire walk_out_kill;
+
+  // Header reads go ahead of the payload into the request register, and the
+  // payload stages wait for them. A request withdrawn by a failure leaves
+  // the register free.
+  wire walk_adv = !walk_out_valid_q || walk_out_kill || axr_req_ready;
+  wire walk_pipe_adv = walk_adv && !walk_hdr_req_valid;
+  wire walk_run_take = walk_state_q == ST_RUN && walk_pipe_adv &&
+      (!walk_sp_valid_q || walk_sp_final);
   wire walk_pick_chroma = walk_chroma_valid && (!walk_luma_valid || walk_turn_q == PLANE_CHROMA);
   wire walk_base_valid = walk_luma_valid || walk_chroma_valid;
   wire walk_pick_ovl = walk_ovl_valid &&
@@ -506,22 +525,31 @@ module ajg_walk (
   reg [2:0] walk_settle_q;
   reg walk_pending_q;  // prefetch seen, frame not started
   reg walk_descend_q;
-  reg [AJG_BAND_W-1:0] walk_band_q;
   reg walk_band_start_q;
   wire [1:0] walk_copy_ready;
 
-  wire walk_held = walk_sp_valid_q || walk_out_valid_q;
+  wire walk_hdr_ready;
+  wire walk_hdr_idle;
+  wire walk_held = walk_sp_valid_q || walk_c1_valid_q || walk_out_valid_q;
   wire walk_frame_go = walk_state_q == ST_IDLE && walk_pending_q && !mon_abort &&
-      tbuf_bank_free == 2'b11 && !walk_held;
+      tbuf_bank_free == 2'b11 && !walk_held && walk_hdr_idle;
   wire walk_band_done = walk_run_fire && walk_run_last;
   wire walk_frame_done = walk_band_done && walk_band_q == cfg_band_last;
+  wire walk_frame_setup = walk_state_q == ST_FRAME && walk_settle_q == 3'd0;
 
-  assign walk_band_load = walk_state_q == ST_WAIT && tbuf_bank_free[walk_band_q[0]] && !mon_abort;
+  // A failure stops the failing band and every later one. Bands before it
+  // finish issuing, which only happens in TILE32C, where the header reads
+  // run a band ahead. Before the first band every failure stops the frame.
+  wire walk_in_band = walk_state_q != ST_IDLE && walk_state_q != ST_FRAME;
+  assign walk_kill = mon_abort && (!walk_in_band || walk_band_q >= mon_abort_band);
+
+  assign walk_band_load = walk_state_q == ST_WAIT && tbuf_bank_free[walk_band_q[0]] && !walk_kill &&
+      (!walk_comp_any || walk_hdr_ready);
 
   // With SHIFT_EN a band is planned only once its own latch event has
   // filled the pending copy of its parity. Without it nothing waits.
   wire [2:0] walk_plan_state = cfg_shift_en ? ST_SHIFT : ST_BAND;
-  wire walk_shift_take = walk_state_q == ST_SHIFT && walk_copy_ready[walk_band_q[0]] && !mon_abort;
+  wire walk_shift_take = walk_state_q == ST_SHIFT && walk_copy_ready[walk_band_q[0]] && !walk_kill;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) walk_pending_q <= 1'b0;
@@ -537,7 +565,7 @@ module ajg_walk (
       walk_band_q       <= {AJG_BAND_W{1'b0}};
       walk_group_q      <= {AJG_GROUP_W{1'b0}};
       walk_band_start_q <= 1'b0;
-    end else if (mon_abort) begin
+    end else if (walk_kill) begin
       walk_state_q      <= ST_IDLE;
       walk_band_start_q <= 1'b0;
     end else begin
@@ -649,6 +677,19 @@ module ajg_walk (
   reg walk_sp_layer_q;
   reg walk_sp_whole_q;
   reg walk_sp_run_last_q;
+  reg walk_sp_comp_q;  // blocks of a TILE32C layer
+  wire walk_sp_kill = mon_abort && walk_sp_band_q >= mon_abort_band;
+
+  // A TILE32C run is widened to whole blocks: it starts at the first block's
+  // slot and covers one block or two, each then read on its own.
+  wire walk_run_comp = walk_pick_ovl ? walk_ovl_comp : walk_base_comp;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [4:0] walk_run_block_end = {2'b00, walk_run_offset[7:5]} + {1'b0, walk_run_beats_m1[3:0]};
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [OFFSET_W-1:0] walk_run_block_offset = {walk_run_offset[OFFSET_W-1:8], 8'h00};
+  wire [AJG_COORD_W-1:0] walk_run_block_beats_m1 = walk_run_block_end[4:3] != 2'b00 ? 13'd15 :
+      13'd7;
+  wire [AJG_COORD_W-1:0] walk_run_block_x = {walk_run_x[AJG_COORD_W-1:4], 4'h0};
 
   // Pieces end on 256-byte boundaries, so a piece never crosses 4 KB. A
   // transposed LINEAR run of the overlay, or of a base layer with SHIFT_EN,
@@ -686,14 +727,16 @@ module ajg_walk (
       walk_sp_layer_q    <= AJG_LAYER_BASE;
       walk_sp_whole_q    <= 1'b0;
       walk_sp_run_last_q <= 1'b0;
-    end else if (mon_abort) begin
+      walk_sp_comp_q     <= 1'b0;
+    end else if (walk_sp_kill) begin
       walk_sp_valid_q <= 1'b0;
-    end else if (walk_adv) begin
+    end else if (walk_pipe_adv) begin
       if (!walk_sp_valid_q || walk_sp_final) begin
         walk_sp_valid_q    <= walk_run_fire;
-        walk_sp_off_q      <= walk_run_offset;
-        walk_sp_left_q     <= walk_run_beats_m1;
-        walk_sp_x_q        <= walk_run_x;
+        walk_sp_off_q      <= walk_run_comp ? walk_run_block_offset : walk_run_offset;
+        walk_sp_left_q     <= walk_run_comp ? walk_run_block_beats_m1 : walk_run_beats_m1;
+        walk_sp_x_q        <= walk_run_comp ? walk_run_block_x : walk_run_x;
+        walk_sp_comp_q     <= walk_run_comp;
         walk_sp_y_q        <= walk_run_y;
         walk_sp_group_q    <= walk_group_q;
         walk_sp_band_q     <= walk_band_q;
@@ -709,7 +752,78 @@ module ajg_walk (
     end
   end
 
+  // LOOKUP STAGE
+  // With a compressed layer every piece passes one more stage, in which the
+  // header RAM is read for a block. The request register then takes the
+  // block's code and sets the burst length from it.
+  reg [AJG_ADDR_W-1:0] walk_c1_addr_q;
+  reg [AJG_LEN_W-1:0] walk_c1_len_q;
+  reg [AJG_COORD_W-1:0] walk_c1_x_q;
+  reg [AJG_COORD_W-1:0] walk_c1_y_q;
+  reg [AJG_GROUP_W-1:0] walk_c1_group_q;
+  reg [AJG_BAND_W-1:0] walk_c1_band_q;
+  reg walk_c1_plane_q;
+  reg walk_c1_layer_q;
+  reg walk_c1_last_q;
+  reg walk_c1_comp_q;
+  wire [AJG_CODE_W-1:0] walk_look_code;
+  wire walk_c1_kill = mon_abort && walk_c1_band_q >= mon_abort_band;
+  wire walk_look_en = walk_comp_any && walk_pipe_adv && walk_sp_valid_q && walk_sp_comp_q &&
+      !walk_sp_kill;
+
+  // Offsets carry the plane start's bits 30:0 and their carry, so only the top bits add here.
+  wire [BASE_HIGH_W-1:0] walk_plane_high = walk_sp_layer_q == AJG_LAYER_OVERLAY ?
+      cfg_ovl_base[AJG_ADDR_W-1:BASE_LOW_W] : walk_sp_plane_q ?
+      walk_chroma_start_f2[AJG_ADDR_W-1:BASE_LOW_W] : cfg_base[AJG_ADDR_W-1:BASE_LOW_W];
+  wire [BASE_HIGH_W-1:0] walk_out_addr_high = walk_plane_high +
+      {{(BASE_HIGH_W - 1) {1'b0}}, walk_sp_off_q[OFFSET_W-1]};
+  wire [AJG_ADDR_W-1:0] walk_sp_addr = {walk_out_addr_high, walk_sp_off_q[BASE_LOW_W-1:0]};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_c1_valid_q <= 1'b0;
+      walk_c1_addr_q  <= {AJG_ADDR_W{1'b0}};
+      walk_c1_len_q   <= {AJG_LEN_W{1'b0}};
+      walk_c1_x_q     <= {AJG_COORD_W{1'b0}};
+      walk_c1_y_q     <= {AJG_COORD_W{1'b0}};
+      walk_c1_group_q <= {AJG_GROUP_W{1'b0}};
+      walk_c1_band_q  <= {AJG_BAND_W{1'b0}};
+      walk_c1_plane_q <= PLANE_LUMA;
+      walk_c1_layer_q <= AJG_LAYER_BASE;
+      walk_c1_last_q  <= 1'b0;
+      walk_c1_comp_q  <= 1'b0;
+    end else if (walk_c1_kill) begin
+      walk_c1_valid_q <= 1'b0;
+    end else if (walk_pipe_adv) begin
+      walk_c1_valid_q <= walk_comp_any && walk_sp_valid_q && !walk_sp_kill;
+      walk_c1_addr_q  <= walk_sp_addr;
+      walk_c1_len_q   <= walk_sp_len;
+      walk_c1_x_q     <= walk_sp_x_q;
+      walk_c1_y_q     <= walk_sp_y_q;
+      walk_c1_group_q <= walk_sp_group_q;
+      walk_c1_band_q  <= walk_sp_band_q;
+      walk_c1_plane_q <= walk_sp_plane_q;
+      walk_c1_layer_q <= walk_sp_layer_q;
+      walk_c1_last_q  <= walk_sp_final && walk_sp_run_last_q;
+      walk_c1_comp_q  <= walk_sp_comp_q;
+    end
+  end
+
   // REQUEST REGISTER
+  reg walk_out_valid_next;
+  reg [AJG_ADDR_W-1:0] walk_out_addr_next;
+  reg [AJG_LEN_W-1:0] walk_out_len_next;
+  reg [AJG_COORD_W-1:0] walk_out_x_next;
+  reg [AJG_COORD_W-1:0] walk_out_y_next;
+  reg [AJG_GROUP_W-1:0] walk_out_group_next;
+  reg [AJG_BAND_W-1:0] walk_out_band_next;
+  reg walk_out_plane_next;
+  reg walk_out_layer_next;
+  reg walk_out_last_next;
+  reg walk_out_hdr_next;
+  reg walk_out_comp_next;
+  reg [AJG_CODE_W-1:0] walk_out_code_next;
+
   reg [AJG_ADDR_W-1:0] walk_out_addr_q;
   reg [AJG_LEN_W-1:0] walk_out_len_q;
   reg [AJG_COORD_W-1:0] walk_out_x_q;
@@ -719,13 +833,67 @@ module ajg_walk (
   reg walk_out_plane_q;
   reg walk_out_layer_q;
   reg walk_out_last_q;
+  reg walk_out_hdr_q;
+  reg walk_out_comp_q;
+  reg [AJG_CODE_W-1:0] walk_out_code_q;
 
-  // Offsets carry the plane start's bits 30:0 and their carry, so only the top bits add here.
-  wire [BASE_HIGH_W-1:0] walk_plane_high = walk_sp_layer_q == AJG_LAYER_OVERLAY ?
-      cfg_ovl_base[AJG_ADDR_W-1:BASE_LOW_W] : walk_sp_plane_q ?
-      walk_chroma_start_f2[AJG_ADDR_W-1:BASE_LOW_W] : cfg_base[AJG_ADDR_W-1:BASE_LOW_W];
-  wire [BASE_HIGH_W-1:0] walk_out_addr_high = walk_plane_high +
-      {{(BASE_HIGH_W - 1) {1'b0}}, walk_sp_off_q[OFFSET_W-1]};
+  wire [AJG_ADDR_W-1:0] walk_hdr_req_addr;
+  wire [AJG_LEN_W-1:0] walk_hdr_req_len;
+  wire [AJG_COORD_W-1:0] walk_hdr_req_x;
+  wire [AJG_COORD_W-1:0] walk_hdr_req_y;
+  wire [AJG_GROUP_W-1:0] walk_hdr_req_group;
+  wire [AJG_BAND_W-1:0] walk_hdr_req_band;
+  wire walk_hdr_req_layer;
+  assign walk_out_kill = mon_abort && walk_out_band_q >= mon_abort_band;
+
+  // Codes 0 to 6 read code + 1 beats, and raw and reserved blocks 8 beats.
+  wire [AJG_LEN_W-1:0] walk_look_len = walk_look_code[3] ? 3'd7 : walk_look_code[2:0];
+
+  always @(*) begin
+    if (walk_hdr_req_valid) begin
+      walk_out_valid_next = 1'b1;
+      walk_out_addr_next  = walk_hdr_req_addr;
+      walk_out_len_next   = walk_hdr_req_len;
+      walk_out_x_next     = walk_hdr_req_x;
+      walk_out_y_next     = walk_hdr_req_y;
+      walk_out_group_next = walk_hdr_req_group;
+      walk_out_band_next  = walk_hdr_req_band;
+      walk_out_plane_next = PLANE_LUMA;
+      walk_out_layer_next = walk_hdr_req_layer;
+      walk_out_last_next  = 1'b0;
+      walk_out_hdr_next   = 1'b1;
+      walk_out_comp_next  = 1'b0;
+      walk_out_code_next  = AJG_CODE_RAW;
+    end else if (walk_comp_any) begin
+      walk_out_valid_next = walk_c1_valid_q && !walk_c1_kill;
+      walk_out_addr_next  = walk_c1_addr_q;
+      walk_out_len_next   = walk_c1_comp_q ? walk_look_len : walk_c1_len_q;
+      walk_out_x_next     = walk_c1_x_q;
+      walk_out_y_next     = walk_c1_y_q;
+      walk_out_group_next = walk_c1_group_q;
+      walk_out_band_next  = walk_c1_band_q;
+      walk_out_plane_next = walk_c1_plane_q;
+      walk_out_layer_next = walk_c1_layer_q;
+      walk_out_last_next  = walk_c1_last_q;
+      walk_out_hdr_next   = 1'b0;
+      walk_out_comp_next  = walk_c1_comp_q;
+      walk_out_code_next  = walk_c1_comp_q ? walk_look_code : AJG_CODE_RAW;
+    end else begin
+      walk_out_valid_next = walk_sp_valid_q && !walk_sp_kill;
+      walk_out_addr_next  = walk_sp_addr;
+      walk_out_len_next   = walk_sp_len;
+      walk_out_x_next     = walk_sp_x_q;
+      walk_out_y_next     = walk_sp_y_q;
+      walk_out_group_next = walk_sp_group_q;
+      walk_out_band_next  = walk_sp_band_q;
+      walk_out_plane_next = walk_sp_plane_q;
+      walk_out_layer_next = walk_sp_layer_q;
+      walk_out_last_next  = walk_sp_final && walk_sp_run_last_q;
+      walk_out_hdr_next   = 1'b0;
+      walk_out_comp_next  = 1'b0;
+      walk_out_code_next  = AJG_CODE_RAW;
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -739,38 +907,124 @@ module ajg_walk (
       walk_out_plane_q <= PLANE_LUMA;
       walk_out_layer_q <= AJG_LAYER_BASE;
       walk_out_last_q  <= 1'b0;
-    end else if (mon_abort) begin
-      walk_out_valid_q <= 1'b0;
+      walk_out_hdr_q   <= 1'b0;
+      walk_out_comp_q  <= 1'b0;
+      walk_out_code_q  <= AJG_CODE_RAW;
     end else if (walk_adv) begin
-      walk_out_valid_q <= walk_sp_valid_q;
-      walk_out_addr_q  <= {walk_out_addr_high, walk_sp_off_q[BASE_LOW_W-1:0]};
-      walk_out_len_q   <= walk_sp_len;
-      walk_out_x_q     <= walk_sp_x_q;
-      walk_out_y_q     <= walk_sp_y_q;
-      walk_out_group_q <= walk_sp_group_q;
-      walk_out_band_q  <= walk_sp_band_q;
-      walk_out_plane_q <= walk_sp_plane_q;
-      walk_out_layer_q <= walk_sp_layer_q;
-      walk_out_last_q  <= walk_sp_final && walk_sp_run_last_q;
+      walk_out_valid_q <= walk_out_valid_next;
+      walk_out_addr_q  <= walk_out_addr_next;
+      walk_out_len_q   <= walk_out_len_next;
+      walk_out_x_q     <= walk_out_x_next;
+      walk_out_y_q     <= walk_out_y_next;
+      walk_out_group_q <= walk_out_group_next;
+      walk_out_band_q  <= walk_out_band_next;
+      walk_out_plane_q <= walk_out_plane_next;
+      walk_out_layer_q <= walk_out_layer_next;
+      walk_out_last_q  <= walk_out_last_next;
+      walk_out_hdr_q   <= walk_out_hdr_next;
+      walk_out_comp_q  <= walk_out_comp_next;
+      walk_out_code_q  <= walk_out_code_next;
     end
   end
 
-  // COMPRESSED LAYOUT
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire walk_comp_unused = ^{cfg_compressed, cfg_hdr_base, cfg_hdr_pitch, cfg_ovl_compressed,
-      cfg_ovl_hdr_base, cfg_ovl_hdr_pitch, mon_abort_band, axr_hdr_valid, axr_hdr_data,
-      axr_hdr_resp, axr_hdr_index, axr_hdr_x, axr_hdr_y, axr_hdr_group, axr_hdr_band,
-      axr_hdr_layer, axr_hdr_old};
-  /* verilator lint_on UNUSEDSIGNAL */
+  // HEADER PLANNING
+  // Without SHIFT_EN bands 0 and 1 are planned as the frame starts and band
+  // b + 1 once band b has started. With it a band is planned only after its
+  // shift has been taken.
+  reg walk_hdr_allow_valid_q;
+  reg [AJG_BAND_W-1:0] walk_hdr_allow_band_q;
+  wire [1:0] walk_hdr_busy;
 
-  assign walk_req_hdr  = 1'b0;
-  assign walk_req_comp = 1'b0;
-  assign walk_req_code = AJG_CODE_RAW;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_hdr_allow_valid_q <= 1'b0;
+      walk_hdr_allow_band_q  <= {AJG_BAND_W{1'b0}};
+    end else if (walk_kill || walk_state_q == ST_IDLE) begin
+      walk_hdr_allow_valid_q <= 1'b0;
+    end else if (walk_frame_setup) begin
+      walk_hdr_allow_valid_q <= !cfg_shift_en;
+      walk_hdr_allow_band_q  <= {{(AJG_BAND_W - 1) {1'b0}}, 1'b1};
+    end else if (cfg_shift_en ? walk_shift_take : walk_band_load) begin
+      walk_hdr_allow_valid_q <= 1'b1;
+      walk_hdr_allow_band_q  <= cfg_shift_en ? walk_band_q : walk_band_q + 1'b1;
+    end
+  end
+
+  // A parity's records are rewritten only once no piece of that parity is
+  // still to read them.
+  assign walk_hdr_busy[0] = (walk_sp_valid_q && walk_sp_comp_q && !walk_sp_band_q[0]) ||
+      (walk_c1_valid_q && walk_c1_comp_q && !walk_c1_band_q[0]);
+  assign walk_hdr_busy[1] = (walk_sp_valid_q && walk_sp_comp_q && walk_sp_band_q[0]) ||
+      (walk_c1_valid_q && walk_c1_comp_q && walk_c1_band_q[0]);
+
+  ajg_walk_hdr #(
+      .MAX_LINE(MAX_LINE),
+      .OVERLAY (OVERLAY)
+  ) u_hdr (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .cfg_transposed      (cfg_transposed),
+      .cfg_band_last       (cfg_band_last),
+      .cfg_hdr_base        (cfg_hdr_base),
+      .cfg_hdr_pitch       (cfg_hdr_pitch),
+      .cfg_ovl_hdr_base    (cfg_ovl_hdr_base),
+      .cfg_ovl_hdr_pitch   (cfg_ovl_hdr_pitch),
+      .cfg_ovl_crop_x      (cfg_ovl_crop_x),
+      .cfg_ovl_crop_y      (cfg_ovl_crop_y),
+      .cfg_ovl_crop_w      (cfg_ovl_crop_w),
+      .cfg_ovl_crop_h      (cfg_ovl_crop_h),
+      .cfg_ovl_dx          (cfg_ovl_dx[AJG_COORD_W-1:0]),
+      .cfg_ovl_dy          (cfg_ovl_dy[AJG_COORD_W-1:0]),
+      .walk_base_comp      (walk_base_comp),
+      .walk_ovl_comp       (walk_ovl_comp),
+      .walk_crop_left      (walk_left_f1),
+      .walk_crop_right     (walk_right_f1),
+      .walk_crop_top       (walk_top_f1),
+      .walk_crop_bottom    (walk_bottom_f1),
+      .walk_hdr_start      (walk_frame_setup),
+      .walk_hdr_group_first(walk_group_first),
+      .walk_hdr_descend    (!walk_ascending),
+      .walk_hdr_allow_valid(walk_hdr_allow_valid_q),
+      .walk_hdr_allow_band (walk_hdr_allow_band_q),
+      .walk_hdr_dx         (walk_band_dx_q[AJG_COORD_W-1:0]),
+      .walk_hdr_dy         (walk_band_dy_q[AJG_COORD_W-1:0]),
+      .walk_hdr_busy       (walk_hdr_busy),
+      .mon_abort           (mon_abort),
+      .mon_abort_band      (mon_abort_band),
+      .axr_hdr_valid       (axr_hdr_valid),
+      .axr_hdr_data        (axr_hdr_data),
+      .axr_hdr_resp        (axr_hdr_resp),
+      .axr_hdr_index       (axr_hdr_index),
+      .axr_hdr_x           (axr_hdr_x),
+      .axr_hdr_y           (axr_hdr_y),
+      .axr_hdr_group       (axr_hdr_group),
+      .axr_hdr_band        (axr_hdr_band),
+      .axr_hdr_layer       (axr_hdr_layer),
+      .axr_hdr_old         (axr_hdr_old),
+      .walk_hdr_req_valid  (walk_hdr_req_valid),
+      .walk_hdr_req_take   (walk_adv),
+      .walk_hdr_req_addr   (walk_hdr_req_addr),
+      .walk_hdr_req_len    (walk_hdr_req_len),
+      .walk_hdr_req_x      (walk_hdr_req_x),
+      .walk_hdr_req_y      (walk_hdr_req_y),
+      .walk_hdr_req_group  (walk_hdr_req_group),
+      .walk_hdr_req_band   (walk_hdr_req_band),
+      .walk_hdr_req_layer  (walk_hdr_req_layer),
+      .walk_hdr_band       (walk_band_q),
+      .walk_hdr_ready      (walk_hdr_ready),
+      .walk_look_en        (walk_look_en),
+      .walk_look_parity    (walk_sp_band_q[0]),
+      .walk_look_layer     (walk_sp_layer_q),
+      .walk_look_x         (walk_sp_x_q),
+      .walk_look_y         (walk_sp_y_q),
+      .walk_look_code      (walk_look_code),
+      .walk_hdr_idle       (walk_hdr_idle)
+  );
 
   // OUTPUTS
-  // A held request is withdrawn in the cycle mon_abort rises, because axr
-  // must not take a read for a frame that has already failed.
-  assign walk_req_valid  = walk_out_valid_q && !mon_abort;
+  // A held request of a failed band is withdrawn in the cycle mon_abort
+  // rises, because axr must not take a read for a band that has failed.
+  assign walk_req_valid  = walk_out_valid_q && !walk_out_kill;
   assign walk_req_addr   = walk_out_addr_q;
   assign walk_req_len    = walk_out_len_q;
   assign walk_req_bank   = walk_out_band_q[0];
@@ -781,10 +1035,13 @@ module ajg_walk (
   assign walk_req_band   = walk_out_band_q;
   assign walk_req_last   = walk_out_last_q;
   assign walk_req_layer  = walk_out_layer_q;
+  assign walk_req_hdr    = walk_out_hdr_q;
+  assign walk_req_comp   = walk_out_comp_q;
+  assign walk_req_code   = walk_out_code_q;
   assign walk_band_start = walk_band_start_q;
   assign walk_band_bank  = walk_band_q[0];
   assign walk_band_band  = walk_band_q;
-  assign walk_idle       = walk_state_q == ST_IDLE && !walk_pending_q && !walk_held;
+  assign walk_idle       = walk_state_q == ST_IDLE && !walk_pending_q && !walk_held && walk_hdr_idle;
   assign walk_bank_dx    = {walk_bank_dx_q[1], walk_bank_dx_q[0]};
   assign walk_bank_dy    = {walk_bank_dy_q[1], walk_bank_dy_q[0]};
 
