@@ -58,26 +58,38 @@ int ajg_comp_decode(unsigned fmt, unsigned code, const uint8_t slot[256], uint32
    (incompressible), 1 smooth gradients, 2 solid blocks, 3 blocks of every
    coded length in turn, 4 a random mix of the others. A TILE32C layer is
    written compressed with its header records, which cover every tile the
-   layer's crop touches plus a margin of one tile on every side. */
+   layer's crop touches plus a margin of one tile on every side. The margin
+   is left out where the pitch or the header pitch has no room for it.
+   Layers in other formats than ARGB8888 and ARGB2101010 take the image of
+   ajg_model_fill_image or ajg_model_fill_overlay instead. */
 void ajg_model_fill_pattern(int layer, int seed, int pattern);
 long long ajg_comp_header_addr(int layer, int tx, int ty);
 int  ajg_comp_code(int layer, int tx, int ty, int block);
 void ajg_comp_set_code(int layer, int tx, int ty, int block, int code);
 /* Rewrites the block's payload so that it is not well formed for its code:
    kind 0 a width above its component's, kind 1 widths too wide for the
-   coded length. The code is kept. */
+   coded length. The code is kept, and a raw or reserved block is left as it
+   is. */
 void ajg_comp_break_block(int layer, int tx, int ty, int block, int kind);
 
 /* Beats a frame reads at the AXI port with the current registers and band
    shifts, by the reads of the specification's Compressed fetch section.
-   Valid when every enabled layer is TILE32C. */
+   Only TILE32C layers are counted, and a failed frame reads fewer. */
 long long ajg_comp_frame_beats(void);
 long long ajg_comp_header_beats(void);
 /* Beats the frame's layers would read as TILE32 blocks, 8 for every block
    read, for the savings report */
 long long ajg_comp_raw_beats(void);
 
-/* Decoder unit test: one block in a scratch slot */
+/* 64 elements whose smallest encoding has exactly the given code (0 to 7),
+   drawn from the seed. Returns the code, or -1 for a code out of range. */
+int ajg_comp_block_for_code(unsigned fmt, uint64_t seed, unsigned code, uint32_t element[64]);
+
+/* Decoder unit test: one block in a scratch slot. ajg_comp_scratch_fill
+   writes a block whose smallest encoding has the wanted code (a random code
+   for any value outside 0 to 7), with random bits past a compressed stream,
+   and returns its code. Until ajg_comp_scratch_decode, ajg_comp_scratch_element
+   returns the block's own elements, after it the decoded ones. */
 int  ajg_comp_scratch_fill(int fmt, int seed, int code_wanted);
 int  ajg_comp_scratch_word(int index);
 void ajg_comp_scratch_set_word(int index, int word);
@@ -105,8 +117,9 @@ int  ajg_color_pixel(int ctrl, int pixel);
 void ajg_model_invalidate(void);
 
 /* MEMORY */
-uint8_t ajg_mem_peek(uint64_t addr);
-void    ajg_mem_poke(uint64_t addr, uint8_t value);
+uint8_t  ajg_mem_peek(uint64_t addr);
+void     ajg_mem_poke(uint64_t addr, uint8_t value);
+uint64_t ajg_mem_version(void);  /* changes with every write and clear */
 
 /* GEOMETRY */
 uint32_t ajg_model_reg(unsigned offset);
@@ -124,6 +137,31 @@ uint64_t ajg_element_addr(unsigned plane, unsigned x, unsigned y);
 uint32_t ajg_element_read(unsigned plane, unsigned x, unsigned y);
 uint64_t ajg_overlay_addr(unsigned x, unsigned y);
 uint32_t ajg_overlay_read(unsigned x, unsigned y);
+
+/* TILE32C SURFACES */
+struct ajg_comp_surface {
+    uint64_t start;         /* TILE32 base */
+    uint64_t pitch;
+    uint64_t header;        /* header base */
+    uint64_t header_pitch;
+    unsigned fmt;
+};
+
+/* Fills s for layer 0 (base) or 1 (overlay) and returns 1 when that layer
+   is enabled in TILE32C */
+int      ajg_comp_layer(int layer, struct ajg_comp_surface *s);
+uint32_t ajg_comp_element(const struct ajg_comp_surface *s, unsigned x, unsigned y);
+/* Block (bx, by) holds the 16 x 4 elements from (16 bx, 4 by). Element i of
+   the block lies at x = 16 bx + 4 (i / 16) + i % 4, y = 4 by + (i / 4) % 4. */
+void     ajg_comp_write_block(const struct ajg_comp_surface *s, unsigned bx, unsigned by,
+                              const uint32_t element[64]);
+/* Test pattern block (see ajg_model_fill_pattern) of a layer's key */
+void     ajg_comp_pattern_block(unsigned fmt, uint64_t key, int pattern, unsigned bx, unsigned by,
+                                uint32_t element[64]);
+/* Bands of the frame, and the box of elements that band b needs in a layer,
+   in surface coordinates, or 0 when it needs none */
+unsigned ajg_model_band_count(void);
+int      ajg_model_band_box(int layer, unsigned band, int box[4]);
 
 /* CONVERSION */
 void     ajg_csc(unsigned mode, int y, int cb, int cr, int *r, int *g, int *b);
