@@ -11,6 +11,7 @@ bind ajg_axr ajg_axr_formal_chk u_axr_formal_chk (
     .walk_req_y    (walk_req_y),
     .walk_req_group(walk_req_group),
     .walk_req_layer(walk_req_layer),
+    .walk_req_hdr  (walk_req_hdr),
     .axi_arvalid   (axi_arvalid),
     .axi_arready   (axi_arready),
     .axi_arid      (axi_arid),

@@ -11,6 +11,7 @@ module ajg_axr_formal_chk (
     input logic [12:0] walk_req_y,
     input logic [8:0] walk_req_group,
     input logic walk_req_layer,
+    input logic walk_req_hdr,
     input logic axi_arvalid,
     input logic axi_arready,
     input logic [2:0] axi_arid,
@@ -33,6 +34,7 @@ module ajg_axr_formal_chk (
   localparam IDS = 8;
 
   typedef struct packed {
+    logic        hdr;
     logic [2:0]  len;
     logic        layer;
     logic        bank;
@@ -76,8 +78,10 @@ module ajg_axr_formal_chk (
     end else begin
       if (beat_take && returned.size() != 0) void'(returned.pop_front());
 
+      // Header beats leave for the walker and never reach the beat port.
       if (r_fire && open_read[axi_rid].size() != 0) begin
-        returned.push_back('{open_read[axi_rid][0], burst_beat[axi_rid]});
+        if (!open_read[axi_rid][0].hdr)
+          returned.push_back('{open_read[axi_rid][0], burst_beat[axi_rid]});
         burst_beat[axi_rid] <= axi_rlast ? 3'd0 : burst_beat[axi_rid] + 3'd1;
         if (axi_rlast) void'(open_read[axi_rid].pop_front());
       end
@@ -85,7 +89,7 @@ module ajg_axr_formal_chk (
       if (ar_fire && accepted.size() != 0) open_read[axi_arid].push_back(accepted.pop_front());
 
       if (req_fire) begin
-        accepted.push_back('{walk_req_len, walk_req_layer, walk_req_bank, walk_req_plane,
+        accepted.push_back('{walk_req_hdr, walk_req_len, walk_req_layer, walk_req_bank, walk_req_plane,
                            walk_req_x, walk_req_y, walk_req_group});
       end
     end

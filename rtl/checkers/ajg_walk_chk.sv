@@ -35,6 +35,7 @@ module ajg_walk_chk (
     tgen_shift_pair,
     tgen_shift_band,
     mon_abort,
+    mon_abort_band,
     tbuf_bank_free,
     walk_req_valid,
     axr_req_ready,
@@ -48,6 +49,9 @@ module ajg_walk_chk (
     walk_req_band,
     walk_req_last,
     walk_req_layer,
+    walk_req_hdr,
+    walk_req_comp,
+    walk_req_code,
     walk_band_start,
     walk_band_bank,
     walk_band_band,
@@ -69,7 +73,17 @@ module ajg_walk_chk (
     walk_shift_take,
     walk_band_dx_q,
     walk_band_dy_q,
-    walk_sp_whole
+    walk_sp_whole,
+    walk_comp_any,
+    walk_look_en,
+    walk_look_band,
+    hdr_planned,
+    hdr_plan_band_0,
+    hdr_plan_band_1,
+    hdr_expect_0,
+    hdr_expect_1,
+    hdr_got_0,
+    hdr_got_1
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -122,6 +136,7 @@ module ajg_walk_chk (
   input tgen_shift_pair;
   input [AJG_BAND_W-1:0] tgen_shift_band;
   input mon_abort;
+  input [AJG_BAND_W-1:0] mon_abort_band;
   input [1:0] tbuf_bank_free;
   input walk_req_valid;
   input axr_req_ready;
@@ -135,6 +150,9 @@ module ajg_walk_chk (
   input [AJG_BAND_W-1:0] walk_req_band;
   input walk_req_last;
   input walk_req_layer;
+  input walk_req_hdr;
+  input walk_req_comp;
+  input [AJG_CODE_W-1:0] walk_req_code;
   input walk_band_start;
   input walk_band_bank;
   input [AJG_BAND_W-1:0] walk_band_band;
@@ -157,8 +175,21 @@ module ajg_walk_chk (
   input [BANK_W-1:0] walk_band_dx_q;
   input [BANK_W-1:0] walk_band_dy_q;
   input walk_sp_whole;
+  input walk_comp_any;
+  input walk_look_en;  // header RAM read for a block of walk_look_band
+  input [AJG_BAND_W-1:0] walk_look_band;
+  input [1:0] hdr_planned;
+  input [AJG_BAND_W-1:0] hdr_plan_band_0;
+  input [AJG_BAND_W-1:0] hdr_plan_band_1;
+  input [8:0] hdr_expect_0;
+  input [8:0] hdr_expect_1;
+  input [8:0] hdr_got_0;
+  input [8:0] hdr_got_1;
 
   wire chk_req_fire = walk_req_valid && axr_req_ready;
+  wire chk_pay_valid = walk_req_valid && !walk_req_hdr;  // a payload request
+  wire chk_pay_fire = chk_req_fire && !walk_req_hdr;
+  wire chk_band_failed = mon_abort && walk_req_band >= mon_abort_band;
 
 
   // GEOMETRY OF THE FRAME
@@ -302,7 +333,7 @@ module ajg_walk_chk (
     x = int'(walk_req_x);
     y = int'(walk_req_y);
     g = int'(walk_req_group);
-    beats = int'(walk_req_len) + 1;
+    beats = walk_req_comp ? 8 : int'(walk_req_len) + 1;
     if (walk_req_layer) chk_elem_log2 = cfg_ovl_fmt == AJG_FMT_RGB565 ? 1 : 2;
     else if (walk_req_plane) chk_elem_log2 = cfg_fmt == AJG_FMT_NV12 ? 1 : 2;
     else if (cfg_fmt == AJG_FMT_NV12) chk_elem_log2 = 0;
@@ -408,7 +439,8 @@ module ajg_walk_chk (
   end
 
   // Every read lies in the needed elements widened to whole 32-byte blocks
-  // of a row (LINEAR) or to whole micro-tiles (TILE32).
+  // of a row (LINEAR), to whole micro-tiles (TILE32) or to whole 16 x 4
+  // blocks (TILE32C).
   function automatic bit chk_inside(int first, int last, int need_lo, int need_hi, int unit);
     return need_lo <= need_hi && first >= need_lo - need_lo % unit &&
         last <= need_hi - need_hi % unit + unit - 1;
@@ -421,7 +453,7 @@ module ajg_walk_chk (
     int unit_y;
     bit inside_x;
     bit inside_y;
-    unit_x = chk_tiled ? 4 : chk_beat_span;
+    unit_x = walk_req_comp ? 16 : chk_tiled ? 4 : chk_beat_span;
     unit_y = chk_tiled ? 4 : 1;
     inside_x = chk_inside(int'(walk_req_x), chk_x_last, chk_need_x_lo, chk_need_x_hi, unit_x);
     inside_y = chk_inside(int'(walk_req_y), int'(walk_req_y) + unit_y - 1, chk_need_y_lo,
@@ -455,7 +487,7 @@ module ajg_walk_chk (
         chk_started_q     <= walk_band_band;
         chk_started_any_q <= 1'b1;
       end
-      if (chk_req_fire) begin
+      if (chk_pay_fire) begin
         chk_req_band_q <= walk_req_band;
         chk_req_open_q <= !walk_req_last;
       end
@@ -469,7 +501,7 @@ module ajg_walk_chk (
   // REQUEST HANDSHAKE
   a_req_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      walk_req_valid && !axr_req_ready |=> mon_abort || (walk_req_valid &&
+      walk_req_valid && !axr_req_ready |=> chk_band_failed || (walk_req_valid &&
       $stable(
       walk_req_addr
   ) && $stable(
@@ -490,10 +522,17 @@ module ajg_walk_chk (
       walk_req_last
   ) && $stable(
       walk_req_layer
+  ) && $stable(
+      {walk_req_hdr, walk_req_comp, walk_req_code}
   )));
 
+  // Bands before the failing one go on issuing.
   a_req_quiet_in_abort :
-  assert property (@(posedge clk) disable iff (!rst_n) mon_abort |-> !walk_req_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) chk_band_failed |-> !walk_req_valid);
+
+  a_req_abort_band_only :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      walk_req_valid && mon_abort && !walk_comp_any |-> 1'b0);
 
   // A frame's reads are all taken after its first cycle, so none can escape the
   // read master's old-frame mark.
@@ -519,7 +558,7 @@ module ajg_walk_chk (
 
   a_req_no_tile_cross :
   assert property (@(posedge clk) disable iff (!rst_n)
-      walk_req_valid && chk_tiled |-> chk_tile_first == chk_tile_last);
+      chk_pay_valid && chk_tiled |-> chk_tile_first == chk_tile_last);
 
   a_req_bank :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -532,44 +571,45 @@ module ajg_walk_chk (
   // PLANE AND ELEMENT SIZE
   a_req_plane_format :
   assert property (@(posedge clk) disable iff (!rst_n)
-      walk_req_valid && walk_req_plane |-> chk_two_plane);
+      chk_pay_valid && walk_req_plane |-> chk_two_plane);
 
   // The address is that of the element at (x, y) in the plane's own element
   // size, or the second beat of that micro-tile when it holds two.
   a_req_position :
   assert property (@(posedge clk) disable iff (!rst_n)
-      walk_req_valid |-> longint'(walk_req_addr) == chk_expect_addr ||
+      chk_pay_valid |-> longint'(walk_req_addr) == chk_expect_addr ||
       (chk_tiled && chk_elem_log2 == 2 && longint'(walk_req_addr) == chk_expect_addr + 32));
 
   // ONE BAND PER REQUEST
   a_req_group :
   assert property (@(posedge clk) disable iff (!rst_n)
-      walk_req_valid |-> int'(walk_req_group) ==
+      chk_pay_valid |-> int'(walk_req_group) ==
       (chk_ascending ? chk_group_first + int'(walk_req_band) :
                        chk_group_first - int'(walk_req_band)));
 
   a_req_in_band :
   assert property (@(posedge clk) disable iff (!rst_n)
-      walk_req_valid |-> chk_band_lo <= chk_band_hi && chk_first_beat_hi >= chk_band_lo &&
-      chk_last_beat_lo <= chk_band_hi);
+      chk_pay_valid |-> chk_band_lo <= chk_band_hi && (walk_req_comp ?
+      chk_span_hi >= chk_band_lo && chk_span_lo <= chk_band_hi :
+      chk_first_beat_hi >= chk_band_lo && chk_last_beat_lo <= chk_band_hi));
 
   a_req_in_crop :
   assert property (@(posedge clk) disable iff (!rst_n)
-      walk_req_valid |-> chk_cross_hi >= chk_crop_lo && chk_cross_lo <= chk_crop_hi);
+      chk_pay_valid |-> chk_cross_hi >= chk_crop_lo && chk_cross_lo <= chk_crop_hi);
 
   // REQUEST ORDER
   a_req_band_started :
   assert property (@(posedge clk) disable iff (!rst_n)
-      walk_req_valid |-> chk_started_any_q &&
+      chk_pay_valid |-> chk_started_any_q &&
       (walk_req_band == chk_started_q || walk_req_band + 1'b1 == chk_started_q));
 
   a_req_same_band :
   assert property (@(posedge clk) disable iff (!rst_n)
-      chk_req_fire && chk_req_open_q |-> walk_req_band == chk_req_band_q);
+      chk_pay_fire && chk_req_open_q |-> walk_req_band == chk_req_band_q);
 
   a_req_next_band :
   assert property (@(posedge clk) disable iff (!rst_n)
-      chk_req_fire && !chk_req_open_q |->
+      chk_pay_fire && !chk_req_open_q |->
       walk_req_band == 8'd0 || walk_req_band == chk_req_band_q + 1'b1);
 
   // LAST REQUEST OF A BAND
@@ -737,7 +777,53 @@ module ajg_walk_chk (
 
   a_ovl_inside :
   assert property (@(posedge clk) disable iff (!rst_n)
-      walk_req_valid && walk_req_layer |-> chk_ovl_inside);
+      chk_pay_valid && walk_req_layer |-> chk_ovl_inside);
+
+  // COMPRESSED LAYERS
+  bit chk_hdr_ready[2];
+
+  always_comb begin
+    chk_hdr_ready[0] = hdr_planned[0] && hdr_plan_band_0 == walk_look_band &&
+        hdr_got_0 == hdr_expect_0;
+    chk_hdr_ready[1] = hdr_planned[1] && hdr_plan_band_1 == walk_look_band &&
+        hdr_got_1 == hdr_expect_1;
+  end
+
+  // A block is read whole from its slot, in code + 1 beats, or 8 for raw
+  // and reserved codes.
+  a_block_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      walk_req_valid && walk_req_comp |-> chk_tiled && !walk_req_hdr && !walk_req_plane &&
+      (longint'(walk_req_addr) - chk_plane_start) % 256 == 0 &&
+      walk_req_x % 16 == 0 && walk_req_y % 4 == 0);
+
+  a_block_len :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      walk_req_valid && walk_req_comp |->
+      walk_req_len == (walk_req_code[3] ? 3'd7 : walk_req_code[2:0]));
+
+  a_hdr_not_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      walk_req_valid && walk_req_hdr |-> !walk_req_last && !walk_req_comp && walk_comp_any);
+
+  a_hdr_bank :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      walk_req_valid && walk_req_hdr |-> walk_req_band <= cfg_band_last);
+
+  // The records of a band are read only once all its header beats are in.
+  a_hdr_read_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      walk_look_en |-> chk_hdr_ready[walk_look_band[0]]);
+
+  c_hdr_req :
+  cover property (@(posedge clk) disable iff (!rst_n) chk_req_fire && walk_req_hdr);
+
+  c_block_short :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      chk_req_fire && walk_req_comp && walk_req_len < 3'd7);
+
+  c_issue_past_failure :
+  cover property (@(posedge clk) disable iff (!rst_n) chk_req_fire && mon_abort);
 
   // COVERAGE
   c_req_stall :
