@@ -109,6 +109,9 @@ module ajg_axi_slave (
   err_beat_t err_log[$];
   longint overlay_bursts;  // reads that hold overlay elements
   longint slow_bursts;  // reads that took a latency of slow_ranges
+  longint ar_beats;  // beats of every accepted read
+  longint header_beats;  // beats of accepted reads in a TILE32C header surface
+  bit check_comp_length = 1;  // a TILE32C block read must take its coded length
 
   ajg_rng rng = new(64'h5EED_A71A);
   burst_t queue_by_id[IDS][$];
@@ -194,6 +197,7 @@ module ajg_axi_slave (
       tb_error($sformatf("AXI: ARLOCK/ARCACHE/ARPROT %b/%b/%b", arlock, arcache, arprot));
     if (outstanding[arid] >= PER_ID_LIMIT) tb_error($sformatf("AXI: ID %0d has 9 reads outstanding", arid));
     if (total_outstanding >= TOTAL_LIMIT) tb_error("AXI: 65 reads outstanding");
+    if (check_addr && check_comp_length) comp_length_check(addr, arlen + 1);
     if (check_addr)
       for (int beat = 0; beat <= arlen; beat++) begin
         longint beat_addr = addr + 32 * beat;
@@ -206,6 +210,51 @@ module ajg_axi_slave (
           shift_beat_check(beat_addr);
       end
   endtask
+
+  // TILE32C READS
+  // Code of block `block` of tile (tx, ty) as the header surface in memory
+  // holds it
+  function automatic int header_code(longint record, int block);
+    bit [63:0] word = {32'(ajg_mem_read32(record + 4)), 32'(ajg_mem_read32(record))};
+    return int'(word[4*block+:4]);
+  endfunction
+
+  // A read that lies in a needed block of a TILE32C layer of the active or
+  // the previous copy starts at the block's slot and takes the block's coded
+  // length, 8 beats for a reserved code. Header reads are left to the
+  // general checks.
+  function automatic void comp_length_check(longint addr, int len);
+    bit payload = 0, matched = 0;
+    int want = 0;
+    for (int copy = 0; copy < 2; copy++)
+      for (int layer = LAYER_BASE; layer <= LAYER_OVERLAY; layer++) begin
+        regfile_t regs = copy == 0 ? active_regs : previous_regs;
+        longint base, pitch, offset, record;
+        int code;
+        if (!compressed(regs, layer) || (layer == LAYER_OVERLAY && !ovl_enabled(regs))) continue;
+        if (is_header_beat(regs, layer, addr)) return;
+        if (layer == LAYER_OVERLAY ? !ovl_beat_needed(regs, addr) : !beat_needed(regs, addr)) continue;
+        base = layer == LAYER_OVERLAY ? ovl_base(regs) : base_addr(regs);
+        pitch = layer == LAYER_OVERLAY ? regs[AJG_REG_OVL_PITCH/4] : regs[AJG_REG_PITCH/4];
+        offset = addr - base;
+        record = header_base(regs, layer) + ((offset % (32 * pitch)) / COMP_TILE_BYTES) * header_pitch(regs, layer) +
+                 (offset / (32 * pitch)) * COMP_RECORD_BYTES;
+        code = header_code(record, int'((offset % COMP_TILE_BYTES) / COMP_BLOCK_BYTES));
+        payload = 1;
+        want = code > COMP_RAW_CODE ? 8 : code + 1;
+        if (addr % COMP_BLOCK_BYTES == 0 && len == want) matched = 1;
+      end
+    if (payload && !matched)
+      tb_error($sformatf("AXI: TILE32C read of 0x%010h takes %0d beats, the block's slot starts at 0x%010h and its code asks for %0d",
+                         addr, len, addr / COMP_BLOCK_BYTES * COMP_BLOCK_BYTES, want));
+  endfunction
+
+  function automatic bit is_header_beat(const ref regfile_t regs, input int layer, input longint addr);
+    bit header;
+    longint x0, x1, y0, y1;
+    if (!compressed(regs, layer) || (layer == LAYER_OVERLAY && !ovl_enabled(regs))) return 0;
+    return comp_beat_elements(regs, layer, addr, comp_header_rows(regs, layer), header, x0, x1, y0, y1) && header;
+  endfunction
 
   // A read of the running frame, first shown on AR in cycle t, must hold
   // an element of a band whose latch event came in t - 2 or earlier.
@@ -266,6 +315,9 @@ module ajg_axi_slave (
         watch_last_ar = cycle;
       end
     end
+    ar_beats += burst.len;
+    if (is_header_beat(active_regs, LAYER_BASE, burst.addr) || is_header_beat(active_regs, LAYER_OVERLAY, burst.addr))
+      header_beats += burst.len;
     queue_by_id[arid].push_back(burst);
     outstanding[arid]++;
     total_outstanding++;

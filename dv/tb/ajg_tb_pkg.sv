@@ -29,8 +29,25 @@ package ajg_tb_pkg;
   import "DPI-C" function int unsigned ajg_overlay_read(int unsigned x, int unsigned y);
   import "DPI-C" function int ajg_overlay_alpha10(int fmt, int element);
   import "DPI-C" function int ajg_overlay_convert(int fmt, int premult, int element);
+  import "DPI-C" function void ajg_model_fill_pattern(int layer, int seed, int pattern);
+  import "DPI-C" function int ajg_comp_encode(int unsigned fmt, input int unsigned element[64],
+                                              output byte unsigned slot[256]);
+  import "DPI-C" function int ajg_comp_decode(int unsigned fmt, int unsigned code, input byte unsigned slot[256],
+                                              output int unsigned element[64]);
+  import "DPI-C" function longint ajg_comp_header_addr(int layer, int tx, int ty);
+  import "DPI-C" function int ajg_comp_code(int layer, int tx, int ty, int block);
+  import "DPI-C" function void ajg_comp_set_code(int layer, int tx, int ty, int block, int code);
+  import "DPI-C" function void ajg_comp_break_block(int layer, int tx, int ty, int block, int kind);
+  import "DPI-C" function longint ajg_comp_frame_beats();
+  import "DPI-C" function longint ajg_comp_header_beats();
+  import "DPI-C" function longint ajg_comp_raw_beats();
+  import "DPI-C" function int ajg_comp_scratch_fill(int fmt, int seed, int code_wanted);
+  import "DPI-C" function int ajg_comp_scratch_word(int index);
+  import "DPI-C" function void ajg_comp_scratch_set_word(int index, int word);
+  import "DPI-C" function int ajg_comp_scratch_decode(int fmt, int code);
+  import "DPI-C" function int ajg_comp_scratch_element(int index);
 
-  localparam int REG_WORDS = 68;
+  localparam int REG_WORDS = 76;
   localparam int D_OUT = 37;  // DE to pix_valid
   localparam int BAND_COMPLETE = 10;  // R handshake of a band's last beat to its completion
   localparam int BAND_COMPLETE_TWO_CYCLE = 11;  // the same for an RGB565 or NV12 beat
@@ -70,6 +87,31 @@ package ajg_tb_pkg;
   localparam bit [31:0] OVL_CTRL_MASK = 32'h0000_FF03;
   localparam int LAYER_BASE = 0;
   localparam int LAYER_OVERLAY = 1;
+
+  // LAYOUTS AND COMPRESSED BLOCKS
+  localparam int LAYOUT_LINEAR = 0;
+  localparam int LAYOUT_TILE32 = 1;
+  localparam int LAYOUT_TILE32C = 2;
+  localparam int LAYOUT_RESERVED = 3;
+  localparam int COMP_RAW_CODE = 7;
+  localparam int COMP_TILE_BYTES = 4096;  // a tile of 32-bit elements
+  localparam int COMP_BLOCK_BYTES = 256;
+  localparam int COMP_RECORD_BYTES = 8;
+  localparam int COMP_HDR_ALIGN = 32;  // header base and pitch
+
+  // Content patterns of ajg_model_fill_pattern
+  localparam int PATTERN_RANDOM = 0;
+  localparam int PATTERN_SMOOTH = 1;
+  localparam int PATTERN_SOLID = 2;
+  localparam int PATTERN_LENGTHS = 3;
+  localparam int PATTERN_MIX = 4;
+  localparam int PATTERNS = 5;
+
+  // ERR_INFO.CAUSE
+  localparam int CAUSE_AXI = 0;
+  localparam int CAUSE_HEADER = 1;
+  localparam int CAUSE_RESERVED = 2;
+  localparam int CAUSE_FIT = 3;
 
   // OVERLAY parameter of the block under test, set by tb at time 0
   bit overlay_built = 1;
@@ -163,12 +205,15 @@ package ajg_tb_pkg;
   function automatic bit [31:0] rw_mask(int offset);
     case (offset)
       AJG_REG_CTRL: return 32'h0000_0033;
-      AJG_REG_INT_ENABLE: return 32'h0000_007F;
+      AJG_REG_INT_ENABLE: return 32'h0000_00FF;
       AJG_REG_SRC0_BASE_LO, AJG_REG_SRC1_BASE_LO, AJG_REG_PLANE1_OFFSET: return 32'hFFFF_FFFF;
       AJG_REG_SRC0_BASE_HI, AJG_REG_SRC1_BASE_HI: return 32'h0000_00FF;
       AJG_REG_PITCH, AJG_REG_CADENCE_NUM, AJG_REG_CADENCE_DEN: return 32'h0000_FFFF;
       AJG_REG_FMT: return 32'h0000_0007;
-      AJG_REG_LAYOUT: return 32'h0000_0001;
+      AJG_REG_LAYOUT: return 32'h0000_0003;
+      AJG_REG_HDR0_BASE_LO, AJG_REG_HDR1_BASE_LO: return 32'hFFFF_FFFF;
+      AJG_REG_HDR0_BASE_HI, AJG_REG_HDR1_BASE_HI: return 32'h0000_00FF;
+      AJG_REG_HDR_PITCH: return 32'h0000_FFFF;
       AJG_REG_ROT: return 32'h0000_0013;
       AJG_REG_CSC_MODE: return 32'h0000_0003;
       AJG_REG_BG_COLOR, AJG_REG_FILL_COLOR: return 32'h3FFF_FFFF;
@@ -179,7 +224,9 @@ package ajg_tb_pkg;
       AJG_REG_SHIFT_CTRL: return SHIFT_CTRL_MASK;
       default:
         if (offset >= AJG_REG_SRC_X && offset <= AJG_REG_LATCH_LINE) return 32'h0000_1FFF;
-        else if (offset >= AJG_REG_OVL_CTRL && offset <= AJG_REG_OVL_H) return ovl_mask(offset);
+        else if ((offset >= AJG_REG_OVL_CTRL && offset <= AJG_REG_OVL_H) ||
+                 (offset >= AJG_REG_OVL_HDR_BASE_LO && offset <= AJG_REG_OVL_HDR_PITCH))
+          return ovl_mask(offset);
         else return 32'h0;
     endcase
   endfunction
@@ -190,11 +237,11 @@ package ajg_tb_pkg;
     if (!overlay_built) return offset == AJG_REG_OVL_CTRL ? 32'h1 : 32'h0;
     case (offset)
       AJG_REG_OVL_CTRL: return OVL_CTRL_MASK;
-      AJG_REG_OVL_BASE_LO: return 32'hFFFF_FFFF;
-      AJG_REG_OVL_BASE_HI: return 32'h0000_00FF;
-      AJG_REG_OVL_PITCH: return 32'h0000_FFFF;
+      AJG_REG_OVL_BASE_LO, AJG_REG_OVL_HDR_BASE_LO: return 32'hFFFF_FFFF;
+      AJG_REG_OVL_BASE_HI, AJG_REG_OVL_HDR_BASE_HI: return 32'h0000_00FF;
+      AJG_REG_OVL_PITCH, AJG_REG_OVL_HDR_PITCH: return 32'h0000_FFFF;
       AJG_REG_OVL_FMT: return 32'h0000_0007;
-      AJG_REG_OVL_LAYOUT: return 32'h0000_0001;
+      AJG_REG_OVL_LAYOUT: return 32'h0000_0003;
       default: return 32'h0000_1FFF;
     endcase
   endfunction
@@ -202,13 +249,13 @@ package ajg_tb_pkg;
   function automatic bit is_shadow(int offset);
     return offset == AJG_REG_CTRL || (offset >= AJG_REG_SRC0_BASE_LO && offset <= AJG_REG_QOS_WM) ||
            offset == AJG_REG_COLOR_CTRL || offset == AJG_REG_SHIFT_CTRL ||
-           (offset >= AJG_REG_OVL_CTRL && offset <= AJG_REG_OVL_H);
+           (offset >= AJG_REG_OVL_CTRL && offset <= AJG_REG_OVL_HDR_PITCH);
   endfunction
 
   function automatic bit is_mapped(int offset);
     return offset <= AJG_REG_FRAME_COUNT || (offset >= AJG_REG_SRC0_BASE_LO && offset <= AJG_REG_QOS_WM) ||
            (offset >= AJG_REG_COLOR_CTRL && offset <= AJG_REG_SHIFT_STATUS) ||
-           (offset >= AJG_REG_OVL_CTRL && offset <= AJG_REG_OVL_H);
+           (offset >= AJG_REG_OVL_CTRL && offset <= AJG_REG_OVL_HDR_PITCH);
   endfunction
 
   function automatic bit [31:0] field(const ref regfile_t regs, input int offset);
@@ -242,6 +289,86 @@ package ajg_tb_pkg;
       FMT_P010: return 2;
       default: return 4;
     endcase
+  endfunction
+
+  // COMPRESSED LAYOUT
+  function automatic int layout_of(const ref regfile_t regs, input int layer);
+    return layer == LAYER_OVERLAY ? regs[AJG_REG_OVL_LAYOUT/4][1:0] : regs[AJG_REG_LAYOUT/4][1:0];
+  endfunction
+
+  function automatic bit compressed(const ref regfile_t regs, input int layer);
+    return layout_of(regs, layer) == LAYOUT_TILE32C;
+  endfunction
+
+  function automatic string layout_name(int layout);
+    case (layout)
+      LAYOUT_LINEAR: return "LINEAR";
+      LAYOUT_TILE32: return "TILE32";
+      LAYOUT_TILE32C: return "TILE32C";
+      default: return "layout 3";
+    endcase
+  endfunction
+
+  // Header surface of a layer: HDR1 when BUF_SEL is set, else HDR0, and
+  // the overlay's own
+  function automatic longint header_base(const ref regfile_t regs, input int layer);
+    if (layer == LAYER_OVERLAY) return {regs[AJG_REG_OVL_HDR_BASE_HI/4][7:0], regs[AJG_REG_OVL_HDR_BASE_LO/4]};
+    if (regs[AJG_REG_CTRL/4][AJG_CTRL_BUF_SEL])
+      return {regs[AJG_REG_HDR1_BASE_HI/4][7:0], regs[AJG_REG_HDR1_BASE_LO/4]};
+    return {regs[AJG_REG_HDR0_BASE_HI/4][7:0], regs[AJG_REG_HDR0_BASE_LO/4]};
+  endfunction
+
+  function automatic longint header_pitch(const ref regfile_t regs, input int layer);
+    return layer == LAYER_OVERLAY ? regs[AJG_REG_OVL_HDR_PITCH/4] : regs[AJG_REG_HDR_PITCH/4];
+  endfunction
+
+  // Element rectangle of a 32-byte read of a TILE32C layer: the whole
+  // 16 x 4 block of a payload beat, or the tiles whose records a header
+  // beat holds. A header beat is one that lies within `header_rows` tile
+  // rows of records from the start of a tile column of the header surface.
+  function automatic bit comp_beat_elements(const ref regfile_t regs, input int layer, input longint addr,
+                                            input int header_rows, output bit header, output longint bx0,
+                                            output longint bx1, output longint by0, output longint by1);
+    longint base = layer == LAYER_OVERLAY ? ovl_base(regs) : base_addr(regs);
+    longint pitch = layer == LAYER_OVERLAY ? regs[AJG_REG_OVL_PITCH/4] : regs[AJG_REG_PITCH/4];
+    longint hdr = header_base(regs, layer), hdr_pitch = header_pitch(regs, layer);
+    longint offset;
+
+    header = 0;
+    if (hdr_pitch > 0 && addr >= hdr && (addr - hdr) % hdr_pitch < header_rows * COMP_RECORD_BYTES &&
+        (addr - hdr) / hdr_pitch < 256) begin
+      longint column = (addr - hdr) / hdr_pitch, row = ((addr - hdr) % hdr_pitch) / COMP_RECORD_BYTES;
+      header = 1;
+      bx0 = column * 32;
+      bx1 = bx0 + 31;
+      by0 = row * 32;
+      by1 = (row + 32 / COMP_RECORD_BYTES) * 32 - 1;
+      return 1;
+    end
+    offset = addr - base;
+    if (pitch == 0 || offset < 0) return 0;
+    begin
+      longint rest = offset % (32 * pitch);
+      longint in_tile = rest % COMP_TILE_BYTES;
+      longint block = in_tile / COMP_BLOCK_BYTES;
+      bx0 = (rest / COMP_TILE_BYTES) * 32 + (block % 2) * 16;
+      by0 = (offset / (32 * pitch)) * 32 + (block / 2) * 4;
+      bx1 = bx0 + 15;
+      by1 = by0 + 3;
+    end
+    return 1;
+  endfunction
+
+  // Tile rows of records a header beat may hold: those of the crop, or of
+  // the overlay's source rectangle, with SHIFT_MAX and one tile of margin
+  function automatic int comp_header_rows(const ref regfile_t regs, input int layer);
+    longint last;
+    if (layer == LAYER_OVERLAY) last = regs[AJG_REG_OVL_SRC_Y/4] + ovl_src_h(regs);
+    else begin
+      last = regs[AJG_REG_SRC_Y/4] + regs[AJG_REG_SRC_H/4];
+      if (shift_enabled(regs)) last += shift_limit(regs);
+    end
+    return int'(last / 32 + 2);
   endfunction
 
   // Band index of window line v, on the source's 16-line grid
@@ -391,7 +518,8 @@ package ajg_tb_pkg;
     int num = regs[AJG_REG_CADENCE_NUM/4], den = regs[AJG_REG_CADENCE_DEN/4];
     int latch = regs[AJG_REG_LATCH_LINE/4], prefetch = regs[AJG_REG_PREFETCH_LINE/4];
     int fmt = regs[AJG_REG_FMT/4];
-    bit tiled = regs[AJG_REG_LAYOUT/4][0];
+    int layout = layout_of(regs, LAYER_BASE);
+    bit tiled = layout != LAYOUT_LINEAR;
     longint base = base_addr(regs);
     longint chroma = base + regs[AJG_REG_PLANE1_OFFSET/4];
     longint base_align = tiled ? 4096 : 64;
@@ -405,9 +533,13 @@ package ajg_tb_pkg;
         h_start + h_active > h_total || v_active < 1 || v_start + v_active > v_total ||
         num < 1 || num > den)
       cause[AJG_CHECK_TIMING] = 1;
-    if (fmt > FMT_P010) cause[AJG_CHECK_CODES] = 1;
+    if (fmt > FMT_P010 || layout == LAYOUT_RESERVED ||
+        (layout == LAYOUT_TILE32C && fmt != FMT_ARGB8888 && fmt != FMT_ARGB2101010))
+      cause[AJG_CHECK_CODES] = 1;
     if (base % base_align != 0 || (fmt >= FMT_NV12 && fmt <= FMT_P010 && chroma % base_align != 0) ||
-        regs[AJG_REG_PITCH/4] % pitch_align != 0)
+        regs[AJG_REG_PITCH/4] % pitch_align != 0 ||
+        (layout == LAYOUT_TILE32C && (header_base(regs, LAYER_BASE) % COMP_HDR_ALIGN != 0 ||
+                                      header_pitch(regs, LAYER_BASE) % COMP_HDR_ALIGN != 0)))
       cause[AJG_CHECK_ALIGN] = 1;
     if (regs[AJG_REG_CTRL/4][AJG_CTRL_LOCK_MSB:AJG_CTRL_LOCK_LSB] == 2'd3) cause[AJG_CHECK_LOCK] = 1;
     if (oh > OUT_H_LIMIT) cause[AJG_CHECK_OUT_H_MAX] = 1;
@@ -424,10 +556,16 @@ package ajg_tb_pkg;
     if (regs[AJG_REG_OVL_CTRL/4][AJG_OVL_CTRL_EN]) begin
       int ox = regs[AJG_REG_OVL_X/4], oy = regs[AJG_REG_OVL_Y/4];
       int ow = regs[AJG_REG_OVL_W/4], oh = regs[AJG_REG_OVL_H/4];
-      bit ovl_tiled = regs[AJG_REG_OVL_LAYOUT/4][0];
+      int ovl_fmt = regs[AJG_REG_OVL_FMT/4];
+      int ovl_layout = layout_of(regs, LAYER_OVERLAY);
+      bit ovl_tiled = ovl_layout != LAYOUT_LINEAR;
       if (ow < 1 || oh < 1 || ox + ow > out_w(regs) || oy + oh > out_h(regs)) cause[AJG_CHECK_OVL_RECT] = 1;
-      if (regs[AJG_REG_OVL_FMT/4] > FMT_ARGB2101010 || !overlay_built) cause[AJG_CHECK_OVL_FMT] = 1;
-      if (ovl_base(regs) % (ovl_tiled ? 4096 : 64) != 0 || regs[AJG_REG_OVL_PITCH/4] % (ovl_tiled ? 128 : 64) != 0)
+      if (ovl_fmt > FMT_ARGB2101010 || ovl_layout == LAYOUT_RESERVED || !overlay_built ||
+          (ovl_layout == LAYOUT_TILE32C && ovl_fmt != FMT_ARGB8888 && ovl_fmt != FMT_ARGB2101010))
+        cause[AJG_CHECK_OVL_FMT] = 1;
+      if (ovl_base(regs) % (ovl_tiled ? 4096 : 64) != 0 || regs[AJG_REG_OVL_PITCH/4] % (ovl_tiled ? 128 : 64) != 0 ||
+          (ovl_layout == LAYOUT_TILE32C && (header_base(regs, LAYER_OVERLAY) % COMP_HDR_ALIGN != 0 ||
+                                            header_pitch(regs, LAYER_OVERLAY) % COMP_HDR_ALIGN != 0)))
         cause[AJG_CHECK_OVL_ALIGN] = 1;
       if (regs[AJG_REG_OVL_SRC_X/4] + ovl_src_w(regs) > SOURCE_LIMIT ||
           regs[AJG_REG_OVL_SRC_Y/4] + ovl_src_h(regs) > SOURCE_LIMIT)
@@ -498,14 +636,18 @@ package ajg_tb_pkg;
                                        output longint by1);
     longint base = base_addr(regs);
     int fmt = regs[AJG_REG_FMT/4];
-    bit tiled = regs[AJG_REG_LAYOUT/4][0];
+    bit tiled = layout_of(regs, LAYER_BASE) != LAYOUT_LINEAR;
     longint pitch = regs[AJG_REG_PITCH/4];
     bit two_plane = fmt == FMT_NV12 || fmt == FMT_P010;
     longint chroma = base + regs[AJG_REG_PLANE1_OFFSET/4];
     longint offset = addr - base;
     int bytes;
+    bit header;
 
     plane = 0;
+    if (compressed(regs, LAYER_BASE))
+      return comp_beat_elements(regs, LAYER_BASE, addr, comp_header_rows(regs, LAYER_BASE), header, bx0, bx1, by0,
+                                by1);
     if (two_plane && addr >= chroma && chroma >= base) begin
       plane = 1;
       offset = addr - chroma;
@@ -574,9 +716,17 @@ package ajg_tb_pkg;
     longint x0 = regs[AJG_REG_OVL_SRC_X/4], y0 = regs[AJG_REG_OVL_SRC_Y/4];
     longint x1 = x0 + ovl_src_w(regs) - 1, y1 = y0 + ovl_src_h(regs) - 1;
     longint bx0, bx1, by0, by1;
+    bit header;
 
-    if (!ovl_enabled(regs) || pitch == 0 || offset < 0 || x1 < x0 || y1 < y0) return 0;
-    if (!regs[AJG_REG_OVL_LAYOUT/4][0]) begin
+    if (!ovl_enabled(regs) || x1 < x0 || y1 < y0) return 0;
+    if (compressed(regs, LAYER_OVERLAY)) begin
+      if (!comp_beat_elements(regs, LAYER_OVERLAY, addr, comp_header_rows(regs, LAYER_OVERLAY), header, bx0, bx1,
+                              by0, by1))
+        return 0;
+      return bx1 >= x0 && bx0 <= x1 && by1 >= y0 && by0 <= y1;
+    end
+    if (pitch == 0 || offset < 0) return 0;
+    if (layout_of(regs, LAYER_OVERLAY) == LAYOUT_LINEAR) begin
       by0 = offset / pitch;
       by1 = by0;
       bx0 = (offset % pitch) / bytes;
