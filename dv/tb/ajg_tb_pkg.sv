@@ -519,7 +519,8 @@ package ajg_tb_pkg;
     int latch = regs[AJG_REG_LATCH_LINE/4], prefetch = regs[AJG_REG_PREFETCH_LINE/4];
     int fmt = regs[AJG_REG_FMT/4];
     int layout = layout_of(regs, LAYER_BASE);
-    bit tiled = layout != LAYOUT_LINEAR;
+    // the reserved code 3 is held to the LINEAR rule
+    bit tiled = layout == LAYOUT_TILE32 || layout == LAYOUT_TILE32C;
     longint base = base_addr(regs);
     longint chroma = base + regs[AJG_REG_PLANE1_OFFSET/4];
     longint base_align = tiled ? 4096 : 64;
@@ -558,7 +559,7 @@ package ajg_tb_pkg;
       int ow = regs[AJG_REG_OVL_W/4], oh = regs[AJG_REG_OVL_H/4];
       int ovl_fmt = regs[AJG_REG_OVL_FMT/4];
       int ovl_layout = layout_of(regs, LAYER_OVERLAY);
-      bit ovl_tiled = ovl_layout != LAYOUT_LINEAR;
+      bit ovl_tiled = ovl_layout == LAYOUT_TILE32 || ovl_layout == LAYOUT_TILE32C;
       if (ow < 1 || oh < 1 || ox + ow > out_w(regs) || oy + oh > out_h(regs)) cause[AJG_CHECK_OVL_RECT] = 1;
       if (ovl_fmt > FMT_ARGB2101010 || ovl_layout == LAYOUT_RESERVED || !overlay_built ||
           (ovl_layout == LAYOUT_TILE32C && ovl_fmt != FMT_ARGB8888 && ovl_fmt != FMT_ARGB2101010))
