@@ -556,9 +556,16 @@ task automatic test_comp_regs(int seed);
   comp_commit_case(regs, 0, "TILE32C ARGB2101010");
 
   // check 5
+  // the reserved code is held to the LINEAR alignment rule
   regs = good;
   regs[AJG_REG_LAYOUT/4] = LAYOUT_RESERVED;
   comp_commit_case(regs, 1 << AJG_CHECK_CODES, "LAYOUT 3");
+  regs[AJG_REG_SRC0_BASE_LO/4] = regs[AJG_REG_SRC0_BASE_LO/4] + 64;
+  regs[AJG_REG_PITCH/4] = regs[AJG_REG_PITCH/4] + 64;
+  regs[AJG_REG_HDR0_BASE_LO/4] = regs[AJG_REG_HDR0_BASE_LO/4] + 8;
+  comp_commit_case(regs, 1 << AJG_CHECK_CODES, "LAYOUT 3 on the LINEAR rule");
+  regs[AJG_REG_PITCH/4] = regs[AJG_REG_PITCH/4] + 32;
+  comp_commit_case(regs, (1 << AJG_CHECK_CODES) | (1 << AJG_CHECK_ALIGN), "LAYOUT 3 with PITCH off 64 bytes");
   for (int fmt = FMT_RGB565; fmt <= 7; fmt++) begin
     if (fmt == FMT_ARGB8888 || fmt == FMT_ARGB2101010) continue;
     regs = good;
@@ -627,6 +634,11 @@ task automatic test_comp_regs(int seed);
     regs = ovl_good;
     regs[AJG_REG_OVL_LAYOUT/4] = LAYOUT_RESERVED;
     comp_commit_case(regs, 1 << AJG_CHECK_OVL_FMT, "OVL_LAYOUT 3");
+    regs[AJG_REG_OVL_BASE_LO/4] = regs[AJG_REG_OVL_BASE_LO/4] + 64;
+    regs[AJG_REG_OVL_HDR_PITCH/4] = 8;
+    comp_commit_case(regs, 1 << AJG_CHECK_OVL_FMT, "OVL_LAYOUT 3 on the LINEAR rule");
+    regs[AJG_REG_OVL_BASE_LO/4] = regs[AJG_REG_OVL_BASE_LO/4] + 32;
+    comp_commit_case(regs, (1 << AJG_CHECK_OVL_FMT) | (1 << AJG_CHECK_OVL_ALIGN), "OVL_LAYOUT 3 with OVL_BASE off 64 bytes");
     regs = ovl_good;
     regs[AJG_REG_OVL_HDR_BASE_LO/4] = regs[AJG_REG_OVL_HDR_BASE_LO/4] + 16;
     comp_commit_case(regs, 1 << AJG_CHECK_OVL_ALIGN, "OVL_HDR_BASE off 32 bytes");
