@@ -459,7 +459,7 @@ task automatic test_commit_checks(int seed);
   reg_expect(AJG_REG_CAPS, 32'hFFFF_FFFF, caps_value(), "CAPS");
   reg_expect(AJG_REG_STATUS, 32'hFFFF_FFFF, 32'h8, "STATUS after reset");
   for (int i = 0; i < 4; i++) begin
-    int offsets[4] = '{12'h03C, 12'h0B8, 12'h110, 12'hFFC};
+    int offsets[4] = '{12'h03C, 12'h0B8, 12'h130, 12'hFFC};
     logic [31:0] data;
     apb.read(12'(offsets[i]), data, 1);
     if (data !== 0) tb_error($sformatf("unmapped 0x%03h reads 0x%08h", offsets[i], data));
