@@ -285,6 +285,26 @@ task automatic comp_fill(input regfile_t regs, input int layer, input bit buf_se
   comp_model_headers(active_regs);
 endtask
 
+// Counts the rectangle's pixels whose overlay alpha is not zero, so that a
+// pattern cannot hide the overlay from the pixel check. Only while the
+// block is stopped.
+task automatic comp_overlay_visible(input regfile_t regs, input string what);
+  int visible = 0, area = regs[AJG_REG_OVL_W/4] * regs[AJG_REG_OVL_H/4];
+  ajg_model_set(AJG_REG_ROT, regs[AJG_REG_ROT/4]);
+  for (int offset = AJG_REG_OVL_CTRL; offset <= AJG_REG_OVL_H; offset += 4) ajg_model_set(offset, regs[offset/4]);
+  comp_model_headers(regs);
+  for (int v = regs[AJG_REG_OVL_Y/4]; v < regs[AJG_REG_OVL_Y/4] + regs[AJG_REG_OVL_H/4]; v++)
+    for (int u = regs[AJG_REG_OVL_X/4]; u < regs[AJG_REG_OVL_X/4] + regs[AJG_REG_OVL_W/4]; u++) begin
+      int x, y;
+      ovl_source(regs, u, v, x, y);
+      if (ajg_overlay_alpha10(regs[AJG_REG_OVL_FMT/4], int'(ajg_overlay_read(x, y))) != 0) visible++;
+    end
+  mon.apply_copy(active_regs);
+  comp_model_headers(active_regs);
+  $display("%s: %0d of the rectangle's %0d pixels have a nonzero overlay alpha", what, visible, area);
+  if (area >= 256 && visible == 0) tb_error($sformatf("%s: the overlay is transparent everywhere", what));
+endtask
+
 // REGISTERS AND START
 // Writes every shadow register of a register set but CTRL, the header
 // registers included
@@ -450,6 +470,7 @@ task automatic test_comp_overlay(int seed);
              comp_pattern_name(pattern));
     comp_fill(regs, LAYER_BASE, 0, seed * 1000 + index, pattern);
     comp_fill(regs, LAYER_OVERLAY, 0, seed * 1000 + index + 500, (pattern + 1) % PATTERNS);
+    comp_overlay_visible(regs, $sformatf("comp_overlay %0d", index));
     comp_start(regs);
     comp_run_frames($sformatf("comp_overlay %0d", index), 0);
   end
