@@ -464,7 +464,7 @@ task automatic test_comp_overlay(int seed);
                    regs[AJG_REG_SRC_W/4], regs[AJG_REG_SRC_H/4]);
     end
     regs = random_overlay(regs, ovl_fmt, 1, test_rng.chance(25), test_rng.chance(50) ? 255 : test_rng.range(1, 254),
-                          index % 2 == 0, OVL_BUF0);
+                          (index + index / 2) % 2 == 0, OVL_BUF0);
     comp_overlay_layout(regs, index % 4 == 1);
     $display("comp_overlay: setting %0d, %s, %s, pattern %s", index, comp_setting(regs), comp_overlay_setting(regs),
              comp_pattern_name(pattern));
@@ -480,6 +480,7 @@ endtask
 // SHIFT_EN with a new random shift before every band event, in every
 // orientation and both formats, two settings with a TILE32C overlay too
 task automatic test_comp_shift(int seed);
+  bit shifts_seen[bit [31:0]];
   for (int index = 0; index < 8; index++) begin
     regfile_t regs;
     int rot = index % 4;
@@ -508,8 +509,11 @@ task automatic test_comp_shift(int seed);
     join_none
     comp_run_frames($sformatf("comp_shift %0d", index), 0);
     wait_writers();
+    shift_summary($sformatf("comp_shift %0d", index), 0, 0);
+    foreach (mon.shift_events[i]) shifts_seen[mon.shift_events[i].latched] = 1;
   end
-  shift_summary("comp_shift", 0);
+  $display("comp_shift: %0d different shifts latched", shifts_seen.num());
+  if (shifts_seen.num() < 8) tb_error($sformatf("comp_shift: the bands took %0d different shifts", shifts_seen.num()));
   comp_beats_summary("comp_shift");
 endtask
 
