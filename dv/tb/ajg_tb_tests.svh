@@ -1476,6 +1476,7 @@ task automatic run_test(string name, int seed);
     default: begin
       bit found;
       run_overlay_test(name, seed, found);
+      if (!found) run_comp_fail_test(name, seed, found);
       if (!found) tb_error($sformatf("no test named %s", name));
     end
   endcase

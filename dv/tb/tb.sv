@@ -201,6 +201,7 @@ module tb #(
   `include "ajg_tb_tests_shift_eye.svh"
   `include "ajg_tb_tests_mutant_shift.svh"
   `include "ajg_tb_tests_overlay.svh"
+  `include "ajg_tb_tests_comp_fail.svh"
 
   initial begin
     int seed;
