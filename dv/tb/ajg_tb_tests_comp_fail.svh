@@ -12,21 +12,21 @@ import "DPI-C" ajg_comp_frame_beats = function longint model_frame_beats();
 import "DPI-C" ajg_comp_header_beats = function longint model_header_beats();
 import "DPI-C" ajg_comp_raw_beats = function longint model_raw_beats();
 
-localparam longint COMP_HDR0_BASE = 40'h01_0800_0000;
-localparam longint COMP_HDR1_BASE = 40'h01_0900_0000;
-localparam longint COMP_OVL_HDR_BASE = 40'h02_0900_0000;
-localparam int LAYOUT_TILE32C = 2;
-localparam int BLOCK_BYTES = 256;
-localparam int TILE_BYTES = 4096;  // 32 x 32 elements of 4 bytes
+localparam longint FAULT_HDR0_BASE = 40'h01_0800_0000;
+localparam longint FAULT_HDR1_BASE = 40'h01_0900_0000;
+localparam longint FAULT_OVL_HDR_BASE = 40'h02_0900_0000;
+localparam int LAYOUT_COMPRESSED = 2;
+localparam int SLOT_BYTES = 256;
+localparam int TILE_SPAN = 4096;  // 32 x 32 elements of 4 bytes
 localparam int HEADER_REGS = 8;  // HDR0_BASE_LO to OVL_HDR_PITCH
-localparam longint HELD = 64'h7FFF_FFFF_FFFF_FFFF;
+localparam longint HOLD_FOREVER = 64'h7FFF_FFFF_FFFF_FFFF;
 
 // Contents of ajg_model_fill_pattern
-localparam int PATTERN_RANDOM = 0;
-localparam int PATTERN_SMOOTH = 1;
-localparam int PATTERN_SOLID = 2;
-localparam int PATTERN_LENGTHS = 3;
-localparam int PATTERN_MIXED = 4;
+localparam int CONTENT_RANDOM = 0;
+localparam int CONTENT_SMOOTH = 1;
+localparam int CONTENT_SOLID = 2;
+localparam int CONTENT_LENGTHS = 3;
+localparam int CONTENT_MIXED = 4;
 
 localparam int ERR_CAUSE_PAYLOAD = 0;
 localparam int ERR_CAUSE_HEADER = 1;
@@ -49,7 +49,7 @@ typedef struct {
   int     x1;
   int     y0;
   int     y1;
-} comp_surface_t;
+} fault_surface_t;
 
 typedef struct {
   bit known;
@@ -58,78 +58,78 @@ typedef struct {
   int tx;
   int ty;
   int block;
-} comp_place_t;
+} fault_place_t;
 
-comp_surface_t comp_layers[2];
-regfile_t comp_regs;
+fault_surface_t fault_layers[2];
+regfile_t fault_regs;
 
 // Bytes per tile column of a header surface for rows 0 to last_row, with
 // the margin tile row that the model writes
-function automatic longint comp_header_pitch(int last_row);
+function automatic longint fault_header_pitch(int last_row);
   return ((last_row / 32 + 2) * 8 + 31) / 32 * 32;
 endfunction
 
 // Describes both layers of a register set, the base crop widened by margin
-function automatic void comp_describe(const ref regfile_t regs, input int margin);
-  comp_layers[0].compressed = regs[AJG_REG_LAYOUT/4] == LAYOUT_TILE32C;
-  comp_layers[0].base = base_addr(regs);
-  comp_layers[0].pitch = regs[AJG_REG_PITCH/4];
-  comp_layers[0].header = regs[AJG_REG_CTRL/4][AJG_CTRL_BUF_SEL] ? COMP_HDR1_BASE : COMP_HDR0_BASE;
-  comp_layers[0].x0 = int'(regs[AJG_REG_SRC_X/4]) - margin;
-  comp_layers[0].x1 = int'(regs[AJG_REG_SRC_X/4] + regs[AJG_REG_SRC_W/4]) - 1 + margin;
-  comp_layers[0].y0 = int'(regs[AJG_REG_SRC_Y/4]) - margin;
-  comp_layers[0].y1 = int'(regs[AJG_REG_SRC_Y/4] + regs[AJG_REG_SRC_H/4]) - 1 + margin;
-  comp_layers[0].header_pitch = comp_header_pitch(comp_layers[0].y1);
+function automatic void fault_describe(const ref regfile_t regs, input int margin);
+  fault_layers[0].compressed = regs[AJG_REG_LAYOUT/4] == LAYOUT_COMPRESSED;
+  fault_layers[0].base = base_addr(regs);
+  fault_layers[0].pitch = regs[AJG_REG_PITCH/4];
+  fault_layers[0].header = regs[AJG_REG_CTRL/4][AJG_CTRL_BUF_SEL] ? FAULT_HDR1_BASE : FAULT_HDR0_BASE;
+  fault_layers[0].x0 = int'(regs[AJG_REG_SRC_X/4]) - margin;
+  fault_layers[0].x1 = int'(regs[AJG_REG_SRC_X/4] + regs[AJG_REG_SRC_W/4]) - 1 + margin;
+  fault_layers[0].y0 = int'(regs[AJG_REG_SRC_Y/4]) - margin;
+  fault_layers[0].y1 = int'(regs[AJG_REG_SRC_Y/4] + regs[AJG_REG_SRC_H/4]) - 1 + margin;
+  fault_layers[0].header_pitch = fault_header_pitch(fault_layers[0].y1);
 
-  comp_layers[1].compressed = ovl_enabled(regs) && regs[AJG_REG_OVL_LAYOUT/4] == LAYOUT_TILE32C;
-  comp_layers[1].base = ovl_base(regs);
-  comp_layers[1].pitch = regs[AJG_REG_OVL_PITCH/4];
-  comp_layers[1].header = COMP_OVL_HDR_BASE;
-  comp_layers[1].x0 = regs[AJG_REG_OVL_SRC_X/4];
-  comp_layers[1].x1 = int'(regs[AJG_REG_OVL_SRC_X/4]) + ovl_src_w(regs) - 1;
-  comp_layers[1].y0 = regs[AJG_REG_OVL_SRC_Y/4];
-  comp_layers[1].y1 = int'(regs[AJG_REG_OVL_SRC_Y/4]) + ovl_src_h(regs) - 1;
-  comp_layers[1].header_pitch = comp_header_pitch(comp_layers[1].y1 > 0 ? comp_layers[1].y1 : 0);
+  fault_layers[1].compressed = ovl_enabled(regs) && regs[AJG_REG_OVL_LAYOUT/4] == LAYOUT_COMPRESSED;
+  fault_layers[1].base = ovl_base(regs);
+  fault_layers[1].pitch = regs[AJG_REG_OVL_PITCH/4];
+  fault_layers[1].header = FAULT_OVL_HDR_BASE;
+  fault_layers[1].x0 = regs[AJG_REG_OVL_SRC_X/4];
+  fault_layers[1].x1 = int'(regs[AJG_REG_OVL_SRC_X/4]) + ovl_src_w(regs) - 1;
+  fault_layers[1].y0 = regs[AJG_REG_OVL_SRC_Y/4];
+  fault_layers[1].y1 = int'(regs[AJG_REG_OVL_SRC_Y/4]) + ovl_src_h(regs) - 1;
+  fault_layers[1].header_pitch = fault_header_pitch(fault_layers[1].y1 > 0 ? fault_layers[1].y1 : 0);
 endfunction
 
 // HDR0_BASE_LO to OVL_HDR_PITCH, in address order
-function automatic void comp_header_values(output bit [31:0] values[HEADER_REGS]);
-  values[0] = COMP_HDR0_BASE[31:0];
-  values[1] = 32'(COMP_HDR0_BASE[39:32]);
-  values[2] = COMP_HDR1_BASE[31:0];
-  values[3] = 32'(COMP_HDR1_BASE[39:32]);
-  values[4] = 32'(comp_layers[0].header_pitch);
-  values[5] = COMP_OVL_HDR_BASE[31:0];
-  values[6] = 32'(COMP_OVL_HDR_BASE[39:32]);
-  values[7] = 32'(comp_layers[1].header_pitch);
+function automatic void fault_header_values(output bit [31:0] values[HEADER_REGS]);
+  values[0] = FAULT_HDR0_BASE[31:0];
+  values[1] = 32'(FAULT_HDR0_BASE[39:32]);
+  values[2] = FAULT_HDR1_BASE[31:0];
+  values[3] = 32'(FAULT_HDR1_BASE[39:32]);
+  values[4] = 32'(fault_layers[0].header_pitch);
+  values[5] = FAULT_OVL_HDR_BASE[31:0];
+  values[6] = 32'(FAULT_OVL_HDR_BASE[39:32]);
+  values[7] = 32'(fault_layers[1].header_pitch);
 endfunction
 
 // A register set holds the header registers only where it has room for them
-function automatic void comp_headers_into(ref regfile_t regs);
+function automatic void fault_headers_into(ref regfile_t regs);
   bit [31:0] values[HEADER_REGS];
-  comp_header_values(values);
+  fault_header_values(values);
   for (int i = 0; i < HEADER_REGS; i++) begin
     int index = (AJG_REG_HDR0_BASE_LO + 4 * i) / 4;
     if (index < REG_WORDS) regs[index] = values[i];
   end
 endfunction
 
-task automatic comp_write_headers();
+task automatic fault_write_headers();
   bit [31:0] values[HEADER_REGS];
-  comp_header_values(values);
+  fault_header_values(values);
   for (int i = 0; i < HEADER_REGS; i++) reg_write(AJG_REG_HDR0_BASE_LO + 4 * i, values[i]);
 endtask
 
-function automatic void comp_model_headers();
+function automatic void fault_model_headers();
   bit [31:0] values[HEADER_REGS];
-  comp_header_values(values);
+  fault_header_values(values);
   for (int i = 0; i < HEADER_REGS; i++) ajg_model_set(AJG_REG_HDR0_BASE_LO + 4 * i, values[i]);
 endfunction
 
 // Writes one layer of a register set as TILE32C with its headers, the base
 // crop widened by margin. Only while the block is stopped or between
 // frames of the same setting, because the model's settings are borrowed.
-task automatic comp_fill(input regfile_t regs, input int layer, input int seed, input int pattern,
+task automatic fault_fill(input regfile_t regs, input int layer, input int seed, input int pattern,
                          input int margin = 0);
   regs[AJG_REG_SRC_X/4] = regs[AJG_REG_SRC_X/4] - margin;
   regs[AJG_REG_SRC_Y/4] = regs[AJG_REG_SRC_Y/4] - margin;
@@ -139,17 +139,17 @@ task automatic comp_fill(input regfile_t regs, input int layer, input int seed, 
   for (int offset = AJG_REG_SRC0_BASE_LO; offset <= AJG_REG_QOS_WM; offset += 4)
     ajg_model_set(offset, regs[offset/4]);
   for (int offset = AJG_REG_OVL_CTRL; offset <= AJG_REG_OVL_H; offset += 4) ajg_model_set(offset, regs[offset/4]);
-  comp_model_headers();
+  fault_model_headers();
   model_fill_pattern(layer, seed, pattern);
   mon.apply_copy(active_regs);
 endtask
 
 // start_block with the header registers written before the commit
-task automatic comp_start(input regfile_t regs, input bit [31:0] int_enable = 0);
-  comp_headers_into(regs);
-  comp_regs = regs;
+task automatic fault_start(input regfile_t regs, input bit [31:0] int_enable = 0);
+  fault_headers_into(regs);
+  fault_regs = regs;
   program_regs(regs);
-  comp_write_headers();
+  fault_write_headers();
   reg_write(AJG_REG_CTRL, regs[AJG_REG_CTRL/4] & 32'h32);
   reg_write(AJG_REG_INT_ENABLE, int_enable);
   commit_expect(1, "start");
@@ -157,32 +157,32 @@ task automatic comp_start(input regfile_t regs, input bit [31:0] int_enable = 0)
 endtask
 
 // BLOCKS AND HEADER BEATS
-function automatic longint comp_slot(int layer, int tx, int ty, int block);
-  return comp_layers[layer].base + longint'(ty) * 32 * comp_layers[layer].pitch + longint'(tx) * TILE_BYTES +
-         block * BLOCK_BYTES;
+function automatic longint fault_slot(int layer, int tx, int ty, int block);
+  return fault_layers[layer].base + longint'(ty) * 32 * fault_layers[layer].pitch + longint'(tx) * TILE_SPAN +
+         block * SLOT_BYTES;
 endfunction
 
-function automatic longint comp_record(int layer, int tx, int ty);
-  return comp_layers[layer].header + longint'(tx) * comp_layers[layer].header_pitch + ty * 8;
+function automatic longint fault_record(int layer, int tx, int ty);
+  return fault_layers[layer].header + longint'(tx) * fault_layers[layer].header_pitch + ty * 8;
 endfunction
 
 // Band of a block at ROT 90 without mirror, from its first column inside the crop
-function automatic int comp_block_band(const ref regfile_t regs, input int layer, input int tx, input int block);
+function automatic int fault_block_band(const ref regfile_t regs, input int layer, input int tx, input int block);
   int x = tx * 32 + (block % 2) * 16;
-  if (x < comp_layers[layer].x0) x = comp_layers[layer].x0;
+  if (x < fault_layers[layer].x0) x = fault_layers[layer].x0;
   if (layer == 0) return band_of_line(regs, x - int'(regs[AJG_REG_SRC_X/4]));
   return band_of_line(regs, x - int'(regs[AJG_REG_OVL_SRC_X/4]) + int'(regs[AJG_REG_OVL_Y/4]));
 endfunction
 
 // Slots of every block that holds an element of a band, ROT 90 without mirror
-function automatic void comp_band_slots(const ref regfile_t regs, input int layer, input int band,
+function automatic void fault_band_slots(const ref regfile_t regs, input int layer, input int band,
                                         ref longint slots[$]);
   bit seen[longint];
   slots.delete();
-  for (int x = comp_layers[layer].x0; x <= comp_layers[layer].x1; x++) begin
-    if (comp_block_band(regs, layer, x / 32, (x % 32) / 16) != band) continue;
-    for (int y = comp_layers[layer].y0; y <= comp_layers[layer].y1; y++) begin
-      longint slot = comp_slot(layer, x / 32, y / 32, 2 * ((y % 32) / 4) + (x % 32) / 16);
+  for (int x = fault_layers[layer].x0; x <= fault_layers[layer].x1; x++) begin
+    if (fault_block_band(regs, layer, x / 32, (x % 32) / 16) != band) continue;
+    for (int y = fault_layers[layer].y0; y <= fault_layers[layer].y1; y++) begin
+      longint slot = fault_slot(layer, x / 32, y / 32, 2 * ((y % 32) / 4) + (x % 32) / 16);
       if (!seen.exists(slot)) begin
         seen[slot] = 1;
         slots.push_back(slot);
@@ -193,11 +193,11 @@ endfunction
 
 // Header beats of one tile column, over the tile rows of the layer's crop.
 // The model's record address must agree with the specification's.
-function automatic void comp_column_beats(int layer, int tx, ref longint beats[$]);
+function automatic void fault_column_beats(int layer, int tx, ref longint beats[$]);
   bit seen[longint];
   beats.delete();
-  for (int ty = comp_layers[layer].y0 / 32; ty <= comp_layers[layer].y1 / 32; ty++) begin
-    longint record = comp_record(layer, tx, ty);
+  for (int ty = fault_layers[layer].y0 / 32; ty <= fault_layers[layer].y1 / 32; ty++) begin
+    longint record = fault_record(layer, tx, ty);
     if (model_header_addr(layer, tx, ty) != record)
       tb_error($sformatf("model record of tile (%0d, %0d) of layer %0d at 0x%010h, specification 0x%010h", tx, ty,
                          layer, model_header_addr(layer, tx, ty), record));
@@ -208,11 +208,11 @@ function automatic void comp_column_beats(int layer, int tx, ref longint beats[$
   end
 endfunction
 
-function automatic comp_place_t comp_locate(longint addr);
-  comp_place_t place;
+function automatic fault_place_t fault_locate(longint addr);
+  fault_place_t place;
   place.known = 0;
   for (int layer = 0; layer < 2; layer++) begin
-    comp_surface_t surface = comp_layers[layer];
+    fault_surface_t surface = fault_layers[layer];
     longint columns = surface.x1 / 32 + 2;
     longint rows = surface.y1 / 32 + 2;
     if (!surface.compressed || place.known) continue;
@@ -229,8 +229,8 @@ function automatic comp_place_t comp_locate(longint addr);
       place.header = 0;
       place.layer = layer;
       place.ty = (addr - surface.base) / (32 * surface.pitch);
-      place.tx = rest / TILE_BYTES;
-      place.block = (rest % TILE_BYTES) / BLOCK_BYTES;
+      place.tx = rest / TILE_SPAN;
+      place.block = (rest % TILE_SPAN) / SLOT_BYTES;
     end
   end
   return place;
@@ -241,14 +241,14 @@ endfunction
 // the tiles its crop touches, or one whole block from the start of its
 // slot in code + 1 beats (8 for a reserved code). Reads of a layer that is
 // not compressed are left to the slave's own checks.
-function automatic void comp_check_request(longint addr, int len, comp_place_t place);
-  comp_surface_t surface;
+function automatic void fault_check_request(longint addr, int len, fault_place_t place);
+  fault_surface_t surface;
   if (!place.known) begin
-    bit other = !comp_layers[0].compressed || (ovl_enabled(comp_regs) && !comp_layers[1].compressed);
+    bit other = !fault_layers[0].compressed || (ovl_enabled(fault_regs) && !fault_layers[1].compressed);
     if (!other) tb_error($sformatf("AXI: read of 0x%010h len %0d outside the TILE32C surfaces and headers", addr, len));
     return;
   end
-  surface = comp_layers[place.layer];
+  surface = fault_layers[place.layer];
 
   if (place.header) begin
     for (int beat = 0; beat < len; beat++) begin
@@ -270,7 +270,7 @@ function automatic void comp_check_request(longint addr, int len, comp_place_t p
     int x0 = place.tx * 32 + (place.block % 2) * 16;
     int y0 = place.ty * 32 + (place.block / 2) * 4;
     int code, want;
-    if (offset % BLOCK_BYTES != 0) begin
+    if (offset % SLOT_BYTES != 0) begin
       tb_error($sformatf("AXI: read 0x%010h of layer %0d does not start at its block's slot", addr, place.layer));
       return;
     end
@@ -293,136 +293,136 @@ typedef struct {
   longint      addr;
   int          len;
   int          id;
-  comp_place_t place;
+  fault_place_t place;
   int          band;  // band of a block read at ROT 90, -1 for a header read
-} comp_read_t;
+} fault_read_t;
 
-bit comp_recording = 0;
-bit comp_checking = 0;
-comp_read_t comp_reads[$];
-int comp_open_reads[8][$];  // index into comp_reads of every read in flight by ID, -1 if not recorded
-longint comp_ar_since = -1;
-longint comp_last_r = -1;
-int comp_id_open[8];
-int comp_id_peak[8];
-int comp_total_open;
-int comp_total_peak;
-longint comp_r_held;  // cycles with RVALID high and RREADY low
-longint comp_r_beats;
+bit fault_recording = 0;
+bit fault_checking = 0;
+fault_read_t fault_reads[$];
+int fault_open_reads[8][$];  // index into fault_reads of every read in flight by ID, -1 if not recorded
+longint fault_ar_since = -1;
+longint fault_last_r = -1;
+int fault_id_open[8];
+int fault_id_peak[8];
+int fault_total_open;
+int fault_total_peak;
+longint fault_r_held;  // cycles with RVALID high and RREADY low
+longint fault_r_beats;
 
-// A trap set on the header beat comp_arm_beat once comp_arm_skip reads of
+// A trap set on the header beat fault_arm_beat once fault_arm_skip reads of
 // it have been accepted. It is added on the falling edge after the last
 // of those, so the slave never matches it against that read itself.
-longint comp_arm_beat = -1;
-int comp_arm_skip;
-int comp_arm_resp;
-int comp_arm_trap = -1;
-bit comp_arm_due = 0;
+longint fault_arm_beat = -1;
+int fault_arm_skip;
+int fault_arm_resp;
+int fault_arm_trap = -1;
+bit fault_arm_due = 0;
 
-function automatic void comp_record_start();
-  foreach (comp_open_reads[id, i]) comp_open_reads[id][i] = -1;
-  comp_reads.delete();
-  comp_recording = 1;
-  comp_total_peak = comp_total_open;
-  foreach (comp_id_peak[id]) comp_id_peak[id] = comp_id_open[id];
-  comp_r_held = 0;
-  comp_r_beats = 0;
+function automatic void fault_record_start();
+  foreach (fault_open_reads[id, i]) fault_open_reads[id][i] = -1;
+  fault_reads.delete();
+  fault_recording = 1;
+  fault_total_peak = fault_total_open;
+  foreach (fault_id_peak[id]) fault_id_peak[id] = fault_id_open[id];
+  fault_r_held = 0;
+  fault_r_beats = 0;
 endfunction
 
-always @(posedge clk or negedge rst_n) begin : comp_watch
-  comp_read_t read;
+always @(posedge clk or negedge rst_n) begin : fault_watch
+  fault_read_t read;
   int index;
   if (!rst_n) begin
-    foreach (comp_open_reads[id]) comp_open_reads[id].delete();
-    foreach (comp_id_open[id]) comp_id_open[id] = 0;
-    comp_total_open = 0;
-    comp_ar_since = -1;
+    foreach (fault_open_reads[id]) fault_open_reads[id].delete();
+    foreach (fault_id_open[id]) fault_id_open[id] = 0;
+    fault_total_open = 0;
+    fault_ar_since = -1;
   end else begin
-    if (axi_arvalid === 1'b1 && comp_ar_since < 0) comp_ar_since = cycle;
+    if (axi_arvalid === 1'b1 && fault_ar_since < 0) fault_ar_since = cycle;
     if (axi_arvalid === 1'b1 && axi_arready === 1'b1) begin
-      read.request = comp_ar_since;
+      read.request = fault_ar_since;
       read.accepted = cycle;
       read.done = -1;
       read.addr = axi_araddr;
       read.len = axi_arlen + 1;
       read.id = axi_arid;
-      read.place = comp_locate(read.addr);
+      read.place = fault_locate(read.addr);
       read.band = -1;
       if (read.place.known && !read.place.header)
-        read.band = comp_block_band(comp_regs, read.place.layer, read.place.tx, read.place.block);
-      if (comp_checking) comp_check_request(read.addr, read.len, read.place);
-      if (comp_arm_beat >= 0 && comp_arm_beat >= read.addr && comp_arm_beat < read.addr + 32 * read.len) begin
-        if (comp_arm_skip == 1) comp_arm_due = 1;
-        comp_arm_skip--;
+        read.band = fault_block_band(fault_regs, read.place.layer, read.place.tx, read.place.block);
+      if (fault_checking) fault_check_request(read.addr, read.len, read.place);
+      if (fault_arm_beat >= 0 && fault_arm_beat >= read.addr && fault_arm_beat < read.addr + 32 * read.len) begin
+        if (fault_arm_skip == 1) fault_arm_due = 1;
+        fault_arm_skip--;
       end
-      if (comp_recording) begin
-        comp_reads.push_back(read);
-        comp_open_reads[read.id].push_back(comp_reads.size() - 1);
-      end else comp_open_reads[read.id].push_back(-1);
-      comp_id_open[read.id]++;
-      comp_total_open++;
-      if (comp_id_open[read.id] > comp_id_peak[read.id]) comp_id_peak[read.id] = comp_id_open[read.id];
-      if (comp_total_open > comp_total_peak) comp_total_peak = comp_total_open;
-      comp_ar_since = -1;
+      if (fault_recording) begin
+        fault_reads.push_back(read);
+        fault_open_reads[read.id].push_back(fault_reads.size() - 1);
+      end else fault_open_reads[read.id].push_back(-1);
+      fault_id_open[read.id]++;
+      fault_total_open++;
+      if (fault_id_open[read.id] > fault_id_peak[read.id]) fault_id_peak[read.id] = fault_id_open[read.id];
+      if (fault_total_open > fault_total_peak) fault_total_peak = fault_total_open;
+      fault_ar_since = -1;
     end
     if (axi_rvalid === 1'b1 && axi_rready === 1'b1) begin
-      comp_last_r = cycle;
-      comp_r_beats++;
-      if (axi_rlast === 1'b1 && comp_open_reads[axi_rid].size() > 0) begin
-        index = comp_open_reads[axi_rid].pop_front();
-        if (index >= 0) comp_reads[index].done = cycle;
-        comp_id_open[axi_rid]--;
-        comp_total_open--;
+      fault_last_r = cycle;
+      fault_r_beats++;
+      if (axi_rlast === 1'b1 && fault_open_reads[axi_rid].size() > 0) begin
+        index = fault_open_reads[axi_rid].pop_front();
+        if (index >= 0) fault_reads[index].done = cycle;
+        fault_id_open[axi_rid]--;
+        fault_total_open--;
       end
     end
-    if (axi_rvalid === 1'b1 && axi_rready !== 1'b1) comp_r_held++;
+    if (axi_rvalid === 1'b1 && axi_rready !== 1'b1) fault_r_held++;
   end
 end
 
 always @(negedge clk)
-  if (comp_arm_due) begin
+  if (fault_arm_due) begin
     longint beats[$];
-    comp_arm_due = 0;
-    beats.push_back(comp_arm_beat);
-    comp_arm_trap = mem.add_trap(beats, comp_arm_resp, HELD, 1);
-    comp_arm_beat = -1;
+    fault_arm_due = 0;
+    beats.push_back(fault_arm_beat);
+    fault_arm_trap = mem.add_trap(beats, fault_arm_resp, HOLD_FOREVER, 1);
+    fault_arm_beat = -1;
   end
 
 // Sets a held trap on a header beat, on the read after `skip` reads of it
-task automatic comp_arm_header(longint beat, int skip, int resp);
-  comp_arm_trap = -1;
+task automatic fault_arm_header(longint beat, int skip, int resp);
+  fault_arm_trap = -1;
   if (skip == 0) begin
     longint beats[$];
     beats.push_back(beat);
-    comp_arm_trap = mem.add_trap(beats, resp, HELD, 1);
+    fault_arm_trap = mem.add_trap(beats, resp, HOLD_FOREVER, 1);
   end else begin
-    comp_arm_beat = beat;
-    comp_arm_skip = skip;
-    comp_arm_resp = resp;
+    fault_arm_beat = beat;
+    fault_arm_skip = skip;
+    fault_arm_resp = resp;
   end
 endtask
 
 // Waits until the armed trap has taken a read, at most `limit` cycles
-task automatic comp_trap_wait(int limit, string what, output bit taken);
+task automatic fault_trap_wait(int limit, string what, output bit taken);
   longint give_up = cycle + limit;
-  while ((comp_arm_trap < 0 || !mem.traps[comp_arm_trap].matched) && cycle < give_up) @(posedge clk);
-  taken = comp_arm_trap >= 0 && mem.traps[comp_arm_trap].matched;
+  while ((fault_arm_trap < 0 || !mem.traps[fault_arm_trap].matched) && cycle < give_up) @(posedge clk);
+  taken = fault_arm_trap >= 0 && mem.traps[fault_arm_trap].matched;
   if (!taken) tb_error($sformatf("%s: the trapped header read was never issued", what));
 endtask
 
-function automatic int comp_reads_of_band(int layer, int band, longint after = -1);
+function automatic int fault_reads_of_band(int layer, int band, longint after = -1);
   int count = 0;
-  foreach (comp_reads[i])
-    if (comp_reads[i].band == band && comp_reads[i].place.layer == layer && comp_reads[i].accepted > after) count++;
+  foreach (fault_reads[i])
+    if (fault_reads[i].band == band && fault_reads[i].place.layer == layer && fault_reads[i].accepted > after) count++;
   return count;
 endfunction
 
-function automatic longint comp_beats_seen(output longint header_beats);
+function automatic longint fault_beats_seen(output longint header_beats);
   longint beats = 0;
   header_beats = 0;
-  foreach (comp_reads[i]) begin
-    beats += comp_reads[i].len;
-    if (comp_reads[i].place.known && comp_reads[i].place.header) header_beats += comp_reads[i].len;
+  foreach (fault_reads[i]) begin
+    beats += fault_reads[i].len;
+    if (fault_reads[i].place.known && fault_reads[i].place.header) header_beats += fault_reads[i].len;
   end
   return beats;
 endfunction
@@ -431,15 +431,15 @@ endfunction
 typedef struct {
   longint    addr;
   bit [31:0] words[$];
-} comp_saved_t;
+} fault_saved_t;
 
-function automatic void comp_save(input longint addr, input int bytes, output comp_saved_t saved);
+function automatic void fault_save(input longint addr, input int bytes, output fault_saved_t saved);
   saved.addr = addr;
   saved.words.delete();
   for (int i = 0; i < bytes; i += 4) saved.words.push_back(ajg_mem_read32(addr + i));
 endfunction
 
-function automatic void comp_restore(const ref comp_saved_t saved);
+function automatic void fault_restore(const ref fault_saved_t saved);
   foreach (saved.words[i])
     for (int b = 0; b < 4; b++) ajg_mem_write8(saved.addr + 4 * i + b, saved.words[i][8*b+:8]);
 endfunction
@@ -452,19 +452,19 @@ typedef struct {
   int     resp;
   longint addr;  // burst address ERR_ADDR must give
   longint beat;  // R handshake of the error beat or of the block's last beat
-} comp_failure_t;
+} fault_failure_t;
 
 // Runs the next frame, which must fail, and puts `saved` back once the
 // frame after it has started, before that frame's prefetch
-task automatic comp_failing_frame(input comp_saved_t saved, input bit restore, output frame_report_t report);
+task automatic fault_failing_frame(input fault_saved_t saved, input bit restore, output frame_report_t report);
   int index = mon.frames_closed;
   fork
     begin
       longint first;
       frame_start(index + 1, first);
-      if (cycle >= first + line_offset(comp_regs, comp_regs[AJG_REG_PREFETCH_LINE/4]))
+      if (cycle >= first + line_offset(fault_regs, fault_regs[AJG_REG_PREFETCH_LINE/4]))
         tb_error($sformatf("frame %0d: memory put back in cycle %0d, after the prefetch", index + 1, cycle));
-      if (restore) comp_restore(saved);
+      if (restore) fault_restore(saved);
     end
   join_none
   mon.fill_allowed = 1;
@@ -474,20 +474,20 @@ endtask
 
 // Fill, status, interrupts, ERR_INFO and ERR_ADDR of a frame failed at
 // want.band, and no read of that band or a later one shown after the failure
-task automatic comp_failure_expect(input comp_failure_t want, input frame_report_t report, input string what);
-  int want_y = comp_regs[AJG_REG_WIN_Y/4] + first_line_of_band(comp_regs, want.band);
+task automatic fault_failure_expect(input fault_failure_t want, input frame_report_t report, input string what);
+  int want_y = fault_regs[AJG_REG_WIN_Y/4] + first_line_of_band(fault_regs, want.band);
   bit decode = want.cause >= ERR_CAUSE_RESERVED;
   bit [31:0] info = (1 << AJG_ERR_VALID) | (want.cause << AJG_ERR_CAUSE_LSB) | (want.layer << AJG_ERR_LAYER) |
                     (want.band << AJG_ERR_BAND_LSB) | want.resp;
   longint failed = -1;
-  longint frame_end = report.out.first_cycle + frame_cycles(comp_regs);
+  longint frame_end = report.out.first_cycle + frame_cycles(fault_regs);
   int late = 0;
-  comp_read_t first_late;
+  fault_read_t first_late;
 
-  if (!report.out.fill || report.out.fill_x != comp_regs[AJG_REG_WIN_X/4] || report.out.fill_y != want_y)
+  if (!report.out.fill || report.out.fill_x != fault_regs[AJG_REG_WIN_X/4] || report.out.fill_y != want_y)
     tb_error($sformatf("%s: fill from (%0d, %0d), expected from (%0d, %0d), the first window slot of band %0d", what,
                        report.out.fill ? report.out.fill_x : -1, report.out.fill ? report.out.fill_y : -1,
-                       comp_regs[AJG_REG_WIN_X/4], want_y, want.band));
+                       fault_regs[AJG_REG_WIN_X/4], want_y, want.band));
   if (!report.status[AJG_STATUS_FRAME_FAILED]) tb_error($sformatf("%s: STATUS.FRAME_FAILED clear", what));
   if (report.int_status[AJG_INT_DECODE_ERROR] != decode || report.int_status[AJG_INT_AXI_ERROR] == decode ||
       report.int_status[AJG_INT_UNDERFLOW])
@@ -510,10 +510,10 @@ task automatic comp_failure_expect(input comp_failure_t want, input frame_report
   $display("%s: band %0d, burst 0x%010h, error beat or last beat in cycle %0d, interrupt %0d cycles later", what,
            want.band, want.addr, want.beat, failed - want.beat);
 
-  foreach (comp_reads[i])
-    if (comp_reads[i].request > failed + FAIL_STOP_SLACK && comp_reads[i].request < frame_end &&
-        comp_reads[i].place.layer == want.layer && (comp_reads[i].band >= want.band || comp_reads[i].place.header)) begin
-      if (late == 0) first_late = comp_reads[i];
+  foreach (fault_reads[i])
+    if (fault_reads[i].request > failed + FAIL_STOP_SLACK && fault_reads[i].request < frame_end &&
+        fault_reads[i].place.layer == want.layer && (fault_reads[i].band >= want.band || fault_reads[i].place.header)) begin
+      if (late == 0) first_late = fault_reads[i];
       late++;
     end
   if (late > 0)
@@ -522,7 +522,7 @@ task automatic comp_failure_expect(input comp_failure_t want, input frame_report
 endtask
 
 // Clears the error state, then the next frame must be clean
-task automatic comp_clean_frame(string what);
+task automatic fault_clean_frame(string what);
   frame_report_t report;
   reg_write(AJG_REG_ERR_INFO, 32'h8000_0000);
   reg_write(AJG_REG_INT_STATUS, 32'hFF);
@@ -534,10 +534,10 @@ task automatic comp_clean_frame(string what);
 endtask
 
 // The read of a slot in the frame now recorded
-function automatic bit comp_slot_read(longint slot, output comp_read_t found);
-  foreach (comp_reads[i])
-    if (comp_reads[i].addr == slot) begin
-      found = comp_reads[i];
+function automatic bit fault_slot_read(longint slot, output fault_read_t found);
+  foreach (fault_reads[i])
+    if (fault_reads[i].addr == slot) begin
+      found = fault_reads[i];
       return 1;
     end
   return 0;
@@ -547,11 +547,11 @@ endfunction
 // ROT 90 crop of src_w x src_h at (src_x, 0): a src_h x src_w window on
 // 320-pixel lines at cadence 1/2, first window line 28, prefetch 18 lines
 // ahead. PITCH holds one more tile column for the model's margin.
-function automatic regfile_t comp_small_config(int fmt, int src_x, int src_w, int src_h);
+function automatic regfile_t fault_small_config(int fmt, int src_x, int src_w, int src_h);
   regfile_t regs;
   for (int i = 0; i < REG_WORDS; i++) regs[i] = 0;
   set_source(regs, fmt, 1, 1, 0, src_x, 0, src_w, src_h);
-  regs[AJG_REG_LAYOUT/4] = LAYOUT_TILE32C;
+  regs[AJG_REG_LAYOUT/4] = LAYOUT_COMPRESSED;
   regs[AJG_REG_PITCH/4] = pitch_for(src_x + src_w + 32, 4, 1);
   set_timing(regs, 320, 16, 160, 120, 24, 88, 1, 2, 10, 4);
   regs[AJG_REG_WIN_X/4] = 20;
@@ -565,28 +565,28 @@ endfunction
 
 // The same over a TILE32 base with a full-window TILE32C ARGB8888 overlay
 // from overlay column 32, and the 32-line lead
-function automatic regfile_t comp_overlay_config(int fmt);
-  regfile_t regs = comp_small_config(fmt, 0, 80, 64);
+function automatic regfile_t fault_overlay_config(int fmt);
+  regfile_t regs = fault_small_config(fmt, 0, 80, 64);
   regs[AJG_REG_LAYOUT/4] = 1;
   regs[AJG_REG_V_ACTIVE_START/4] = 44;
   regs[AJG_REG_V_TOTAL/4] = 140;
   regs[AJG_REG_PREFETCH_LINE/4] = 12;
   set_overlay(regs, FMT_ARGB8888, 1, 0, 200, 0, 0, out_w(regs), out_h(regs), 32, 0, OVL_BUF0, 32 + 80 + 32);
-  regs[AJG_REG_OVL_LAYOUT/4] = LAYOUT_TILE32C;
+  regs[AJG_REG_OVL_LAYOUT/4] = LAYOUT_COMPRESSED;
   return regs;
 endfunction
 
-function automatic string comp_fmt_name(int fmt);
+function automatic string fault_fmt_name(int fmt);
   return fmt == FMT_ARGB8888 ? "ARGB8888" : "ARGB2101010";
 endfunction
 
-task automatic comp_bench(int seed, longint limit);
+task automatic fault_bench(int seed, longint limit);
   init_bench(seed, limit);
   mem.check_addr = 0;
-  comp_checking = 1;
-  comp_recording = 0;
-  comp_arm_beat = -1;
-  comp_arm_trap = -1;
+  fault_checking = 1;
+  fault_recording = 0;
+  fault_arm_beat = -1;
+  fault_arm_trap = -1;
 endtask
 
 // TESTS
@@ -598,45 +598,45 @@ task automatic test_comp_reserved(int seed);
   int fmt = seed % 2 ? FMT_ARGB8888 : FMT_ARGB2101010;
   int tx = 1, ty = 1;
 
-  comp_bench(seed, 2_600_000);
+  fault_bench(seed, 2_600_000);
   mem.lat_min = 20;
   mem.lat_max = 200;
   mem.steal_pct = 30;
   mem.arready_pct = 80;
-  regs = comp_small_config(fmt, 0, 80, 64);
-  comp_describe(regs, 0);
-  comp_fill(regs, 0, seed, PATTERN_MIXED);
-  $display("comp_reserved: %s, reserved codes on tile (%0d, %0d)", comp_fmt_name(fmt), tx, ty);
-  comp_start(regs, (1 << AJG_INT_AXI_ERROR) | (1 << AJG_INT_DECODE_ERROR));
+  regs = fault_small_config(fmt, 0, 80, 64);
+  fault_describe(regs, 0);
+  fault_fill(regs, 0, seed, CONTENT_MIXED);
+  $display("@@fault_reserved: %s, reserved codes on tile (%0d, %0d)", fault_fmt_name(fmt), tx, ty);
+  fault_start(regs, (1 << AJG_INT_AXI_ERROR) | (1 << AJG_INT_DECODE_ERROR));
   next_frame(report);
 
   for (int position = 0; position < 16; position++) begin
-    comp_failure_t want;
-    comp_saved_t saved;
-    comp_read_t read;
+    fault_failure_t want;
+    fault_saved_t saved;
+    fault_read_t read;
     int code = 8 + (position + seed) % 8;
     string what = $sformatf("reserved code %0d on block %0d", code, position);
 
-    want.band = comp_block_band(regs, 0, tx, position);
+    want.band = fault_block_band(regs, 0, tx, position);
     want.layer = 0;
     want.cause = ERR_CAUSE_RESERVED;
     want.resp = RESP_OKAY;
-    want.addr = comp_slot(0, tx, ty, position);
-    comp_save(comp_record(0, tx, ty), 8, saved);
+    want.addr = fault_slot(0, tx, ty, position);
+    fault_save(fault_record(0, tx, ty), 8, saved);
     model_set_block_code(0, tx, ty, position, code);
     if (model_block_code(0, tx, ty, position) != code)
       tb_error($sformatf("%s: the model reads code %0d back", what, model_block_code(0, tx, ty, position)));
-    comp_record_start();
-    comp_failing_frame(saved, 1, report);
-    if (!comp_slot_read(want.addr, read)) begin
+    fault_record_start();
+    fault_failing_frame(saved, 1, report);
+    if (!fault_slot_read(want.addr, read)) begin
       tb_error($sformatf("%s: block 0x%010h never read", what, want.addr));
       want.beat = -1;
     end else begin
       want.beat = read.done;
       if (read.len != 8) tb_error($sformatf("%s: read as %0d beats, expected 8", what, read.len));
     end
-    comp_failure_expect(want, report, what);
-    comp_clean_frame(what);
+    fault_failure_expect(want, report, what);
+    fault_clean_frame(what);
   end
 endtask
 
@@ -648,48 +648,48 @@ task automatic test_comp_broken(int seed, int layer);
   int fmt = seed % 2 ? FMT_ARGB8888 : FMT_ARGB2101010;
   int bands[3] = '{2, 3, 1};
 
-  comp_bench(seed, 1_200_000);
+  fault_bench(seed, 1_200_000);
   mem.lat_min = 20;
   mem.lat_max = 200;
   mem.steal_pct = 30;
   mem.arready_pct = 80;
   if (layer == 0) begin
-    regs = comp_small_config(fmt, 0, 80, 64);
-    comp_describe(regs, 0);
-    comp_fill(regs, 0, seed, PATTERN_LENGTHS);
+    regs = fault_small_config(fmt, 0, 80, 64);
+    fault_describe(regs, 0);
+    fault_fill(regs, 0, seed, CONTENT_LENGTHS);
   end else begin
-    regs = comp_overlay_config(fmt);
-    comp_describe(regs, 0);
+    regs = fault_overlay_config(fmt);
+    fault_describe(regs, 0);
     fill_image(regs, 0, seed);
-    comp_fill(regs, 1, seed, PATTERN_LENGTHS);
+    fault_fill(regs, 1, seed, CONTENT_LENGTHS);
   end
-  $display("comp_broken: %s base, layer %0d", comp_fmt_name(fmt), layer);
-  comp_start(regs, (1 << AJG_INT_AXI_ERROR) | (1 << AJG_INT_DECODE_ERROR));
+  $display("@@fault_broken: %s base, layer %0d", fault_fmt_name(fmt), layer);
+  fault_start(regs, (1 << AJG_INT_AXI_ERROR) | (1 << AJG_INT_DECODE_ERROR));
   next_frame(report);
 
   for (int i = 0; i < 3; i++) begin
-    comp_failure_t want;
-    comp_saved_t saved;
-    comp_read_t read;
+    fault_failure_t want;
+    fault_saved_t saved;
+    fault_read_t read;
     longint slots[$];
     int kind = i < 2 ? i : seed % 2;
     int found = -1, code = -1;
     string what;
 
     // a compressed block in the middle rows of the band, by seed
-    comp_band_slots(regs, layer, bands[i], slots);
+    fault_band_slots(regs, layer, bands[i], slots);
     for (int j = 0; j < slots.size() && found < 0; j++) begin
       int k = (j + seed * 5 + slots.size() / 2) % slots.size();
-      comp_place_t place = comp_locate(slots[k]);
+      fault_place_t place = fault_locate(slots[k]);
       code = model_block_code(layer, place.tx, place.ty, place.block);
       if (code < 7) found = k;
     end
     if (found < 0) begin
-      tb_error($sformatf("comp_broken: no compressed block in band %0d of layer %0d", bands[i], layer));
+      tb_error($sformatf("@@fault_broken: no compressed block in band %0d of layer %0d", bands[i], layer));
       continue;
     end
     begin
-      comp_place_t place = comp_locate(slots[found]);
+      fault_place_t place = fault_locate(slots[found]);
       what = $sformatf("kind %0d break of block %0d of tile (%0d, %0d), code %0d, layer %0d", kind, place.block,
                        place.tx, place.ty, code, layer);
       want.band = bands[i];
@@ -697,53 +697,53 @@ task automatic test_comp_broken(int seed, int layer);
       want.cause = ERR_CAUSE_MALFORMED;
       want.resp = RESP_OKAY;
       want.addr = slots[found];
-      comp_save(slots[found], BLOCK_BYTES, saved);
+      fault_save(slots[found], SLOT_BYTES, saved);
       model_break_block(layer, place.tx, place.ty, place.block, kind);
       if (model_block_code(layer, place.tx, place.ty, place.block) != code)
         tb_error($sformatf("%s: the break changed the code", what));
     end
-    comp_record_start();
-    comp_failing_frame(saved, 1, report);
-    if (!comp_slot_read(want.addr, read)) begin
+    fault_record_start();
+    fault_failing_frame(saved, 1, report);
+    if (!fault_slot_read(want.addr, read)) begin
       tb_error($sformatf("%s: block 0x%010h never read", what, want.addr));
       want.beat = -1;
     end else want.beat = read.done;
-    comp_failure_expect(want, report, what);
-    comp_clean_frame(what);
+    fault_failure_expect(want, report, what);
+    fault_clean_frame(what);
   end
 endtask
 
 // SLVERR or DECERR on a header read of band f while band f - 1 is being
 // issued, and on a block of band 1 while band 0's reads are outstanding
-task automatic comp_header_error(int band, int skip, int resp);
+task automatic fault_header_error(int band, int skip, int resp);
   frame_report_t report;
-  comp_failure_t want;
-  comp_saved_t nothing;
+  fault_failure_t want;
+  fault_saved_t nothing;
   longint beats[$], slots[$];
   longint released;
-  int tx = (int'(comp_regs[AJG_REG_SRC_X/4]) + 16 * band) / 32;
+  int tx = (int'(fault_regs[AJG_REG_SRC_X/4]) + 16 * band) / 32;
   int after;
   bit taken;
   string what = $sformatf("%s on the header read of band %0d", resp == RESP_SLVERR ? "SLVERR" : "DECERR", band);
 
-  comp_column_beats(0, tx, beats);
-  comp_band_slots(comp_regs, 0, band - 1, slots);
+  fault_column_beats(0, tx, beats);
+  fault_band_slots(fault_regs, 0, band - 1, slots);
   mem.clear_traps();
-  comp_record_start();
-  comp_arm_header(beats[0], skip, resp);
+  fault_record_start();
+  fault_arm_header(beats[0], skip, resp);
   fork
-    comp_failing_frame(nothing, 0, report);
+    fault_failing_frame(nothing, 0, report);
     begin
       // hold the error beat until a quarter of band f - 1 has been issued,
       // and AR until the beat has left
-      comp_trap_wait(int'(frame_cycles(comp_regs)), what, taken);
+      fault_trap_wait(int'(frame_cycles(fault_regs)), what, taken);
       if (taken) begin
-        while (comp_reads_of_band(0, band - 1) < slots.size() / 4 && cycle < mem.traps[comp_arm_trap].accepted + 40000)
+        while (fault_reads_of_band(0, band - 1) < slots.size() / 4 && cycle < mem.traps[fault_arm_trap].accepted + 40000)
           @(posedge clk);
         mem.arready_hold = 1;
-        mem.traps[comp_arm_trap].held_until = cycle;
+        mem.traps[fault_arm_trap].held_until = cycle;
         released = cycle;
-        while (mem.traps[comp_arm_trap].last_beat < 0 && cycle < released + 2000) @(posedge clk);
+        while (mem.traps[fault_arm_trap].last_beat < 0 && cycle < released + 2000) @(posedge clk);
         wait_cycles(2);
         mem.arready_hold = 0;
       end
@@ -755,34 +755,34 @@ task automatic comp_header_error(int band, int skip, int resp);
   want.layer = 0;
   want.cause = ERR_CAUSE_HEADER;
   want.resp = resp;
-  want.addr = mem.traps[comp_arm_trap].addr;
-  want.beat = mem.traps[comp_arm_trap].last_beat;
-  after = comp_reads_of_band(0, band - 1, want.beat);
+  want.addr = mem.traps[fault_arm_trap].addr;
+  want.beat = mem.traps[fault_arm_trap].last_beat;
+  after = fault_reads_of_band(0, band - 1, want.beat);
   $display("%s: %0d of %0d reads of band %0d issued after the error beat", what, after, slots.size(), band - 1);
   if (after == 0)
     tb_error($sformatf("%s: band %0d was no longer being issued at the error beat, the case was not reached", what,
                        band - 1));
-  comp_failure_expect(want, report, what);
-  comp_clean_frame(what);
+  fault_failure_expect(want, report, what);
+  fault_clean_frame(what);
 endtask
 
-task automatic comp_block_error(int resp);
+task automatic fault_block_error(int resp);
   frame_report_t report;
-  comp_failure_t want;
-  comp_saved_t nothing;
+  fault_failure_t want;
+  fault_saved_t nothing;
   longint slots[$], victims[$], victim[$];
   int open = 0, trap;
   string what = $sformatf("%s on a block of band 1", resp == RESP_SLVERR ? "SLVERR" : "DECERR");
 
   // band 0 slow, the victim of band 1 fast
-  comp_band_slots(comp_regs, 0, 0, slots);
-  foreach (slots[i]) mem.slow_ranges.push_back('{slots[i], slots[i] + BLOCK_BYTES, 1000, 1800});
-  comp_band_slots(comp_regs, 0, 1, victims);
+  fault_band_slots(fault_regs, 0, 0, slots);
+  foreach (slots[i]) mem.slow_ranges.push_back('{slots[i], slots[i] + SLOT_BYTES, 1000, 1800});
+  fault_band_slots(fault_regs, 0, 1, victims);
   victim.push_back(victims[victims.size() / 2]);
   mem.clear_traps();
   trap = mem.add_trap(victim, resp, 0, 1);
-  comp_record_start();
-  comp_failing_frame(nothing, 0, report);
+  fault_record_start();
+  fault_failing_frame(nothing, 0, report);
   mem.slow_ranges.delete();
 
   want.band = 1;
@@ -795,13 +795,13 @@ task automatic comp_block_error(int resp);
     tb_error($sformatf("%s: block 0x%010h never read", what, victims[victims.size() / 2]));
     return;
   end
-  foreach (comp_reads[i])
-    if (comp_reads[i].band == 0 && !comp_reads[i].place.header && (comp_reads[i].done < 0 || comp_reads[i].done > want.beat))
+  foreach (fault_reads[i])
+    if (fault_reads[i].band == 0 && !fault_reads[i].place.header && (fault_reads[i].done < 0 || fault_reads[i].done > want.beat))
       open++;
   $display("%s: %0d reads of band 0 outstanding at the error beat", what, open);
   if (open == 0) tb_error($sformatf("%s: no read of band 0 outstanding at the error beat, the case was not reached", what));
-  comp_failure_expect(want, report, what);
-  comp_clean_frame(what);
+  fault_failure_expect(want, report, what);
+  fault_clean_frame(what);
 endtask
 
 task automatic test_comp_axi_error(int seed);
@@ -811,72 +811,72 @@ task automatic test_comp_axi_error(int seed);
   int resp = seed % 2 ? RESP_SLVERR : RESP_DECERR;
   int other = resp == RESP_SLVERR ? RESP_DECERR : RESP_SLVERR;
 
-  comp_bench(seed, 1_500_000);
+  fault_bench(seed, 1_500_000);
   mem.lat_min = 40;
   mem.lat_max = 300;
   mem.steal_pct = 20;
   mem.arready_pct = 60;
   // SRC_X 16: band 0 alone in tile column 0, bands 1 and 2 share column 1
-  regs = comp_small_config(fmt, 16, 80, 64);
-  comp_describe(regs, 0);
-  comp_fill(regs, 0, seed, PATTERN_MIXED);
-  $display("comp_axi_error: %s", comp_fmt_name(fmt));
-  comp_start(regs, (1 << AJG_INT_AXI_ERROR) | (1 << AJG_INT_DECODE_ERROR));
+  regs = fault_small_config(fmt, 16, 80, 64);
+  fault_describe(regs, 0);
+  fault_fill(regs, 0, seed, CONTENT_MIXED);
+  $display("@@fault_axi_error: %s", fault_fmt_name(fmt));
+  fault_start(regs, (1 << AJG_INT_AXI_ERROR) | (1 << AJG_INT_DECODE_ERROR));
   next_frame(report);
 
-  comp_header_error(1, 0, resp);
-  comp_header_error(2, 1, other);
-  comp_block_error(resp);
+  fault_header_error(1, 0, resp);
+  fault_header_error(2, 1, other);
+  fault_block_error(resp);
 endtask
 
 // STATUS.IDLE may rise only after the last R handshake, and must rise
-task automatic comp_idle_expect(string what, int polls);
+task automatic fault_idle_expect(string what, int polls);
   bit [31:0] status;
   int count = 0;
   do begin
     reg_read(AJG_REG_STATUS, status);
     count++;
-    if (status[AJG_STATUS_IDLE] && (mem.total_outstanding != 0 || comp_last_r >= apb.last_done - 1))
+    if (status[AJG_STATUS_IDLE] && (mem.total_outstanding != 0 || fault_last_r >= apb.last_done - 1))
       tb_error($sformatf("%s: STATUS.IDLE in cycle %0d with %0d reads outstanding, last beat in cycle %0d", what,
-                         apb.last_done, mem.total_outstanding, comp_last_r));
+                         apb.last_done, mem.total_outstanding, fault_last_r));
   end while (!status[AJG_STATUS_IDLE] && count < polls);
   if (!status[AJG_STATUS_IDLE]) tb_error($sformatf("%s: STATUS.IDLE not set after %0d polls", what, polls));
 endtask
 
 // ENABLE cleared with a header read outstanding, which is held until the
 // generator has stopped; then a clean start
-task automatic comp_disable_case(int band, string what);
+task automatic fault_disable_case(int band, string what);
   frame_report_t report;
   longint beats[$];
   bit [31:0] status;
   bit taken;
-  int tx = (int'(comp_regs[AJG_REG_SRC_X/4]) + 16 * band) / 32;
+  int tx = (int'(fault_regs[AJG_REG_SRC_X/4]) + 16 * band) / 32;
 
-  comp_column_beats(0, tx, beats);
+  fault_column_beats(0, tx, beats);
   mem.clear_traps();
-  comp_record_start();
-  comp_arm_header(beats[0], 0, RESP_OKAY);
+  fault_record_start();
+  fault_arm_header(beats[0], 0, RESP_OKAY);
   mon.fill_allowed = 1;
-  comp_trap_wait(int'(frame_cycles(comp_regs)) * 2, what, taken);
+  fault_trap_wait(int'(frame_cycles(fault_regs)) * 2, what, taken);
   if (!taken) return;
   wait_cycles(test_rng.range(0, 40));
   $display("[%0d] %s: disable with %0d reads outstanding, the header read 0x%010h among them", cycle, what,
-           mem.total_outstanding, mem.traps[comp_arm_trap].addr);
+           mem.total_outstanding, mem.traps[fault_arm_trap].addr);
   reg_write(AJG_REG_CTRL, ctrl_value(0, 0));
   next_frame(report, 1);
   if (!report.status[AJG_STATUS_FRAME_FAILED]) tb_error($sformatf("%s: STATUS.FRAME_FAILED clear", what));
 
   do reg_read(AJG_REG_STATUS, status);
-  while (status[AJG_STATUS_RUNNING] && cycle < mem.traps[comp_arm_trap].accepted + 4 * frame_cycles(comp_regs));
+  while (status[AJG_STATUS_RUNNING] && cycle < mem.traps[fault_arm_trap].accepted + 4 * frame_cycles(fault_regs));
   wait_cycles(300);
   reg_read(AJG_REG_STATUS, status);
   if (status[AJG_STATUS_RUNNING] || status[AJG_STATUS_IDLE])
     tb_error($sformatf("%s: STATUS 0x%08h with the header read still held, expected RUNNING and IDLE clear", what,
                        status));
-  mem.traps[comp_arm_trap].held_until = cycle;
-  comp_idle_expect(what, 400);
+  mem.traps[fault_arm_trap].held_until = cycle;
+  fault_idle_expect(what, 400);
   reg_expect(AJG_REG_INT_STATUS, 1 << AJG_INT_IDLE, 1 << AJG_INT_IDLE, $sformatf("%s: INT_STATUS.IDLE", what));
-  if (mem.traps[comp_arm_trap].last_beat < 0) tb_error($sformatf("%s: the held header read never returned", what));
+  if (mem.traps[fault_arm_trap].last_beat < 0) tb_error($sformatf("%s: the held header read never returned", what));
 
   reg_write(AJG_REG_INT_STATUS, 32'hFF);
   mon.fill_allowed = 0;
@@ -888,35 +888,35 @@ task automatic test_comp_disable(int seed);
   regfile_t regs;
   frame_report_t report;
 
-  comp_bench(seed, 1_500_000);
+  fault_bench(seed, 1_500_000);
   mem.lat_min = 20;
   mem.lat_max = 200;
   mem.steal_pct = 30;
-  regs = comp_small_config(FMT_ARGB8888, 0, 80, 64);
-  comp_describe(regs, 0);
-  comp_fill(regs, 0, seed, PATTERN_MIXED);
-  comp_start(regs, 1 << AJG_INT_IDLE);
+  regs = fault_small_config(FMT_ARGB8888, 0, 80, 64);
+  fault_describe(regs, 0);
+  fault_fill(regs, 0, seed, CONTENT_MIXED);
+  fault_start(regs, 1 << AJG_INT_IDLE);
   next_frame(report);
 
-  comp_disable_case(0, "disable at the prefetch");
-  comp_disable_case(2, "disable in mid-frame");
+  fault_disable_case(0, "disable at the prefetch");
+  fault_disable_case(2, "disable in mid-frame");
 endtask
 
 // rst_n with a header read outstanding, then a fresh start
-task automatic comp_reset_case(const ref regfile_t regs, input int band, input string what);
+task automatic fault_reset_case(const ref regfile_t regs, input int band, input string what);
   longint beats[$];
   logic [31:0] data;
   bit taken;
   int tx = (int'(regs[AJG_REG_SRC_X/4]) + 16 * band) / 32;
 
-  comp_column_beats(0, tx, beats);
+  fault_column_beats(0, tx, beats);
   mem.clear_traps();
-  comp_arm_header(beats[0], 0, RESP_OKAY);
-  comp_trap_wait(int'(frame_cycles(regs)) * 2, what, taken);
+  fault_arm_header(beats[0], 0, RESP_OKAY);
+  fault_trap_wait(int'(frame_cycles(regs)) * 2, what, taken);
   if (!taken) return;
   wait_cycles(test_rng.range(0, 40));
   $display("[%0d] %s: reset with %0d reads outstanding, the header read 0x%010h among them", cycle, what,
-           mem.total_outstanding, mem.traps[comp_arm_trap].addr);
+           mem.total_outstanding, mem.traps[fault_arm_trap].addr);
   reset_block(3);
   wait_cycles(2);
   mem.clear_traps();
@@ -925,7 +925,7 @@ task automatic comp_reset_case(const ref regfile_t regs, input int band, input s
   reg_expect(AJG_REG_LAYOUT, 32'hFFFF_FFFF, 0, $sformatf("%s: LAYOUT after reset", what));
   for (int i = 0; i < HEADER_REGS; i++)
     reg_expect(AJG_REG_HDR0_BASE_LO + 4 * i, 32'hFFFF_FFFF, 0, $sformatf("%s: header register %0d after reset", what, i));
-  comp_start(regs);
+  fault_start(regs);
   clean_frames(2);
 endtask
 
@@ -933,35 +933,35 @@ task automatic test_comp_reset(int seed);
   regfile_t regs;
   frame_report_t report;
 
-  comp_bench(seed, 1_500_000);
+  fault_bench(seed, 1_500_000);
   mem.lat_min = 40;
   mem.lat_max = 300;
   mem.steal_pct = 30;
-  regs = comp_small_config(FMT_ARGB2101010, 0, 80, 64);
-  comp_describe(regs, 0);
-  comp_fill(regs, 0, seed, PATTERN_MIXED);
-  comp_start(regs);
+  regs = fault_small_config(FMT_ARGB2101010, 0, 80, 64);
+  fault_describe(regs, 0);
+  fault_fill(regs, 0, seed, CONTENT_MIXED);
+  fault_start(regs);
   next_frame(report);
 
-  comp_reset_case(regs, 0, "reset at the prefetch");
-  comp_reset_case(regs, 2, "reset in mid-frame");
+  fault_reset_case(regs, 0, "reset at the prefetch");
+  fault_reset_case(regs, 2, "reset in mid-frame");
 endtask
 
 // Full ID rings of short blocks, with a slave that interleaves IDs and
 // holds RVALID back. Solid content makes every block one beat.
 task automatic test_comp_rings(int seed, int pattern);
   regfile_t regs;
-  int fmt = pattern == PATTERN_SOLID || seed % 2 ? FMT_ARGB8888 : FMT_ARGB2101010;
+  int fmt = pattern == CONTENT_SOLID || seed % 2 ? FMT_ARGB8888 : FMT_ARGB2101010;
   int one_beat = 0;
 
-  comp_bench(seed, 1_000_000);
+  fault_bench(seed, 1_000_000);
   mem.lat_min = 300;
   mem.lat_max = 700;
   mem.steal_pct = 40;
   mem.arready_pct = 100;
   for (int i = 0; i < REG_WORDS; i++) regs[i] = 0;
   set_source(regs, fmt, 1, 1, 0, 0, 0, 64, 512);
-  regs[AJG_REG_LAYOUT/4] = LAYOUT_TILE32C;
+  regs[AJG_REG_LAYOUT/4] = LAYOUT_COMPRESSED;
   regs[AJG_REG_PITCH/4] = pitch_for(64 + 32, 4, 1);
   set_timing(regs, 600, 16, 560, 110, 24, 72, 1, 2, 10, 4);
   regs[AJG_REG_WIN_X/4] = 20;
@@ -970,12 +970,12 @@ task automatic test_comp_rings(int seed, int pattern);
   regs[AJG_REG_FILL_COLOR/4] = 30'h3FF0_0000;
   regs[AJG_REG_QOS_LEVEL/4] = 12'h731;
   regs[AJG_REG_QOS_WM/4] = 16'h0408;
-  comp_describe(regs, 0);
-  comp_fill(regs, 0, seed, pattern);
+  fault_describe(regs, 0);
+  fault_fill(regs, 0, seed, pattern);
 
-  if (pattern == PATTERN_SOLID)
-    for (int tx = 0; tx <= comp_layers[0].x1 / 32; tx++)
-      for (int ty = 0; ty <= comp_layers[0].y1 / 32; ty++)
+  if (pattern == CONTENT_SOLID)
+    for (int tx = 0; tx <= fault_layers[0].x1 / 32; tx++)
+      for (int ty = 0; ty <= fault_layers[0].y1 / 32; ty++)
         for (int block = 0; block < 16; block++)
           if (model_block_code(0, tx, ty, block) != 0) begin
             tb_error($sformatf("solid content: block %0d of tile (%0d, %0d) has code %0d", block, tx, ty,
@@ -983,28 +983,28 @@ task automatic test_comp_rings(int seed, int pattern);
             return;
           end
 
-  comp_start(regs);
-  comp_record_start();
+  fault_start(regs);
+  fault_record_start();
   clean_frames(3);
-  comp_recording = 0;
+  fault_recording = 0;
 
-  foreach (comp_reads[i]) if (comp_reads[i].len == 1) one_beat++;
-  $display("comp_rings: %0d reads, %0d of one beat, peak %0d outstanding (by ID %p), %0d R beats, RVALID held by RREADY for %0d cycles",
-           comp_reads.size(), one_beat, comp_total_peak, comp_id_peak, comp_r_beats, comp_r_held);
-  if (comp_total_peak < 64) tb_error($sformatf("comp_rings: at most %0d reads outstanding, the rings never filled", comp_total_peak));
-  if (pattern == PATTERN_SOLID && one_beat != comp_reads.size())
-    tb_error($sformatf("comp_rings: %0d of %0d reads longer than one beat on solid content", comp_reads.size() - one_beat,
-                       comp_reads.size()));
+  foreach (fault_reads[i]) if (fault_reads[i].len == 1) one_beat++;
+  $display("@@fault_rings: %0d reads, %0d of one beat, peak %0d outstanding (by ID %p), %0d R beats, RVALID held by RREADY for %0d cycles",
+           fault_reads.size(), one_beat, fault_total_peak, fault_id_peak, fault_r_beats, fault_r_held);
+  if (fault_total_peak < 64) tb_error($sformatf("@@fault_rings: at most %0d reads outstanding, the rings never filled", fault_total_peak));
+  if (pattern == CONTENT_SOLID && one_beat != fault_reads.size())
+    tb_error($sformatf("@@fault_rings: %0d of %0d reads longer than one beat on solid content", fault_reads.size() - one_beat,
+                       fault_reads.size()));
 endtask
 
 // FULL-SIZE FRAMES
 // Beats at the port against the model's reads of a TILE32C frame
-function automatic void comp_beats_expect(string what);
+function automatic void fault_beats_expect(string what);
   longint header_beats;
-  longint beats = comp_beats_seen(header_beats);
+  longint beats = fault_beats_seen(header_beats);
   longint want = model_frame_beats(), want_header = model_header_beats(), raw = model_raw_beats();
   $display("%s: %0d reads, %0d beats of which %0d header beats; model %0d and %0d; TILE32 blocks %0d beats, %0.1f%% saved",
-           what, comp_reads.size(), beats, header_beats, want, want_header, raw,
+           what, fault_reads.size(), beats, header_beats, want, want_header, raw,
            raw > 0 ? 100.0 * (raw - beats) / raw : 0.0);
   if (beats != want || header_beats != want_header)
     tb_error($sformatf("%s: %0d beats (%0d header), the model counts %0d (%0d header)", what, beats, header_beats, want,
@@ -1021,7 +1021,7 @@ task automatic test_eye_comp(int seed, int pattern);
     tb_error($sformatf("eye tests need MAX_LINE 2160, built with %0d", MAX_LINE));
     return;
   end
-  comp_bench(seed, 4_200_000);
+  fault_bench(seed, 4_200_000);
   stop_after_errors();
   mem.lat_min = 200;
   mem.lat_max = 1500;
@@ -1029,7 +1029,7 @@ task automatic test_eye_comp(int seed, int pattern);
   mem.arready_pct = 100;
   for (int i = 0; i < REG_WORDS; i++) regs[i] = 0;
   set_source(regs, FMT_ARGB8888, 1, 1, 0, 0, 0, 2160, 2160);
-  regs[AJG_REG_LAYOUT/4] = LAYOUT_TILE32C;
+  regs[AJG_REG_LAYOUT/4] = LAYOUT_COMPRESSED;
   regs[AJG_REG_PITCH/4] = pitch_for(2160 + 32, 4, 1);
   set_timing(regs, 2200, 20, 2160, 2250, 42, 2160, 33, 50, 42 - 16, 10);
   eye_cut(regs);
@@ -1037,16 +1037,16 @@ task automatic test_eye_comp(int seed, int pattern);
   regs[AJG_REG_FILL_COLOR/4] = 30'h3FF0_03FF;
   regs[AJG_REG_QOS_LEVEL/4] = 12'hF84;
   regs[AJG_REG_QOS_WM/4] = 16'h0410;
-  comp_describe(regs, 0);
-  comp_fill(regs, 0, seed, pattern);
+  fault_describe(regs, 0);
+  fault_fill(regs, 0, seed, pattern);
   $display("eye: TILE32C, content pattern %0d, latency %0d to %0d, %0d%% of R cycles stolen", pattern, mem.lat_min,
            mem.lat_max, mem.steal_pct);
 
   mon.fill_allowed = 1;
-  comp_start(regs);
-  comp_record_start();
+  fault_start(regs);
+  fault_record_start();
   next_frame(report, 1);
-  comp_recording = 0;
+  fault_recording = 0;
 
   $display("eye result: MIN_SLACK %0d lines, FIRST_SLACK %0d lines, delay %0d to %0d cycles, %0d reads, peak %0d outstanding",
            report.min_slack, report.first_slack, report.out.delay_min, report.out.delay_max, mem.bursts_seen,
@@ -1055,7 +1055,7 @@ task automatic test_eye_comp(int seed, int pattern);
   if (report.first_slack < 4) tb_error($sformatf("eye frame: FIRST_SLACK %0d below 4", report.first_slack));
   reg_read(AJG_REG_UNDERFLOW_COUNT, count);
   if (count[15:0] != 0) tb_error($sformatf("UNDERFLOW_COUNT %0d after the eye frame", count[15:0]));
-  comp_beats_expect("eye");
+  fault_beats_expect("eye");
 endtask
 
 // The same with SHIFT_EN and a new shift within +-64 on every band, on the
@@ -1071,17 +1071,17 @@ task automatic test_eye_comp_shift(int seed);
     tb_error($sformatf("eye tests need MAX_LINE 2160, built with %0d", MAX_LINE));
     return;
   end
-  comp_bench(seed, 4_200_000);
+  fault_bench(seed, 4_200_000);
   stop_after_errors();
   mem.lat_min = 200;
   mem.lat_max = 700;
   mem.steal_pct = 30;
   mem.arready_pct = 100;
   regs = eye_shift_config(1, EYE_SHIFT_MAX, EYE_SHIFT_MAX);
-  regs[AJG_REG_LAYOUT/4] = LAYOUT_TILE32C;
+  regs[AJG_REG_LAYOUT/4] = LAYOUT_COMPRESSED;
   regs[AJG_REG_PITCH/4] = pitch_for(2 * EYE_SHIFT_MAX + 2160 + 32, 4, 1);
-  comp_describe(regs, EYE_SHIFT_MAX);
-  comp_fill(regs, 0, seed, PATTERN_RANDOM, EYE_SHIFT_MAX);
+  fault_describe(regs, EYE_SHIFT_MAX);
+  fault_fill(regs, 0, seed, CONTENT_RANDOM, EYE_SHIFT_MAX);
   $display("eye shift: TILE32C %s", shift_setting(regs));
   $display("eye shift: PREFETCH_LINE %0d, LATCH_LINE %0d, first window line %0d, latency %0d to %0d, %0d%% of R cycles stolen",
            regs[AJG_REG_PREFETCH_LINE/4], regs[AJG_REG_LATCH_LINE/4],
@@ -1090,8 +1090,8 @@ task automatic test_eye_comp_shift(int seed);
   snoop.clear();
   snoop.recording = 1;
   mon.fill_allowed = 1;
-  comp_start(regs);
-  comp_record_start();
+  fault_start(regs);
+  fault_record_start();
   fork
     eye_shift_writer(0);
   join_none
@@ -1099,7 +1099,7 @@ task automatic test_eye_comp_shift(int seed);
   next_frame(report, 1);
   wait_writers();
   snoop.recording = 0;
-  comp_recording = 0;
+  fault_recording = 0;
 
   $display("eye result: MIN_SLACK %0d lines, FIRST_SLACK %0d lines, delay %0d to %0d cycles, %0d reads, peak %0d outstanding",
            report.min_slack, report.first_slack, report.out.delay_min, report.out.delay_max, mem.bursts_seen,
@@ -1108,7 +1108,7 @@ task automatic test_eye_comp_shift(int seed);
   if (report.first_slack < 4) tb_error($sformatf("eye frame: FIRST_SLACK %0d below 4", report.first_slack));
   reg_read(AJG_REG_UNDERFLOW_COUNT, count);
   if (count[15:0] != 0) tb_error($sformatf("UNDERFLOW_COUNT %0d after the eye frame", count[15:0]));
-  comp_beats_expect("eye shift");
+  fault_beats_expect("eye shift");
 
   // Every block is raw, so each beat lies where TILE32 has it, and the
   // bound on band completion is taken on the TILE32 addresses.
@@ -1124,16 +1124,16 @@ endtask
 task automatic run_comp_fail_test(string name, int seed, output bit found);
   found = 1;
   case (name)
-    "comp_reserved_code": test_comp_reserved(seed);
-    "comp_broken_block": test_comp_broken(seed, 0);
-    "comp_broken_block_overlay": test_comp_broken(seed, 1);
-    "comp_axi_error": test_comp_axi_error(seed);
-    "comp_disable": test_comp_disable(seed);
-    "comp_reset": test_comp_reset(seed);
-    "comp_rings_solid": test_comp_rings(seed, PATTERN_SOLID);
-    "comp_rings_lengths": test_comp_rings(seed, PATTERN_LENGTHS);
-    "eye_rot90_tile32c_argb": test_eye_comp(seed, PATTERN_RANDOM);
-    "eye_rot90_tile32c_argb_mixed": test_eye_comp(seed, PATTERN_MIXED);
+    "@@fault_reserved_code": test_comp_reserved(seed);
+    "@@fault_broken_block": test_comp_broken(seed, 0);
+    "@@fault_broken_block_overlay": test_comp_broken(seed, 1);
+    "@@fault_axi_error": test_comp_axi_error(seed);
+    "@@fault_disable": test_comp_disable(seed);
+    "@@fault_reset": test_comp_reset(seed);
+    "@@fault_rings_solid": test_comp_rings(seed, CONTENT_SOLID);
+    "@@fault_rings_lengths": test_comp_rings(seed, CONTENT_LENGTHS);
+    "eye_rot90_tile32c_argb": test_eye_comp(seed, CONTENT_RANDOM);
+    "eye_rot90_tile32c_argb_mixed": test_eye_comp(seed, CONTENT_MIXED);
     "eye_rot90_tile32c_argb_shift": test_eye_comp_shift(seed);
     default: found = 0;
   endcase
