@@ -144,10 +144,21 @@ task automatic fault_fill(input regfile_t regs, input int layer, input int seed,
   mon.apply_copy(active_regs);
 endtask
 
+// The slave's address check runs where the package describes TILE32C
+// reads, which it shows by taking a header beat of the crop as needed.
+// The TILE32C request check of this file runs in either case.
+function automatic void fault_slave_check(const ref regfile_t regs);
+  longint beat = fault_record(0, fault_layers[0].x0 / 32, fault_layers[0].y0 / 32) / 32 * 32;
+  if (!fault_layers[0].compressed) beat = fault_record(1, fault_layers[1].x0 / 32, fault_layers[1].y0 / 32) / 32 * 32;
+  mem.check_addr = fault_layers[0].compressed ? beat_needed(regs, beat) : ovl_beat_needed(regs, beat);
+  if (!mem.check_addr) $display("note: slave address check off, the package does not describe TILE32C reads");
+endfunction
+
 // start_block with the header registers written before the commit
 task automatic fault_start(input regfile_t regs, input bit [31:0] int_enable = 0);
   fault_headers_into(regs);
   fault_regs = regs;
+  fault_slave_check(regs);
   program_regs(regs);
   fault_write_headers();
   reg_write(AJG_REG_CTRL, regs[AJG_REG_CTRL/4] & 32'h32);
