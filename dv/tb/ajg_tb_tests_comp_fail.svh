@@ -617,7 +617,7 @@ task automatic test_comp_reserved(int seed);
   regs = fault_small_config(fmt, 0, 80, 64);
   fault_describe(regs, 0);
   fault_fill(regs, 0, seed, CONTENT_MIXED);
-  $display("@@fault_reserved: %s, reserved codes on tile (%0d, %0d)", fault_fmt_name(fmt), tx, ty);
+  $display("comp_reserved: %s, reserved codes on tile (%0d, %0d)", fault_fmt_name(fmt), tx, ty);
   fault_start(regs, (1 << AJG_INT_AXI_ERROR) | (1 << AJG_INT_DECODE_ERROR));
   next_frame(report);
 
@@ -674,7 +674,7 @@ task automatic test_comp_broken(int seed, int layer);
     fill_image(regs, 0, seed);
     fault_fill(regs, 1, seed, CONTENT_LENGTHS);
   end
-  $display("@@fault_broken: %s base, layer %0d", fault_fmt_name(fmt), layer);
+  $display("comp_broken: %s base, layer %0d", fault_fmt_name(fmt), layer);
   fault_start(regs, (1 << AJG_INT_AXI_ERROR) | (1 << AJG_INT_DECODE_ERROR));
   next_frame(report);
 
@@ -696,7 +696,7 @@ task automatic test_comp_broken(int seed, int layer);
       if (code < 7) found = k;
     end
     if (found < 0) begin
-      tb_error($sformatf("@@fault_broken: no compressed block in band %0d of layer %0d", bands[i], layer));
+      tb_error($sformatf("comp_broken: no compressed block in band %0d of layer %0d", bands[i], layer));
       continue;
     end
     begin
@@ -831,7 +831,7 @@ task automatic test_comp_axi_error(int seed);
   regs = fault_small_config(fmt, 16, 80, 64);
   fault_describe(regs, 0);
   fault_fill(regs, 0, seed, CONTENT_MIXED);
-  $display("@@fault_axi_error: %s", fault_fmt_name(fmt));
+  $display("comp_axi_error: %s", fault_fmt_name(fmt));
   fault_start(regs, (1 << AJG_INT_AXI_ERROR) | (1 << AJG_INT_DECODE_ERROR));
   next_frame(report);
 
@@ -1000,11 +1000,11 @@ task automatic test_comp_rings(int seed, int pattern);
   fault_recording = 0;
 
   foreach (fault_reads[i]) if (fault_reads[i].len == 1) one_beat++;
-  $display("@@fault_rings: %0d reads, %0d of one beat, peak %0d outstanding (by ID %p), %0d R beats, RVALID held by RREADY for %0d cycles",
+  $display("comp_rings: %0d reads, %0d of one beat, peak %0d outstanding (by ID %p), %0d R beats, RVALID held by RREADY for %0d cycles",
            fault_reads.size(), one_beat, fault_total_peak, fault_id_peak, fault_r_beats, fault_r_held);
-  if (fault_total_peak < 64) tb_error($sformatf("@@fault_rings: at most %0d reads outstanding, the rings never filled", fault_total_peak));
+  if (fault_total_peak < 64) tb_error($sformatf("comp_rings: at most %0d reads outstanding, the rings never filled", fault_total_peak));
   if (pattern == CONTENT_SOLID && one_beat != fault_reads.size())
-    tb_error($sformatf("@@fault_rings: %0d of %0d reads longer than one beat on solid content", fault_reads.size() - one_beat,
+    tb_error($sformatf("comp_rings: %0d of %0d reads longer than one beat on solid content", fault_reads.size() - one_beat,
                        fault_reads.size()));
 endtask
 
@@ -1135,14 +1135,14 @@ endtask
 task automatic run_comp_fail_test(string name, int seed, output bit found);
   found = 1;
   case (name)
-    "@@fault_reserved_code": test_comp_reserved(seed);
-    "@@fault_broken_block": test_comp_broken(seed, 0);
-    "@@fault_broken_block_overlay": test_comp_broken(seed, 1);
-    "@@fault_axi_error": test_comp_axi_error(seed);
-    "@@fault_disable": test_comp_disable(seed);
-    "@@fault_reset": test_comp_reset(seed);
-    "@@fault_rings_solid": test_comp_rings(seed, CONTENT_SOLID);
-    "@@fault_rings_lengths": test_comp_rings(seed, CONTENT_LENGTHS);
+    "comp_reserved_code": test_comp_reserved(seed);
+    "comp_broken_block": test_comp_broken(seed, 0);
+    "comp_broken_block_overlay": test_comp_broken(seed, 1);
+    "comp_axi_error": test_comp_axi_error(seed);
+    "comp_disable": test_comp_disable(seed);
+    "comp_reset": test_comp_reset(seed);
+    "comp_rings_solid": test_comp_rings(seed, CONTENT_SOLID);
+    "comp_rings_lengths": test_comp_rings(seed, CONTENT_LENGTHS);
     "eye_rot90_tile32c_argb": test_eye_comp(seed, CONTENT_RANDOM);
     "eye_rot90_tile32c_argb_mixed": test_eye_comp(seed, CONTENT_MIXED);
     "eye_rot90_tile32c_argb_shift": test_eye_comp_shift(seed);
