@@ -202,6 +202,7 @@ module tb #(
   `include "ajg_tb_tests_mutant_shift.svh"
   `include "ajg_tb_tests_overlay.svh"
   `include "ajg_tb_tests_comp.svh"
+  `include "ajg_tb_tests_comp_fail.svh"
 
   initial begin
     int seed;
