@@ -325,7 +325,7 @@ static struct surface base_surface(unsigned plane)
     s.pitch = ajg_model_reg(AJG_REG_PITCH);
     s.bytes = ajg_element_bytes(format(), plane);
     s.tiled = layout == AJG_LAYOUT_TILE32 || layout == AJG_LAYOUT_TILE32C;
-    s.compressed = layout == AJG_LAYOUT_TILE32C && plane == 0;
+    s.compressed = layout == AJG_LAYOUT_TILE32C && compressible(format());
     s.comp.start = s.start;
     s.comp.pitch = s.pitch;
     s.comp.header = header_base();
@@ -343,7 +343,7 @@ static struct surface overlay_surface(void)
     s.pitch = ajg_model_reg(AJG_REG_OVL_PITCH);
     s.bytes = ajg_element_bytes(ajg_model_reg(AJG_REG_OVL_FMT), 0);
     s.tiled = layout == AJG_LAYOUT_TILE32 || layout == AJG_LAYOUT_TILE32C;
-    s.compressed = layout == AJG_LAYOUT_TILE32C;
+    s.compressed = layout == AJG_LAYOUT_TILE32C && compressible(ajg_model_reg(AJG_REG_OVL_FMT));
     s.comp.start = s.start;
     s.comp.pitch = s.pitch;
     s.comp.header = reg_address(AJG_REG_OVL_HDR_BASE_LO, AJG_REG_OVL_HDR_BASE_HI);

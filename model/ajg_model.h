@@ -148,7 +148,8 @@ struct ajg_comp_surface {
 };
 
 /* Fills s for layer 0 (base) or 1 (overlay) and returns 1 when that layer
-   is enabled in TILE32C */
+   is enabled in TILE32C. A TILE32C layer in a format that commit checks 5
+   and 12 refuse is read as TILE32. */
 int      ajg_comp_layer(int layer, struct ajg_comp_surface *s);
 uint32_t ajg_comp_element(const struct ajg_comp_surface *s, unsigned x, unsigned y);
 /* Block (bx, by) holds the 16 x 4 elements from (16 bx, 4 by). Element i of
