@@ -3,7 +3,8 @@ FORMAL_BUILD := $(BUILD)/formal
 # Longest first, so that the scatter proofs never start last
 FORMAL_RUNS  := tbw:prove_planar_overlay_rot90 tbw:prove_planar_overlay_rot0 tbw:prove_planar \
 	tbw:prove cfg:prove axr:prove tbw:cover_planar tbw:cover axr:cover cfg:cover tbuf:prove \
-	tbuf:cover clr:prove clr:cover map:ml16 map:ml24 map:ml32 map:ml72 map:ml512 map:ml2160
+	dec:prove dec:cover tbuf:cover clr:prove clr:cover map:ml16 map:ml24 map:ml32 map:ml72 map:ml512 \
+	map:ml2160
 FORMAL_RESULTS := $(foreach run,$(FORMAL_RUNS),$(FORMAL_BUILD)/$(subst :,_,$(run)).result)
 
 .PHONY: formal
