@@ -1203,7 +1203,7 @@ static int overlay_cause(unsigned out_w, unsigned out_h, unsigned prefetch, unsi
     unsigned coord_span = AJG_COORD_MASK + 1;
     unsigned fmt = ajg_model_reg(AJG_REG_OVL_FMT);
     unsigned layout = ajg_model_reg(AJG_REG_OVL_LAYOUT);
-    int tiled = layout != AJG_LAYOUT_LINEAR;
+    int tiled = layout == AJG_LAYOUT_TILE32 || layout == AJG_LAYOUT_TILE32C;
     uint64_t base = reg_address(AJG_REG_OVL_BASE_LO, AJG_REG_OVL_BASE_HI);
     uint64_t header = reg_address(AJG_REG_OVL_HDR_BASE_LO, AJG_REG_OVL_HDR_BASE_HI);
     int cause = 0;
@@ -1249,7 +1249,7 @@ int ajg_model_reject_cause(int max_line)
     unsigned coord_span = AJG_COORD_MASK + 1;
     unsigned fmt = format();
     unsigned layout = ajg_model_reg(AJG_REG_LAYOUT);
-    int tiled = layout != AJG_LAYOUT_LINEAR;
+    int tiled = layout == AJG_LAYOUT_TILE32 || layout == AJG_LAYOUT_TILE32C;
     uint64_t header = header_base();
     uint64_t base_align = tiled ? 4096 : 64;
     unsigned pitch_align = tiled ? 128 : 64;
