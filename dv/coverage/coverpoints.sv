@@ -711,3 +711,152 @@ bind ajg_top ajg_top_cover u_top_cover (
     .cvt_ovl_alpha0     (cvt_ovl_alpha0),
     .cvt_ovl_alpha1     (cvt_ovl_alpha1)
 );
+
+// Decompression cover points, bound into every ajg_top
+module ajg_comp_cover (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        walk_req_valid,
+    input logic        axr_req_ready,
+    input logic        walk_req_hdr,
+    input logic        walk_req_comp,
+    input logic        walk_req_last,
+    input logic [ 7:0] walk_req_band,
+    input logic        walk_req_layer,
+    input logic        axr_beat_valid,
+    input logic        dec_beat_ready,
+    input logic [ 2:0] axr_beat_index,
+    input logic [ 2:0] axr_beat_id,
+    input logic        axr_beat_comp,
+    input logic [ 3:0] axr_beat_code,
+    input logic        axr_beat_layer,
+    input logic        axr_err_valid,
+    input logic        axr_err_hdr,
+    input logic        axr_err_old,
+    input logic        dec_err_valid,
+    input logic [ 1:0] dec_err_cause,
+    input logic        dec_err_old,
+    input logic        mon_abort,
+    input logic [ 7:0] mon_abort_band,
+    input logic        cfg_shift_en,
+    input logic        tbw_beat_ready,
+    input logic        dec_beat_valid
+);
+
+  `include "ajg_defs.vh"
+
+  logic       req_take;
+  logic       beat_take;
+  logic       block_first;
+  logic       block_open;
+  logic [7:0] open_q;  // ID with a compressed block partly taken
+  logic       payload_open_q;  // a band's blocks are being issued
+  logic [7:0] payload_band_q;
+
+  assign req_take    = walk_req_valid && axr_req_ready;
+  assign beat_take   = axr_beat_valid && dec_beat_ready;
+  assign block_first = beat_take && axr_beat_comp && axr_beat_index == 3'd0;
+  assign block_open  = axr_beat_code > 4'd0 && axr_beat_code < AJG_CODE_RAW;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_q         <= 8'd0;
+      payload_open_q <= 1'b0;
+      payload_band_q <= 8'd0;
+    end else begin
+      if (beat_take && axr_beat_comp && axr_beat_code < AJG_CODE_RAW)
+        open_q[axr_beat_id] <= axr_beat_index != axr_beat_code[2:0];
+      if (req_take && !walk_req_hdr) begin
+        payload_open_q <= !walk_req_last;
+        payload_band_q <= walk_req_band;
+      end
+    end
+  end
+
+  // CODED LENGTHS
+  c_comp_code0 :
+  cover property (@(posedge clk) disable iff (!rst_n) block_first && axr_beat_code == 4'd0);
+  c_comp_code1 :
+  cover property (@(posedge clk) disable iff (!rst_n) block_first && axr_beat_code == 4'd1);
+  c_comp_code2 :
+  cover property (@(posedge clk) disable iff (!rst_n) block_first && axr_beat_code == 4'd2);
+  c_comp_code3 :
+  cover property (@(posedge clk) disable iff (!rst_n) block_first && axr_beat_code == 4'd3);
+  c_comp_code4 :
+  cover property (@(posedge clk) disable iff (!rst_n) block_first && axr_beat_code == 4'd4);
+  c_comp_code5 :
+  cover property (@(posedge clk) disable iff (!rst_n) block_first && axr_beat_code == 4'd5);
+  c_comp_code6 :
+  cover property (@(posedge clk) disable iff (!rst_n) block_first && axr_beat_code == 4'd6);
+  c_comp_raw :
+  cover property (@(posedge clk) disable iff (!rst_n) block_first && axr_beat_code == AJG_CODE_RAW);
+  c_comp_overlay_block :
+  cover property (@(posedge clk) disable iff (!rst_n) block_first && axr_beat_layer == AJG_LAYER_OVERLAY);
+
+  // DECODE ERRORS
+  c_comp_reserved_code :
+  cover property (@(posedge clk) disable iff (!rst_n) dec_err_valid && !dec_err_old && dec_err_cause == AJG_CAUSE_RESERVED);
+
+  c_comp_malformed :
+  cover property (@(posedge clk) disable iff (!rst_n) dec_err_valid && !dec_err_old && dec_err_cause == AJG_CAUSE_FIT);
+
+  // HEADER READS
+  c_comp_header_error :
+  cover property (@(posedge clk) disable iff (!rst_n) axr_err_valid && axr_err_hdr && !axr_err_old);
+
+  // Band b + 1's headers go out while band b's blocks are still being issued
+  c_comp_header_ahead :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      req_take && walk_req_hdr && payload_open_q && walk_req_band == payload_band_q + 8'd1);
+
+  c_comp_shift_header :
+  cover property (@(posedge clk) disable iff (!rst_n) req_take && walk_req_hdr && cfg_shift_en);
+
+  // A band ahead of the failing one still issues its blocks
+  c_comp_issue_after_fail :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      req_take && walk_req_comp && mon_abort && walk_req_band < mon_abort_band);
+
+  // DECODER
+  // A compressed beat of one ID taken while another ID holds part of a block
+  c_comp_interleaved_ids :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      beat_take && axr_beat_comp && block_open && |(open_q & ~(8'd1 << axr_beat_id)));
+
+  c_comp_decoder_stall :
+  cover property (@(posedge clk) disable iff (!rst_n) axr_beat_valid && !dec_beat_ready && tbw_beat_ready);
+
+  c_comp_output_held :
+  cover property (@(posedge clk) disable iff (!rst_n) dec_beat_valid && !tbw_beat_ready);
+
+endmodule
+
+bind ajg_top ajg_comp_cover u_comp_cover (
+    .clk           (clk),
+    .rst_n         (rst_sync_n),
+    .walk_req_valid(walk_req_valid),
+    .axr_req_ready (axr_req_ready),
+    .walk_req_hdr  (walk_req_hdr),
+    .walk_req_comp (walk_req_comp),
+    .walk_req_last (walk_req_last),
+    .walk_req_band (walk_req_band),
+    .walk_req_layer(walk_req_layer),
+    .axr_beat_valid(axr_beat_valid),
+    .dec_beat_ready(dec_beat_ready),
+    .axr_beat_index(axr_beat_index),
+    .axr_beat_id   (axr_beat_id),
+    .axr_beat_comp (axr_beat_comp),
+    .axr_beat_code (axr_beat_code),
+    .axr_beat_layer(axr_beat_layer),
+    .axr_err_valid (axr_err_valid),
+    .axr_err_hdr   (axr_err_hdr),
+    .axr_err_old   (axr_err_old),
+    .dec_err_valid (dec_err_valid),
+    .dec_err_cause (dec_err_cause),
+    .dec_err_old   (dec_err_old),
+    .mon_abort     (mon_abort),
+    .mon_abort_band(mon_abort_band),
+    .cfg_shift_en  (cfg_shift_en),
+    .tbw_beat_ready(tbw_beat_ready),
+    .dec_beat_valid(dec_beat_valid)
+);

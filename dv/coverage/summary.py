@@ -208,7 +208,7 @@ def main():
         declared = re.findall(r"^\s*(c_\w+)\s*:\s*$", source.read(), re.MULTILINE)
     hits = {}
     for point in points:
-        if point["t"] == "user" and point.get("page") == "v_user/ajg_top_cover":
+        if point["t"] == "user" and point.get("page") in ("v_user/ajg_top_cover", "v_user/ajg_comp_cover"):
             hits[point["o"]] = hits.get(point["o"], 0) + point["count"]
     # A cover point that cannot be reached yet is waived with its reason.
     waived = {}
