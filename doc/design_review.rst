@@ -6,8 +6,8 @@ the requirements and the plan. They worked concrete cases through it and
 reported faults they could show. A second reading of the plan later added
 three cases, and a review of the two-plane buffer plan, the old-frame read
 rule and the output height limit added six more. The color pipeline, the
-per-band shift and the second layer were reviewed in the same way before
-their RTL, and their rows close the table. Every row below held against the plan, and the plan and the
+per-band shift, the second layer and the decompression at fetch were
+reviewed in the same way before their RTL, and their rows close the table. Every row below held against the plan, and the plan and the
 specification were changed as shown. The last column names the test or run
 that covers the row. A row whose test is not yet in the regression says so,
 and the gap is listed in the known issues.
@@ -277,3 +277,47 @@ and the gap is listed in the known issues.
        for every build and mode
      - release 1.0 tests on the OVERLAY = 0 build with D measured on every
        line; lint and elaboration of that build
+   * - SHIFT_EN with TILE32C: band 3's header codes are fetched while band 2
+       is issued, before band 3's shift is latched at band 2's deadline, so
+       its bursts use the codes of other blocks, giving false decode errors
+       or compressed data shown as raw pixels
+     - high
+     - with SHIFT_EN a band's header reads issue only after its latch
+       event, covering both tile columns and the extra tile row, and its
+       blocks follow their return
+     - comp_shift (a new random shift before every band, every pixel and
+       the frame's beats checked); eye_rot90_tile32c_argb_shift and its
+       six-band version
+   * - a reserved header code (15) for the block at offset 3,840 of a tile:
+       "one burst of its coded length" asks for 16 beats, past the 8-beat
+       limit and across 4 KB, and clamped to 8 the decoder sees a raw block
+       and raises no error
+     - high
+     - a reserved code is read as an ordinary 8-beat burst with a
+       decode-error mark in its tag descriptor, and ajg_dec reports the
+       decode cause
+     - comp_reserved_code (codes 8 to 15 at every block position of a
+       tile, the request checkers on, ERR_INFO cause and address checked);
+       unit/dec
+   * - SLVERR on band 1's header read at cycle 1,200 while band 0's 540
+       block reads are still being issued: "from the failure on, no new
+       read is issued" leaves band 0 unfetched, so the whole window fills
+       and an underflow is counted
+     - high
+     - a failure at band f stops new reads of band f and later bands only,
+       and earlier bands finish issuing and complete or fail on their own
+     - comp_axi_error (an error on a header read while the band before it
+       is still being issued, that band shown and the fill from band f;
+       then an error on a block read)
+   * - a one-beat compressed block returns RLAST and frees its tag while
+       ajg_dec still expands beats 1 to 7; the next read takes that slot,
+       and the remaining beats are written with the new descriptor into
+       another bank
+     - high
+     - ajg_dec captures the descriptor with a block's first beat and
+       carries it on all 8 beats, and a read stays in flight for the bank
+       count and STATUS.IDLE until its eighth beat is written
+     - unit/dec (interleaved IDs, back-to-back one-beat blocks, random
+       descriptors on later beats); comp_rings_solid and
+       comp_rings_lengths (full ID rings of one-beat blocks, the bank
+       ownership checker on); formal dec
