@@ -210,40 +210,40 @@ module ajg_cfg_ovl (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cfg_shadow_ovl_en_q      <= 1'b0;
-      cfg_shadow_ovl_premult_q <= 1'b0;
-      cfg_shadow_ovl_alpha_q   <= {AJG_PLANE_ALPHA_W{1'b0}};
-      cfg_shadow_ovl_base_lo_q <= {WORD_W{1'b0}};
-      cfg_shadow_ovl_base_hi_q <= {BASE_HI_W{1'b0}};
-      cfg_shadow_ovl_pitch_q   <= {AJG_PITCH_W{1'b0}};
-      cfg_shadow_ovl_fmt_q     <= {FMT_W{1'b0}};
-      cfg_shadow_ovl_layout_q  <= {LAYOUT_W{1'b0}};
-      cfg_shadow_ovl_src_x_q   <= {AJG_COORD_W{1'b0}};
-      cfg_shadow_ovl_src_y_q   <= {AJG_COORD_W{1'b0}};
-      cfg_shadow_ovl_x_q       <= {AJG_COORD_W{1'b0}};
-      cfg_shadow_ovl_y_q       <= {AJG_COORD_W{1'b0}};
-      cfg_shadow_ovl_w_q       <= {AJG_COORD_W{1'b0}};
-      cfg_shadow_ovl_h_q       <= {AJG_COORD_W{1'b0}};
-      cfg_shadow_ovl_hdr_lo_q  <= {WORD_W{1'b0}};
-      cfg_shadow_ovl_hdr_hi_q  <= {BASE_HI_W{1'b0}};
+      cfg_shadow_ovl_en_q        <= 1'b0;
+      cfg_shadow_ovl_premult_q   <= 1'b0;
+      cfg_shadow_ovl_alpha_q     <= {AJG_PLANE_ALPHA_W{1'b0}};
+      cfg_shadow_ovl_base_lo_q   <= {WORD_W{1'b0}};
+      cfg_shadow_ovl_base_hi_q   <= {BASE_HI_W{1'b0}};
+      cfg_shadow_ovl_pitch_q     <= {AJG_PITCH_W{1'b0}};
+      cfg_shadow_ovl_fmt_q       <= {FMT_W{1'b0}};
+      cfg_shadow_ovl_layout_q    <= {LAYOUT_W{1'b0}};
+      cfg_shadow_ovl_src_x_q     <= {AJG_COORD_W{1'b0}};
+      cfg_shadow_ovl_src_y_q     <= {AJG_COORD_W{1'b0}};
+      cfg_shadow_ovl_x_q         <= {AJG_COORD_W{1'b0}};
+      cfg_shadow_ovl_y_q         <= {AJG_COORD_W{1'b0}};
+      cfg_shadow_ovl_w_q         <= {AJG_COORD_W{1'b0}};
+      cfg_shadow_ovl_h_q         <= {AJG_COORD_W{1'b0}};
+      cfg_shadow_ovl_hdr_lo_q    <= {WORD_W{1'b0}};
+      cfg_shadow_ovl_hdr_hi_q    <= {BASE_HI_W{1'b0}};
       cfg_shadow_ovl_hdr_pitch_q <= {AJG_PITCH_W{1'b0}};
     end else begin
-      cfg_shadow_ovl_en_q      <= cfg_shadow_ovl_en_d;
-      cfg_shadow_ovl_premult_q <= cfg_shadow_ovl_premult_d;
-      cfg_shadow_ovl_alpha_q   <= cfg_shadow_ovl_alpha_d;
-      cfg_shadow_ovl_base_lo_q <= cfg_shadow_ovl_base_lo_d;
-      cfg_shadow_ovl_base_hi_q <= cfg_shadow_ovl_base_hi_d;
-      cfg_shadow_ovl_pitch_q   <= cfg_shadow_ovl_pitch_d;
-      cfg_shadow_ovl_fmt_q     <= cfg_shadow_ovl_fmt_d;
-      cfg_shadow_ovl_layout_q  <= cfg_shadow_ovl_layout_d;
-      cfg_shadow_ovl_src_x_q   <= cfg_shadow_ovl_src_x_d;
-      cfg_shadow_ovl_src_y_q   <= cfg_shadow_ovl_src_y_d;
-      cfg_shadow_ovl_x_q       <= cfg_shadow_ovl_x_d;
-      cfg_shadow_ovl_y_q       <= cfg_shadow_ovl_y_d;
-      cfg_shadow_ovl_w_q       <= cfg_shadow_ovl_w_d;
-      cfg_shadow_ovl_h_q       <= cfg_shadow_ovl_h_d;
-      cfg_shadow_ovl_hdr_lo_q  <= cfg_shadow_ovl_hdr_lo_d;
-      cfg_shadow_ovl_hdr_hi_q  <= cfg_shadow_ovl_hdr_hi_d;
+      cfg_shadow_ovl_en_q        <= cfg_shadow_ovl_en_d;
+      cfg_shadow_ovl_premult_q   <= cfg_shadow_ovl_premult_d;
+      cfg_shadow_ovl_alpha_q     <= cfg_shadow_ovl_alpha_d;
+      cfg_shadow_ovl_base_lo_q   <= cfg_shadow_ovl_base_lo_d;
+      cfg_shadow_ovl_base_hi_q   <= cfg_shadow_ovl_base_hi_d;
+      cfg_shadow_ovl_pitch_q     <= cfg_shadow_ovl_pitch_d;
+      cfg_shadow_ovl_fmt_q       <= cfg_shadow_ovl_fmt_d;
+      cfg_shadow_ovl_layout_q    <= cfg_shadow_ovl_layout_d;
+      cfg_shadow_ovl_src_x_q     <= cfg_shadow_ovl_src_x_d;
+      cfg_shadow_ovl_src_y_q     <= cfg_shadow_ovl_src_y_d;
+      cfg_shadow_ovl_x_q         <= cfg_shadow_ovl_x_d;
+      cfg_shadow_ovl_y_q         <= cfg_shadow_ovl_y_d;
+      cfg_shadow_ovl_w_q         <= cfg_shadow_ovl_w_d;
+      cfg_shadow_ovl_h_q         <= cfg_shadow_ovl_h_d;
+      cfg_shadow_ovl_hdr_lo_q    <= cfg_shadow_ovl_hdr_lo_d;
+      cfg_shadow_ovl_hdr_hi_q    <= cfg_shadow_ovl_hdr_hi_d;
       cfg_shadow_ovl_hdr_pitch_q <= cfg_shadow_ovl_hdr_pitch_d;
     end
   end
@@ -277,39 +277,39 @@ module ajg_cfg_ovl (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cfg_ovl_en_q      <= 1'b0;
-      cfg_ovl_premult_q <= 1'b0;
-      cfg_ovl_alpha_q   <= {AJG_PLANE_ALPHA_W{1'b0}};
-      cfg_ovl_base_q    <= {AJG_ADDR_W{1'b0}};
-      cfg_ovl_pitch_q   <= {AJG_PITCH_W{1'b0}};
-      cfg_ovl_fmt_q     <= {FMT_W{1'b0}};
-      cfg_ovl_layout_q  <= 1'b0;
+      cfg_ovl_en_q         <= 1'b0;
+      cfg_ovl_premult_q    <= 1'b0;
+      cfg_ovl_alpha_q      <= {AJG_PLANE_ALPHA_W{1'b0}};
+      cfg_ovl_base_q       <= {AJG_ADDR_W{1'b0}};
+      cfg_ovl_pitch_q      <= {AJG_PITCH_W{1'b0}};
+      cfg_ovl_fmt_q        <= {FMT_W{1'b0}};
+      cfg_ovl_layout_q     <= 1'b0;
       cfg_ovl_compressed_q <= 1'b0;
-      cfg_ovl_hdr_base_q <= {AJG_ADDR_W{1'b0}};
-      cfg_ovl_hdr_pitch_q <= {AJG_PITCH_W{1'b0}};
-      cfg_ovl_src_x_q   <= {AJG_COORD_W{1'b0}};
-      cfg_ovl_src_y_q   <= {AJG_COORD_W{1'b0}};
-      cfg_ovl_x_q       <= {AJG_COORD_W{1'b0}};
-      cfg_ovl_y_q       <= {AJG_COORD_W{1'b0}};
-      cfg_ovl_w_q       <= {AJG_COORD_W{1'b0}};
-      cfg_ovl_h_q       <= {AJG_COORD_W{1'b0}};
+      cfg_ovl_hdr_base_q   <= {AJG_ADDR_W{1'b0}};
+      cfg_ovl_hdr_pitch_q  <= {AJG_PITCH_W{1'b0}};
+      cfg_ovl_src_x_q      <= {AJG_COORD_W{1'b0}};
+      cfg_ovl_src_y_q      <= {AJG_COORD_W{1'b0}};
+      cfg_ovl_x_q          <= {AJG_COORD_W{1'b0}};
+      cfg_ovl_y_q          <= {AJG_COORD_W{1'b0}};
+      cfg_ovl_w_q          <= {AJG_COORD_W{1'b0}};
+      cfg_ovl_h_q          <= {AJG_COORD_W{1'b0}};
     end else if (cfg_apply) begin
-      cfg_ovl_en_q      <= cfg_shadow_ovl_en_q && BUILT;
-      cfg_ovl_premult_q <= cfg_shadow_ovl_premult_q;
-      cfg_ovl_alpha_q   <= cfg_shadow_ovl_alpha_q;
-      cfg_ovl_base_q    <= {cfg_shadow_ovl_base_hi_q, cfg_shadow_ovl_base_lo_q};
-      cfg_ovl_pitch_q   <= cfg_shadow_ovl_pitch_q;
-      cfg_ovl_fmt_q     <= cfg_shadow_ovl_fmt_q;
-      cfg_ovl_layout_q  <= cfg_shadow_ovl_tiled;
+      cfg_ovl_en_q         <= cfg_shadow_ovl_en_q && BUILT;
+      cfg_ovl_premult_q    <= cfg_shadow_ovl_premult_q;
+      cfg_ovl_alpha_q      <= cfg_shadow_ovl_alpha_q;
+      cfg_ovl_base_q       <= {cfg_shadow_ovl_base_hi_q, cfg_shadow_ovl_base_lo_q};
+      cfg_ovl_pitch_q      <= cfg_shadow_ovl_pitch_q;
+      cfg_ovl_fmt_q        <= cfg_shadow_ovl_fmt_q;
+      cfg_ovl_layout_q     <= cfg_shadow_ovl_tiled;
       cfg_ovl_compressed_q <= cfg_shadow_ovl_compressed;
-      cfg_ovl_hdr_base_q <= {cfg_shadow_ovl_hdr_hi_q, cfg_shadow_ovl_hdr_lo_q};
-      cfg_ovl_hdr_pitch_q <= cfg_shadow_ovl_hdr_pitch_q;
-      cfg_ovl_src_x_q   <= cfg_shadow_ovl_src_x_q;
-      cfg_ovl_src_y_q   <= cfg_shadow_ovl_src_y_q;
-      cfg_ovl_x_q       <= cfg_shadow_ovl_x_q;
-      cfg_ovl_y_q       <= cfg_shadow_ovl_y_q;
-      cfg_ovl_w_q       <= cfg_shadow_ovl_w_q;
-      cfg_ovl_h_q       <= cfg_shadow_ovl_h_q;
+      cfg_ovl_hdr_base_q   <= {cfg_shadow_ovl_hdr_hi_q, cfg_shadow_ovl_hdr_lo_q};
+      cfg_ovl_hdr_pitch_q  <= cfg_shadow_ovl_hdr_pitch_q;
+      cfg_ovl_src_x_q      <= cfg_shadow_ovl_src_x_q;
+      cfg_ovl_src_y_q      <= cfg_shadow_ovl_src_y_q;
+      cfg_ovl_x_q          <= cfg_shadow_ovl_x_q;
+      cfg_ovl_y_q          <= cfg_shadow_ovl_y_q;
+      cfg_ovl_w_q          <= cfg_shadow_ovl_w_q;
+      cfg_ovl_h_q          <= cfg_shadow_ovl_h_q;
     end
   end
 

@@ -567,15 +567,28 @@ module ajg_cfg_chk #(
   a_err_axr_captured :
   assert property (@(posedge clk) disable iff (!rst_n)
       axr_err_valid && (!err_valid || err_clear) |=>
-      err_cause == ($past(axr_err_hdr) ? AJG_CAUSE_HEADER : AJG_CAUSE_AXI)
-      && err_resp == $past(axr_err_resp) && err_band == $past(axr_err_band));
+      err_cause == ($past(
+      axr_err_hdr
+  ) ? AJG_CAUSE_HEADER : AJG_CAUSE_AXI) && err_resp == $past(
+      axr_err_resp
+  ) && err_band == $past(
+      axr_err_band
+  ));
 
   a_err_dec_captured :
   assert property (@(posedge clk) disable iff (!rst_n)
       dec_err_valid && !axr_err_valid && (!err_valid || err_clear) |=>
-      err_cause == $past(dec_err_cause) && err_resp == 2'b00 && err_band == $past(dec_err_band)
-      && err_addr == $past(dec_err_addr) && err_layer == $past(dec_err_layer)
-      && err_old == $past(dec_err_old));
+      err_cause == $past(
+      dec_err_cause
+  ) && err_resp == 2'b00 && err_band == $past(
+      dec_err_band
+  ) && err_addr == $past(
+      dec_err_addr
+  ) && err_layer == $past(
+      dec_err_layer
+  ) && err_old == $past(
+      dec_err_old
+  ));
 
   a_dec_cause_legal :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -772,8 +785,14 @@ module ajg_cfg_chk #(
 
   a_hdr_active_changes :
   assert property (@(posedge clk) disable iff (!rst_n) !$stable(
-      {cfg_compressed, cfg_hdr_base, cfg_hdr_pitch, cfg_ovl_compressed, cfg_ovl_hdr_base,
-       cfg_ovl_hdr_pitch}
+      {
+        cfg_compressed,
+        cfg_hdr_base,
+        cfg_hdr_pitch,
+        cfg_ovl_compressed,
+        cfg_ovl_hdr_base,
+        cfg_ovl_hdr_pitch
+      }
   ) |-> $past(
       apply
   ));

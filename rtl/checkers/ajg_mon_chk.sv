@@ -116,8 +116,7 @@ module ajg_mon_chk (
   // mon_abort_band names the smallest band failed in the frame, 0 after a disable or an empty
   // pop, and never rises while the frame is failed.
   a_abort_band_cleared :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      tgen_frame_start |=> mon_abort_band == 8'd0);
+  assert property (@(posedge clk) disable iff (!rst_n) tgen_frame_start |=> mon_abort_band == 8'd0);
 
   a_abort_band_all :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -822,21 +822,21 @@ module tb;
       axr_req_ready = ready_now;
       if ($urandom_range(0, 7) == 0) begin
         walk_req_valid = 1'b1;
-        walk_req_hdr = 1'b1;
-        walk_req_comp = 1'b0;
-        walk_req_bank = 1'($urandom);
-        walk_req_len = AJG_LEN_W'($urandom);
-        walk_req_last = 1'($urandom);
+        walk_req_hdr   = 1'b1;
+        walk_req_comp  = 1'b0;
+        walk_req_bank  = 1'($urandom);
+        walk_req_len   = AJG_LEN_W'($urandom);
+        walk_req_last  = 1'($urandom);
         if (ready_now) header_reads++;
         @(negedge clk);
         walk_req_hdr = 1'b0;
         continue;
       end
       walk_req_valid = ($urandom_range(0, 3) != 0);
-      walk_req_bank = r.bank;
-      walk_req_comp = (r.beats == AJG_BLOCK_BEATS) && ($urandom_range(0, 1) != 0);
-      walk_req_len = walk_req_comp ? AJG_LEN_W'($urandom_range(0, 6)) : AJG_LEN_W'(r.beats - 1);
-      walk_req_last = r.last;
+      walk_req_bank  = r.bank;
+      walk_req_comp  = (r.beats == AJG_BLOCK_BEATS) && ($urandom_range(0, 1) != 0);
+      walk_req_len   = walk_req_comp ? AJG_LEN_W'($urandom_range(0, 6)) : AJG_LEN_W'(r.beats - 1);
+      walk_req_last  = r.last;
       if (walk_req_valid && ready_now) begin
         void'(req_list.pop_front());
         flight.push_back(r);
@@ -1805,9 +1805,10 @@ module tb;
              ovl_beats, release_seen[0], release_seen[1], release_seen[2], release_seen[3],
              release_seen[4]);
     $display("beats starting before the unshifted source origin: %0d", edge_beats);
-    $display("header reads %0d, compressed blocks %0d, by coded length 1 to 7: %0d %0d %0d %0d %0d %0d %0d",
-             header_reads, block_reads, block_codes[0], block_codes[1], block_codes[2],
-             block_codes[3], block_codes[4], block_codes[5], block_codes[6]);
+    $display(
+        "header reads %0d, compressed blocks %0d, by coded length 1 to 7: %0d %0d %0d %0d %0d %0d %0d",
+        header_reads, block_reads, block_codes[0], block_codes[1], block_codes[2], block_codes[3],
+        block_codes[4], block_codes[5], block_codes[6]);
     check(header_reads != 0 && block_reads != 0, "no header read or compressed block taken");
     if (errors == 0) $display("PASS tb_tbuf seed %0d", seed);
     else $error("FAIL tb_tbuf seed %0d: %0d errors", seed, errors);
