@@ -964,6 +964,7 @@ task automatic test_comp_rings(int seed, int pattern);
   regfile_t regs;
   int fmt = pattern == CONTENT_SOLID || seed % 2 ? FMT_ARGB8888 : FMT_ARGB2101010;
   int one_beat = 0;
+  int blocks = 0;
 
   fault_bench(seed, 1_000_000);
   mem.lat_min = 300;
@@ -999,13 +1000,18 @@ task automatic test_comp_rings(int seed, int pattern);
   clean_frames(3);
   fault_recording = 0;
 
-  foreach (fault_reads[i]) if (fault_reads[i].len == 1) one_beat++;
+  // Header reads carry whole runs of records, so only block reads count here.
+  foreach (fault_reads[i])
+    if (!(fault_reads[i].place.known && fault_reads[i].place.header)) begin
+      blocks++;
+      if (fault_reads[i].len == 1) one_beat++;
+    end
   $display("comp_rings: %0d reads, %0d of one beat, peak %0d outstanding (by ID %p), %0d R beats, RVALID held by RREADY for %0d cycles",
            fault_reads.size(), one_beat, fault_total_peak, fault_id_peak, fault_r_beats, fault_r_held);
   if (fault_total_peak < 64) tb_error($sformatf("comp_rings: at most %0d reads outstanding, the rings never filled", fault_total_peak));
-  if (pattern == CONTENT_SOLID && one_beat != fault_reads.size())
-    tb_error($sformatf("comp_rings: %0d of %0d reads longer than one beat on solid content", fault_reads.size() - one_beat,
-                       fault_reads.size()));
+  if (pattern == CONTENT_SOLID && one_beat != blocks)
+    tb_error($sformatf("comp_rings: %0d of %0d block reads longer than one beat on solid content", blocks - one_beat,
+                       blocks));
 endtask
 
 // FULL-SIZE FRAMES
