@@ -462,6 +462,8 @@ module ajg_walk_chk (
   end
 
   // BAND AND REQUEST ORDER TRACKING
+  // The record runs through a failure, because bands before the failing one
+  // go on issuing, and restarts with the frame.
   reg [AJG_BAND_W-1:0] chk_started_q;  // newest band started
   reg chk_started_any_q;
   reg [AJG_BAND_W-1:0] chk_req_band_q;  // band of the newest accepted request
@@ -477,7 +479,7 @@ module ajg_walk_chk (
       chk_req_open_q    <= 1'b0;
       chk_starts_q      <= {BAND_COUNT_W{1'b0}};
       chk_lasts_q       <= {BAND_COUNT_W{1'b0}};
-    end else if (mon_abort) begin
+    end else if (tgen_frame_start) begin
       chk_started_any_q <= 1'b0;
       chk_req_open_q    <= 1'b0;
       chk_starts_q      <= {BAND_COUNT_W{1'b0}};
@@ -632,8 +634,10 @@ module ajg_walk_chk (
   a_chroma_two_plane :
   assert property (@(posedge clk) disable iff (!rst_n) walk_chroma_valid |-> chk_two_plane);
 
+  // A failed band is cut short and never sends its last request.
   a_last_every_band :
-  assert property (@(posedge clk) disable iff (!rst_n) walk_idle |-> chk_starts_q == chk_lasts_q);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      walk_idle && !mon_abort |-> chk_starts_q == chk_lasts_q);
 
   // BAND START
   a_band_free :
