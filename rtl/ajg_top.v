@@ -530,7 +530,8 @@ module ajg_top #(
   );
 
   ajg_walk #(
-      .OVERLAY(OVERLAY)
+      .OVERLAY (OVERLAY),
+      .MAX_LINE(MAX_LINE)
   ) u_walk (
       .clk               (clk),
       .rst_n             (rst_sync_n),

@@ -77,12 +77,18 @@ module ajg_walk_hdr (
   localparam LAYERS = (OVERLAY != 0) ? 2 : 1;
 
   // A band spans at most MAX_LINE elements across, so a non-transposed band
-  // has at most this many tile columns, and a transposed band two tile
-  // columns of this many header beat rows.
+  // has at most this many tile columns of one or two tile rows, and a
+  // transposed band two tile columns of this many header beat rows. A
+  // non-transposed band keeps a pair of columns at one index, so both kinds
+  // fill about the same depth.
   localparam SPAN_COLS = (MAX_LINE - 1) / 32 + 2;
+  localparam SPAN_PAIRS = (SPAN_COLS + 1) / 2;
   localparam SPAN_ROWS = 2 * ((MAX_LINE - 1) / 128 + 2);
-  localparam SPAN = (SPAN_COLS > SPAN_ROWS) ? SPAN_COLS : SPAN_ROWS;
+  localparam SPAN = (SPAN_PAIRS > SPAN_ROWS) ? SPAN_PAIRS : SPAN_ROWS;
   localparam IDX_W = $clog2(SPAN);
+  localparam RAM_AW = $clog2(LAYERS * SPAN);
+  localparam RAM_DEPTH = 1 << RAM_AW;  // every address in range
+  localparam RAMS = 2 * LANES;  // per bank parity and lane
 
   // PLANNER STATES
   localparam [1:0] HS_IDLE = 2'd0;
@@ -150,8 +156,8 @@ module ajg_walk_hdr (
   output walk_hdr_idle;
 
   integer i;
+  integer k;
   genvar gp;
-  genvar gl;
   genvar gn;
 
   // OVERLAY FOOTPRINT
@@ -319,7 +325,7 @@ module ajg_walk_hdr (
   reg [BEATS_W-1:0] hdr_got_q[0:1];
   reg [1:0] hdr_planned_q;
   reg [TILE_W-1:0] hdr_tx0_q[0:3];  // per parity and layer, for the lookup
-  reg [ROW4_W-1:0] hdr_j0_q[0:3];
+  reg [TILE_W-1:0] hdr_ty0_q[0:3];
 
   reg hdr_wr_valid_q;
   reg hdr_wr_parity_q;
@@ -352,7 +358,7 @@ module ajg_walk_hdr (
       end
       for (i = 0; i < 4; i = i + 1) begin
         hdr_tx0_q[i] <= {TILE_W{1'b0}};
-        hdr_j0_q[i]  <= {ROW4_W{1'b0}};
+        hdr_ty0_q[i] <= {TILE_W{1'b0}};
       end
     end else begin
       if (hdr_wr_valid_q) begin
@@ -407,7 +413,7 @@ module ajg_walk_hdr (
               hdr_phase_q <= hdr_phase_g2;
               hdr_rows_m1_q <= hdr_rows_m1_g2;
               hdr_tx0_q[hdr_plan_slot] <= hdr_tx0_g2;
-              hdr_j0_q[hdr_plan_slot]  <= hdr_j0_g2;
+              hdr_ty0_q[hdr_plan_slot] <= {hdr_j0_g2, hdr_phase_g2};
             end
           end
           HS_ISSUE: begin
@@ -457,8 +463,12 @@ module ajg_walk_hdr (
   assign walk_hdr_ready = hdr_parity_ready;
 
   // RECORD WRITES
-  // Old beats belong to an earlier frame and error beats fail their band,
-  // so neither is written or counted.
+  // A transposed band keeps beat row j of tile column c at index 2j + c,
+  // a record a lane. A non-transposed band keeps tile column c at index
+  // c / 2, in lane 2 * (c % 2) + r for its tile row r (0 or 1), and the two
+  // rows can come from two beats. Old beats belong to an earlier frame and
+  // are dropped, and error beats fail their band, so neither is written or
+  // counted.
   reg hdr_wr_layer_q;
   reg [IDX_W-1:0] hdr_wr_idx_q;
   reg [LANES-1:0] hdr_wr_lanes_q;
@@ -470,17 +480,34 @@ module ajg_walk_hdr (
   wire [1:0] hdr_in_phase = axr_hdr_x[TILE_W+1:TILE_W];
   wire [TILE_W-1:0] hdr_in_rows_m1 = axr_hdr_group[TILE_W-1:0];
   wire [TILE_W-1:0] hdr_in_idx_wide = cfg_transposed ?
-      {{(TILE_W - ROW4_W - 1) {1'b0}}, hdr_in_row, hdr_in_col[0]} : hdr_in_col;
+      {{(TILE_W - ROW4_W - 1) {1'b0}}, hdr_in_row, hdr_in_col[0]} :
+      {1'b0, hdr_in_col[TILE_W-1:1]};
   wire hdr_in_take = axr_hdr_valid && !axr_hdr_old && !axr_hdr_resp[1];
   wire [LANES-1:0] hdr_in_lanes;
+  wire [AJG_BEAT_W-1:0] hdr_in_data;
 
-  // A lane is written when its tile row lies in the band's range.
   generate
     for (gn = 0; gn < LANES; gn = gn + 1) begin : g_in_lane
       localparam [TILE_W-1:0] LANE = gn;
+      localparam [TILE_W-1:0] ROW = gn % 2;
+      localparam COL = gn / 2;
+
+      // transposed: the lane's tile row lies in the band's range
       wire [TILE_W-1:0] tile_row = {hdr_in_row, 2'b00} + LANE;
       wire [TILE_W-1:0] phase = {{(TILE_W - 2) {1'b0}}, hdr_in_phase};
-      assign hdr_in_lanes[gn] = tile_row >= phase && tile_row - phase <= hdr_in_rows_m1;
+      wire across = tile_row >= phase && tile_row - phase <= hdr_in_rows_m1;
+
+      // non-transposed: tile row ROW of the band, counted from the first
+      // beat row, is in this beat
+      wire [2:0] row_at = {1'b0, hdr_in_phase} + ROW[2:0];
+      wire row_used = !ROW[0] || hdr_in_rows_m1 != {TILE_W{1'b0}};
+      wire along = hdr_in_col[0] == COL[0] && row_used &&
+          hdr_in_row == {{(ROW4_W - 1) {1'b0}}, row_at[2]};
+      wire [RECORD_W-1:0] record = cfg_transposed ? axr_hdr_data[gn*RECORD_W+:RECORD_W] :
+          axr_hdr_data[{row_at[1:0], 6'd0}+:RECORD_W];
+
+      assign hdr_in_lanes[gn] = cfg_transposed ? across : along;
+      assign hdr_in_data[gn*RECORD_W+:RECORD_W] = record;
     end
   endgenerate
 
@@ -501,79 +528,96 @@ module ajg_walk_hdr (
   end
 
   always @(posedge clk) begin
-    if (hdr_in_take) hdr_wr_data_q <= axr_hdr_data;
+    if (hdr_in_take) hdr_wr_data_q <= hdr_in_data;
   end
 
   // CODE LOOKUP
   // A block's record is read as its piece enters the walker's lookup stage,
   // and the code is picked from it in the next cycle. The selects change
   // only with a read, so the code holds while the piece waits.
-  wire [AJG_COORD_W-TILE_LOG2-1:0] hdr_look_tx = walk_look_x[AJG_COORD_W-1:TILE_LOG2];
-  wire [AJG_COORD_W-TILE_LOG2-1:0] hdr_look_ty = walk_look_y[AJG_COORD_W-1:TILE_LOG2];
+  wire [TILE_W-1:0] hdr_look_tx = walk_look_x[AJG_COORD_W-1:TILE_LOG2];
+  wire [TILE_W-1:0] hdr_look_ty = walk_look_y[AJG_COORD_W-1:TILE_LOG2];
   wire [1:0] hdr_look_slot = (OVERLAY != 0) ? {walk_look_parity, walk_look_layer} :
       {1'b0, walk_look_parity};
+  wire [TILE_W-1:0] hdr_look_ty0 = hdr_ty0_q[hdr_look_slot];
   wire [TILE_W-1:0] hdr_look_col = hdr_look_tx - hdr_tx0_q[hdr_look_slot];
-  wire [ROW4_W-1:0] hdr_look_row = hdr_look_ty[TILE_W-1:2] - hdr_j0_q[hdr_look_slot];
+  wire [ROW4_W-1:0] hdr_look_row = hdr_look_ty[TILE_W-1:2] - hdr_look_ty0[TILE_W-1:2];
   wire [TILE_W-1:0] hdr_look_idx_wide = cfg_transposed ?
-      {{(TILE_W - ROW4_W - 1) {1'b0}}, hdr_look_row, hdr_look_col[0]} : hdr_look_col;
+      {{(TILE_W - ROW4_W - 1) {1'b0}}, hdr_look_row, hdr_look_col[0]} :
+      {1'b0, hdr_look_col[TILE_W-1:1]};
   wire [IDX_W-1:0] hdr_look_idx = hdr_look_idx_wide[IDX_W-1:0];
-  reg [1:0] hdr_look_slot_q;
-  reg [1:0] hdr_look_lane_q;
+  wire [1:0] hdr_look_lane = cfg_transposed ? hdr_look_ty[1:0] :
+      {hdr_look_col[0], hdr_look_ty[0] ^ hdr_look_ty0[0]};
+  reg [RAMS-1:0] hdr_look_sel_q;  // RAM read for the piece in the lookup stage
   reg [3:0] hdr_look_block_q;  // block within the tile
+  wire [RAMS-1:0] hdr_ram_wr;
+  wire [RAMS-1:0] hdr_ram_rd;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      hdr_look_slot_q  <= 2'd0;
-      hdr_look_lane_q  <= 2'd0;
+      hdr_look_sel_q   <= {RAMS{1'b0}};
       hdr_look_block_q <= 4'd0;
     end else if (walk_look_en) begin
-      hdr_look_slot_q  <= hdr_look_slot;
-      hdr_look_lane_q  <= hdr_look_ty[1:0];
+      hdr_look_sel_q   <= hdr_ram_rd;
       hdr_look_block_q <= {walk_look_y[4:2], walk_look_x[4]};
     end
   end
 
   // HEADER RAM
-  // One RAM per bank parity, layer and record lane. The four records of a
-  // header beat go to four lanes in one cycle, and the band being fetched
-  // reads the other parity from the one being written.
-  wire [RECORD_W-1:0] hdr_rdata[0:4*LANES-1];
+  // One RAM per bank parity and lane holds both layers. The records of
+  // band b + 1 are written to the other parity from the one band b reads,
+  // so one-port RAMs serve both.
+  wire [RECORD_W-1:0] hdr_rdata[0:RAMS-1];
+  wire [RAM_AW-1:0] hdr_wr_addr;
+  wire [RAM_AW-1:0] hdr_rd_addr;
 
   generate
+    if (LAYERS > 1) begin : g_layer_addr
+      assign hdr_wr_addr = {hdr_wr_idx_q, hdr_wr_layer_q};
+      assign hdr_rd_addr = {hdr_look_idx, walk_look_layer};
+    end else begin : g_base_addr
+      assign hdr_wr_addr = hdr_wr_idx_q;
+      assign hdr_rd_addr = hdr_look_idx;
+    end
+
     for (gp = 0; gp < 2; gp = gp + 1) begin : g_parity
-      for (gl = 0; gl < LAYERS; gl = gl + 1) begin : g_layer
-        for (gn = 0; gn < LANES; gn = gn + 1) begin : g_lane
-          localparam [1:0] SLOT = (gp * LAYERS + gl);
-          wire wr = hdr_wr_lanes_q[gn] && hdr_wr_parity_q == gp && hdr_wr_layer_q == gl;
-          wire rd = walk_look_en && hdr_look_slot == SLOT && hdr_look_ty[1:0] == gn;
+      for (gn = 0; gn < LANES; gn = gn + 1) begin : g_lane
+        localparam RAM = gp * LANES + gn;
+        assign hdr_ram_wr[RAM] = hdr_wr_lanes_q[gn] && hdr_wr_parity_q == gp;
+        assign hdr_ram_rd[RAM] = walk_look_en && walk_look_parity == gp && hdr_look_lane == gn;
 
-          ajg_ram_sp #(
-              .DEPTH       (SPAN),
-              .WIDTH       (RECORD_W),
-              .MACRO_ALWAYS(1)
-          ) u_ram (
-              .clk  (clk),
-              .ce   (wr || rd),
-              .we   (wr),
-              .addr (wr ? hdr_wr_idx_q : hdr_look_idx),
-              .wdata(hdr_wr_data_q[gn*RECORD_W+:RECORD_W]),
-              .rdata(hdr_rdata[(gp*LAYERS+gl)*LANES+gn])
-          );
-        end
+        // An array of exactly 4,096 bits, the base layer alone at full size,
+        // goes to a macro too, which is far smaller than 32,768 flops.
+        ajg_ram_sp #(
+            .DEPTH       (RAM_DEPTH),
+            .WIDTH       (RECORD_W),
+            .MACRO_ALWAYS(RAM_DEPTH * RECORD_W >= 4096)
+        ) u_ram (
+            .clk  (clk),
+            .ce   (hdr_ram_wr[RAM] || hdr_ram_rd[RAM]),
+            .we   (hdr_ram_wr[RAM]),
+            .addr (hdr_ram_wr[RAM] ? hdr_wr_addr : hdr_rd_addr),
+            .wdata(hdr_wr_data_q[gn*RECORD_W+:RECORD_W]),
+            .rdata(hdr_rdata[RAM])
+        );
       end
     end
   endgenerate
 
-  generate
-    if (OVERLAY == 0) begin : g_no_overlay_lanes
-      for (gn = 2 * LANES; gn < 4 * LANES; gn = gn + 1) begin : g_unused
-        assign hdr_rdata[gn] = {RECORD_W{1'b0}};
-      end
-    end
-  endgenerate
+  // CODE SELECT
+  // Each RAM's code is picked before the RAMs meet, so only four bits a
+  // RAM reach the one-hot merge.
+  reg [AJG_CODE_W-1:0] hdr_look_code;
 
-  wire [RECORD_W-1:0] hdr_look_record = hdr_rdata[{hdr_look_slot_q, hdr_look_lane_q}];
-  assign walk_look_code = hdr_look_record[{hdr_look_block_q, 2'b00}+:AJG_CODE_W];
+  always @(*) begin
+    hdr_look_code = {AJG_CODE_W{1'b0}};
+    for (k = 0; k < RAMS; k = k + 1) begin
+      hdr_look_code = hdr_look_code |
+          ({AJG_CODE_W{hdr_look_sel_q[k]}} & hdr_rdata[k][{hdr_look_block_q, 2'b00}+:AJG_CODE_W]);
+    end
+  end
+
+  assign walk_look_code = hdr_look_code;
 
   assign walk_hdr_idle = hdr_state_q == HS_IDLE && !hdr_wr_valid_q;
 
@@ -582,7 +626,7 @@ module ajg_walk_hdr (
   /* verilator lint_off UNUSEDSIGNAL */
   wire hdr_unused = ^{axr_hdr_resp[0], axr_hdr_x, axr_hdr_y, axr_hdr_group, axr_hdr_band,
       walk_look_x[3:0], walk_look_y[1:0], hdr_xa_g1[4:0], hdr_xb_g1[4:0], hdr_ya_g1[4:0],
-      hdr_yb_g1[4:0], hdr_in_idx_wide, hdr_look_idx_wide};
+      hdr_yb_g1[4:0], hdr_in_idx_wide, hdr_look_idx_wide, hdr_look_ty0[1], hdr_wr_layer_q};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule
