@@ -467,8 +467,12 @@ module ajg_walk_hdr (
   // a record a lane. A non-transposed band keeps tile column c at index
   // c / 2, in lane 2 * (c % 2) + r for its tile row r (0 or 1), and the two
   // rows can come from two beats. Old beats belong to an earlier frame and
-  // are dropped, and error beats fail their band, so neither is written or
-  // counted.
+  // are dropped.
+  //
+  // Error beats are counted, so a band never waits for them. mon fails the
+  // band a cycle before the count can complete it. Should that failure not
+  // come, the records are written as reserved codes, so every block of
+  // those tiles is read as 8 beats and the decoder reports it.
   reg hdr_wr_layer_q;
   reg [IDX_W-1:0] hdr_wr_idx_q;
   reg [LANES-1:0] hdr_wr_lanes_q;
@@ -482,7 +486,8 @@ module ajg_walk_hdr (
   wire [TILE_W-1:0] hdr_in_idx_wide = cfg_transposed ?
       {{(TILE_W - ROW4_W - 1) {1'b0}}, hdr_in_row, hdr_in_col[0]} :
       {1'b0, hdr_in_col[TILE_W-1:1]};
-  wire hdr_in_take = axr_hdr_valid && !axr_hdr_old && !axr_hdr_resp[1];
+  wire hdr_in_take = axr_hdr_valid && !axr_hdr_old;
+  wire hdr_in_error = axr_hdr_resp[1];
   wire [LANES-1:0] hdr_in_lanes;
   wire [AJG_BEAT_W-1:0] hdr_in_data;
 
@@ -507,7 +512,7 @@ module ajg_walk_hdr (
           axr_hdr_data[{row_at[1:0], 6'd0}+:RECORD_W];
 
       assign hdr_in_lanes[gn] = cfg_transposed ? across : along;
-      assign hdr_in_data[gn*RECORD_W+:RECORD_W] = record;
+      assign hdr_in_data[gn*RECORD_W+:RECORD_W] = hdr_in_error ? {RECORD_W{1'b1}} : record;
     end
   endgenerate
 

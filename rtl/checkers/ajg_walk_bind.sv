@@ -85,5 +85,7 @@ bind ajg_walk ajg_walk_chk #(
     .hdr_expect_0      (u_hdr.hdr_expect_q[0]),
     .hdr_expect_1      (u_hdr.hdr_expect_q[1]),
     .hdr_got_0         (u_hdr.hdr_got_q[0]),
-    .hdr_got_1         (u_hdr.hdr_got_q[1])
+    .hdr_got_1         (u_hdr.hdr_got_q[1]),
+    .hdr_ram_wr        (u_hdr.hdr_ram_wr),
+    .hdr_ram_rd        (u_hdr.hdr_ram_rd)
 );

@@ -83,7 +83,9 @@ module ajg_walk_chk (
     hdr_expect_0,
     hdr_expect_1,
     hdr_got_0,
-    hdr_got_1
+    hdr_got_1,
+    hdr_ram_wr,
+    hdr_ram_rd
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -185,6 +187,8 @@ module ajg_walk_chk (
   input [8:0] hdr_expect_1;
   input [8:0] hdr_got_0;
   input [8:0] hdr_got_1;
+  input [7:0] hdr_ram_wr;  // header RAM enables, per bank parity and lane
+  input [7:0] hdr_ram_rd;
 
   wire chk_req_fire = walk_req_valid && axr_req_ready;
   wire chk_pay_valid = walk_req_valid && !walk_req_hdr;  // a payload request
@@ -818,6 +822,11 @@ module ajg_walk_chk (
   a_hdr_read_ready :
   assert property (@(posedge clk) disable iff (!rst_n)
       walk_look_en |-> chk_hdr_ready[walk_look_band[0]]);
+
+  // Each header RAM has one port, so a read and a write in one cycle
+  // would lose the read.
+  a_hdr_ram_one_access :
+  assert property (@(posedge clk) disable iff (!rst_n) (hdr_ram_wr & hdr_ram_rd) == 8'd0);
 
   c_hdr_req :
   cover property (@(posedge clk) disable iff (!rst_n) chk_req_fire && walk_req_hdr);
