@@ -480,8 +480,10 @@ module ajg_walk (
 
   // Header reads go ahead of the payload into the request register, and the
   // payload stages wait for them. A request withdrawn by a failure leaves
-  // the register free.
-  wire walk_adv = !walk_out_valid_q || walk_out_kill || axr_req_ready;
+  // the register free a cycle later, which keeps the band compare off the
+  // advance.
+  reg walk_out_stop_q;
+  wire walk_adv = !walk_out_valid_q || walk_out_stop_q || axr_req_ready;
   wire walk_pipe_adv = walk_adv && !walk_hdr_req_valid;
   wire walk_run_take = walk_state_q == ST_RUN && walk_pipe_adv &&
       (!walk_sp_valid_q || walk_sp_final);
@@ -768,8 +770,7 @@ module ajg_walk (
   reg walk_c1_comp_q;
   wire [AJG_CODE_W-1:0] walk_look_code;
   wire walk_c1_kill = mon_abort && walk_c1_band_q >= mon_abort_band;
-  wire walk_look_en = walk_comp_any && walk_pipe_adv && walk_sp_valid_q && walk_sp_comp_q &&
-      !walk_sp_kill;
+  wire walk_look_en = walk_comp_any && walk_pipe_adv && walk_sp_valid_q && walk_sp_comp_q;
 
   // Offsets carry the plane start's bits 30:0 and their carry, so only the top bits add here.
   wire [BASE_HIGH_W-1:0] walk_plane_high = walk_sp_layer_q == AJG_LAYER_OVERLAY ?
@@ -845,6 +846,11 @@ module ajg_walk (
   wire [AJG_BAND_W-1:0] walk_hdr_req_band;
   wire walk_hdr_req_layer;
   assign walk_out_kill = mon_abort && walk_out_band_q >= mon_abort_band;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) walk_out_stop_q <= 1'b0;
+    else walk_out_stop_q <= walk_out_valid_q && walk_out_kill && !walk_adv;
+  end
 
   // Codes 0 to 6 read code + 1 beats, and raw and reserved blocks 8 beats.
   wire [AJG_LEN_W-1:0] walk_look_len = walk_look_code[3] ? 3'd7 : walk_look_code[2:0];

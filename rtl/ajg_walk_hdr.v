@@ -194,7 +194,7 @@ module ajg_walk_hdr (
   wire hdr_parity = hdr_next_q[0];
   wire [1:0] hdr_plan_slot = (OVERLAY != 0) ? {hdr_band_q[0], hdr_layer_q} : {1'b0, hdr_band_q[0]};
   wire hdr_any_comp = walk_base_comp || walk_ovl_comp;
-  wire hdr_kill = mon_abort && (hdr_band_q >= mon_abort_band);
+  reg hdr_stop_q;  // the band being planned has failed
   wire hdr_next_kill = mon_abort && (hdr_next_q >= {1'b0, mon_abort_band});
   wire hdr_plan_go = hdr_state_q == HS_IDLE && hdr_any_comp && walk_hdr_allow_valid &&
       hdr_next_q <= {1'b0, walk_hdr_allow_band} && hdr_next_q <= {1'b0, cfg_band_last} &&
@@ -314,7 +314,7 @@ module ajg_walk_hdr (
   };
   wire [AJG_ADDR_W-1:0] hdr_col_next = hdr_col_addr_q +
       {{(AJG_ADDR_W - AJG_PITCH_W) {1'b0}}, hdr_pitch};
-  wire hdr_issue = hdr_state_q == HS_ISSUE && !hdr_kill;
+  wire hdr_issue = hdr_state_q == HS_ISSUE && !hdr_stop_q;
   wire hdr_take = hdr_issue && walk_hdr_req_take;
   wire hdr_more_ovl = !hdr_layer_q && walk_ovl_comp && (OVERLAY != 0);
 
@@ -329,6 +329,14 @@ module ajg_walk_hdr (
 
   reg hdr_wr_valid_q;
   reg hdr_wr_parity_q;
+
+  // The stop is registered to keep the band compare off the request
+  // pipeline's advance. A header read offered in the cycle mon_abort rises
+  // is withdrawn by the walker's request register, so none is issued.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) hdr_stop_q <= 1'b0;
+    else hdr_stop_q <= mon_abort && hdr_band_q >= mon_abort_band;
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -370,7 +378,7 @@ module ajg_walk_hdr (
         hdr_next_q       <= {(AJG_BAND_W + 1) {1'b0}};
         hdr_next_group_q <= walk_hdr_group_first;
         hdr_planned_q    <= 2'b00;
-      end else if (hdr_kill && hdr_state_q != HS_IDLE) begin
+      end else if (hdr_stop_q && hdr_state_q != HS_IDLE) begin
         hdr_state_q <= HS_IDLE;
       end else begin
         case (hdr_state_q)
@@ -457,10 +465,20 @@ module ajg_walk_hdr (
   assign walk_hdr_req_band = hdr_band_q;
   assign walk_hdr_req_layer = hdr_layer_q;
 
+  // Ready is registered, a cycle after the last record is written. The
+  // walker's band moves on only through several settle cycles, so the flag
+  // has followed it before the walker looks.
+  reg hdr_ready_q;
   wire hdr_parity_ready = hdr_planned_q[walk_hdr_band[0]] &&
       hdr_plan_band_q[walk_hdr_band[0]] == walk_hdr_band &&
       hdr_got_q[walk_hdr_band[0]] == hdr_expect_q[walk_hdr_band[0]];
-  assign walk_hdr_ready = hdr_parity_ready;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) hdr_ready_q <= 1'b0;
+    else hdr_ready_q <= hdr_parity_ready && !walk_hdr_start;
+  end
+
+  assign walk_hdr_ready = hdr_ready_q;
 
   // RECORD WRITES
   // A transposed band keeps beat row j of tile column c at index 2j + c,
