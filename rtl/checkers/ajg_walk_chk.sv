@@ -83,7 +83,9 @@ module ajg_walk_chk (
     hdr_expect_0,
     hdr_expect_1,
     hdr_got_0,
-    hdr_got_1
+    hdr_got_1,
+    hdr_ram_wr,
+    hdr_ram_rd
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -185,6 +187,8 @@ module ajg_walk_chk (
   input [8:0] hdr_expect_1;
   input [8:0] hdr_got_0;
   input [8:0] hdr_got_1;
+  input [7:0] hdr_ram_wr;  // header RAM enables, per bank parity and lane
+  input [7:0] hdr_ram_rd;
 
   wire chk_req_fire = walk_req_valid && axr_req_ready;
   wire chk_pay_valid = walk_req_valid && !walk_req_hdr;  // a payload request
@@ -462,6 +466,8 @@ module ajg_walk_chk (
   end
 
   // BAND AND REQUEST ORDER TRACKING
+  // The record runs through a failure, because bands before the failing one
+  // go on issuing, and restarts with the frame.
   reg [AJG_BAND_W-1:0] chk_started_q;  // newest band started
   reg chk_started_any_q;
   reg [AJG_BAND_W-1:0] chk_req_band_q;  // band of the newest accepted request
@@ -477,7 +483,7 @@ module ajg_walk_chk (
       chk_req_open_q    <= 1'b0;
       chk_starts_q      <= {BAND_COUNT_W{1'b0}};
       chk_lasts_q       <= {BAND_COUNT_W{1'b0}};
-    end else if (mon_abort) begin
+    end else if (tgen_frame_start) begin
       chk_started_any_q <= 1'b0;
       chk_req_open_q    <= 1'b0;
       chk_starts_q      <= {BAND_COUNT_W{1'b0}};
@@ -632,8 +638,10 @@ module ajg_walk_chk (
   a_chroma_two_plane :
   assert property (@(posedge clk) disable iff (!rst_n) walk_chroma_valid |-> chk_two_plane);
 
+  // A failed band is cut short and never sends its last request.
   a_last_every_band :
-  assert property (@(posedge clk) disable iff (!rst_n) walk_idle |-> chk_starts_q == chk_lasts_q);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      walk_idle && !mon_abort |-> chk_starts_q == chk_lasts_q);
 
   // BAND START
   a_band_free :
@@ -814,6 +822,11 @@ module ajg_walk_chk (
   a_hdr_read_ready :
   assert property (@(posedge clk) disable iff (!rst_n)
       walk_look_en |-> chk_hdr_ready[walk_look_band[0]]);
+
+  // Each header RAM has one port, so a read and a write in one cycle
+  // would lose the read.
+  a_hdr_ram_one_access :
+  assert property (@(posedge clk) disable iff (!rst_n) (hdr_ram_wr & hdr_ram_rd) == 8'd0);
 
   c_hdr_req :
   cover property (@(posedge clk) disable iff (!rst_n) chk_req_fire && walk_req_hdr);
