@@ -1145,29 +1145,58 @@ ajg_dec sits between axr's beat queue and tbw.
 * Output beats of a block leave in index order, one a cycle, each with the
   captured descriptor, so a tag freed by RLAST and taken by a new read does
   not matter. Each block yields exactly 8 beats.
-* While it has output beats to send, the decoder holds ``dec_beat_ready``
-  low, so axr's credits run out and RREADY falls.
+* A work stage picks the input beat's owed output beats, and two stages
+  expand each one: the first selects the beat's bits from the window of
+  the previous and the current input beat and forms the field offsets,
+  which are the same for every beat of the block, and the second selects
+  the fields, adds the bases and packs the words. A 4-entry output FIFO
+  takes the expanded beats under a credit count, so the stages never
+  stall on ``tbw_beat_ready``. Expanded beats go to tbw ahead of
+  pass-through beats.
+* While it has output beats to send, or no credit for them, the decoder
+  holds ``dec_beat_ready`` low, so axr's credits run out and RREADY falls.
 * A reserved code is read as 8 beats, which pass through as a raw block.
-  A block that is not well formed still consumes its beats and yields 8
-  beats of any content. Either raises ``dec_err_valid`` for one cycle, with
-  the cause, band, burst address, layer and the old bit of the block's last
-  beat.
-* ``dec_idle`` is set when no block is partly received and no output beat
-  is owed.
+  A block that is not well formed still consumes its beats and is expanded
+  with every width taken as zero, so its 8 beats hold the bases. Either
+  raises ``dec_err_valid`` for one cycle, the cycle after the block's last
+  beat is taken, with the cause, band, burst address, layer and the old bit
+  of the block's last beat.
+* A decoded beat carries the RESP of the input beat that released it,
+  which tbw does not use.
+* ``dec_idle`` is set when no block is partly received, no output beat is
+  owed or in the stages and FIFO, and no decode error is being reported.
 
 Header codes
 ~~~~~~~~~~~~
 
-The walker fetches the codes of a band into a header RAM, one half per
-bank parity and per layer, behind the RAM wrapper. Without SHIFT_EN the
-header reads of bands 0 and 1 issue at the prefetch and those of band
-``b + 1`` once band ``b``'s payload has started, and a band's payload
-issues only once all its header beats are in. With SHIFT_EN a band's header
-reads issue after the walker has taken the band's shift, so no earlier
-than the cycle after its latch event. Writes of band ``b + 1``'s records
-go to the other parity from band ``b``'s reads, so one-port storage can
-serve both. A bound checker fails when a payload request is formed from a
-parity whose header beats are not all in.
+The walker's header unit (ajg_walk_hdr) plans a band's header reads,
+issues them through the walker's request register ahead of the band's
+blocks, and writes the returned records into the header RAM. Without
+SHIFT_EN the header reads of bands 0 and 1 are planned at the frame's
+setup and those of band ``b + 1`` once band ``b`` starts, and a band starts
+only once all its header beats are in, one cycle after the last one is
+counted. With SHIFT_EN a band's header reads are planned after the walker
+has taken the band's shift, so no earlier than the cycle after its latch
+event.
+
+The header RAM is eight one-port RAMs behind the RAM wrapper, one per bank
+parity and record lane, each holding both layers. A header beat carries
+four records, one for each lane, so it is written in one cycle. A band at
+ROT 90 or 270 stores the records of its one or two tile columns by tile
+row, and a band at ROT 0 or 180 stores the records of its one or two tile
+rows by tile column, so both need about the same depth: 72 words at full
+size, and flops in the 512-pixel build. Writes of band ``b + 1``'s records
+go to the other parity from band ``b``'s lookups, so a RAM is never read
+and written in one cycle, which a bound checker asserts. The lookup reads
+the record of each lane, picks the block's code from each, and merges the
+eight results.
+
+Every header beat of the frame is counted, error beats included, and the
+records of an error beat are written as reserved codes. The band then fails
+by the error beat as usual, and if it did not, its blocks would be read as
+8-beat bursts with decode errors, so a band never waits for a beat that
+does not come. A bound checker fails when a lookup is made for a band whose
+header beats are not all in.
 
 Failures by band
 ~~~~~~~~~~~~~~~~
