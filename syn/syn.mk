@@ -15,8 +15,8 @@ PNR_MAX_LINE   := 512
 # Each unit keeps its module and ports through synthesis and is proved
 # alone. Units in SYN_SIZED_UNITS take the top's MAX_LINE. The overlay's
 # reader and converter are second instances of ajg_trd and ajg_cvt.
-SYN_UNITS       := ajg_cfg ajg_tgen ajg_walk ajg_axr ajg_tbw ajg_tbuf ajg_trd ajg_cvt ajg_clr ajg_out ajg_mon
-SYN_SIZED_UNITS := ajg_cfg ajg_tbw ajg_tbuf ajg_trd
+SYN_UNITS       := ajg_cfg ajg_tgen ajg_walk ajg_axr ajg_dec ajg_tbw ajg_tbuf ajg_trd ajg_cvt ajg_clr ajg_out ajg_mon
+SYN_SIZED_UNITS := ajg_cfg ajg_walk ajg_tbw ajg_tbuf ajg_trd
 SYN_INSTANCES   := $(patsubst ajg_%,u_%,$(SYN_UNITS)) g_overlay.u_trd_ovl g_overlay.u_cvt_ovl
 
 # Slow corner, regular Vt, as the layout's WC corner. The macros' libraries
