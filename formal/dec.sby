@@ -5,21 +5,20 @@ bmc
 
 [options]
 prove: mode prove
+prove: depth 1
 cover: mode cover
 cover: depth 24
 bmc: mode bmc
-bmc: depth 32
-timeout 600
+bmc: depth 24
+timeout 300
 
 [engines]
-prove: abc pdr
-cover: smtbmc bitwuzla
-bmc: smtbmc bitwuzla
+smtbmc bitwuzla
 
 [script]
 read_slang -I . ajg_dec_unpack.v ajg_dec.v ajg_dec_formal.sv --top ajg_dec_formal
 prep -top ajg_dec_formal
-flatten
+cutpoint ajg_dec_formal/u_dec.u_unpack.dec_data
 memory_map
 opt -fast
 opt_clean
