@@ -34,13 +34,18 @@ module ajg_dec_chk #(
   localparam int BLOCK_BEATS = 8;
   localparam int QUEUE = 8;  // issued beats not yet sent, above the pipeline and FIFO depth
   localparam int PROGRESS = 16;  // cycles a head beat can wait while tbw is ready
+  localparam int DRAIN = 16;  // cycles an owed beat of a received block can wait while tbw is ready
 
   logic [  3:0] issued      [IDS];  // beats issued of the block now received on each ID
   logic [ 37:0] captured    [IDS];  // descriptor of that block's first beat
   logic [ID_W-1:0] work_id;
   logic [ID_W-1:0] head_id;
   logic         work_loaded;
-  logic [ 40:0] sent_queue  [QUEUE];  // index and descriptor, in issue order
+  logic [ID_W+40:0] sent_queue[QUEUE];  // ID, index and descriptor, in issue order
+  logic [  3:0] pending     [IDS];  // issued beats of each ID not yet sent
+  logic [  2:0] next_out    [IDS];
+  logic [IDS-1:0] receiving;  // a block is partly received, seen from the head beats
+  logic [ID_W-1:0] out_id;
   logic [  3:0] queue_write;
   logic [  3:0] queue_read;
   logic [  3:0] queue_count;
@@ -50,6 +55,7 @@ module ajg_dec_chk #(
   assign head_id     = axr_beat_id[ID_W-1:0];
   assign take_coded  = axr_beat_valid && dec_beat_ready && coded;
   assign decoded_out = dec_beat_valid && tbw_beat_ready && !sel_pass;
+  assign out_id      = sent_queue[queue_read[2:0]][ID_W+40:41];
 
   // SHADOW OF THE BLOCKS
   // Blocks of one ID are received one after the other, and the decoder
@@ -57,7 +63,12 @@ module ajg_dec_chk #(
   // it released, so the count of issued beats per ID is exact.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int id = 0; id < IDS; id++) issued[id] <= 4'(BLOCK_BEATS);
+      for (int id = 0; id < IDS; id++) begin
+        issued[id]   <= 4'(BLOCK_BEATS);
+        pending[id]  <= '0;
+        next_out[id] <= '0;
+      end
+      receiving <= '0;
       work_loaded <= 1'b0;
       queue_write <= '0;
       queue_read <= '0;
@@ -65,13 +76,20 @@ module ajg_dec_chk #(
     end else begin
       if (issue) begin
         issued[work_id] <= issued[work_id] + 4'd1;
-        sent_queue[queue_write[2:0]] <= {issue_k[2:0], issue_desc};
+        sent_queue[queue_write[2:0]] <= {work_id, issue_k[2:0], issue_desc};
         queue_write <= queue_write + 4'd1;
+      end
+
+      for (int id = 0; id < IDS; id++) begin
+        pending[id] <= pending[id] + 4'(issue && work_id == ID_W'(id)) -
+            4'(decoded_out && out_id == ID_W'(id));
+        if (decoded_out && out_id == ID_W'(id)) next_out[id] <= next_out[id] + 3'd1;
       end
 
       // The last beat of a block can issue in the cycle the next block's
       // first beat is taken.
       if (take_coded) begin
+        receiving[head_id] <= !last;
         work_id <= head_id;
         work_loaded <= 1'b1;
         if (first) begin
@@ -138,7 +156,11 @@ module ajg_dec_chk #(
   a_out_issued :
   assert property (@(posedge clk) disable iff (!rst_n)
     decoded_out |-> queue_count != '0 &&
-      {dec_beat_index, dec_beat_desc} == sent_queue[queue_read[2:0]]);
+      {dec_beat_index, dec_beat_desc} == sent_queue[queue_read[2:0]][40:0]);
+
+  a_out_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    decoded_out |-> pending[out_id] != '0 && dec_beat_index == next_out[out_id]);
 
   a_pop_is_out :
   assert property (@(posedge clk) disable iff (!rst_n) fifo_pop == decoded_out);
@@ -163,5 +185,21 @@ module ajg_dec_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
     (axr_beat_valid && !dec_beat_ready && tbw_beat_ready) [* PROGRESS] |=>
       !(axr_beat_valid && !dec_beat_ready && tbw_beat_ready));
+
+  // An ID whose last block is fully received sends its next owed beat
+  // within DRAIN cycles while tbw is ready.
+  generate
+    for (genvar id = 0; id < IDS; id++) begin : g_drain
+      wire [4:0] owed = 5'(pending[id]) + 5'(BLOCK_BEATS) - 5'(issued[id]);
+      wire waiting = owed != '0 && !receiving[id] && tbw_beat_ready &&
+          !(decoded_out && out_id == ID_W'(id));
+
+      a_two_blocks :
+      assert property (@(posedge clk) disable iff (!rst_n) owed + 5'(next_out[id]) <= 5'd16);
+
+      a_drain_progress :
+      assert property (@(posedge clk) disable iff (!rst_n) waiting [* DRAIN] |=> !waiting);
+    end
+  endgenerate
 
 endmodule
