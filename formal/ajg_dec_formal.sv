@@ -97,13 +97,6 @@ module ajg_dec_formal (
     else ran_q <= 1'b1;
   end
 
-  // The read master's beat queue is empty in reset and in the cycle after
-  // it. The decoder relies on this, because a pass-through beat reaches
-  // dec_beat_valid even while dec_beat_ready is held low.
-  always_comb begin
-    if (!ran_q) assume (!axr_beat_valid);
-  end
-
   // BEAT CLASSES
   wire coded = axr_beat_comp && !axr_beat_code[3] && axr_beat_code[2:0] != 3'd7;
   wire take = axr_beat_valid && dec_beat_ready;

@@ -192,11 +192,11 @@ module ajg_dec #(
   reg [FIFO_PTR_W:0] dec_fifo_count_q;
   reg dec_hold_pass_q;
   wire dec_sel_pass = dec_hold_pass_q || (dec_fifo_count_q == {(FIFO_PTR_W + 1) {1'b0}});
-  wire dec_pass_valid = axr_beat_valid && !dec_coded_s0;
-  wire dec_fifo_pop = !dec_sel_pass && tbw_beat_ready;
-
-  // No beat is taken in reset or in the first cycle after it, as in tbw.
+  // No beat is taken or shown in reset or in the first cycle after it, as in
+  // tbw.
   reg dec_run_q;
+  wire dec_pass_valid = dec_run_q && axr_beat_valid && !dec_coded_s0;
+  wire dec_fifo_pop = !dec_sel_pass && tbw_beat_ready;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
