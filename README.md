@@ -6,8 +6,10 @@ reads a linear or tiled frame buffer over AXI4, turns it by 0, 90, 180 or
 buffer, converts it to 30-bit RGB and streams two pixels per clock at
 450 MHz with a fixed pipeline delay, through an optional color pipeline
 (degamma, regamma and a 3D LUT). A shift latched for each band of 16
-output lines moves the source for late head-pose correction, and a second
-layer with per-pixel alpha is blended over a rectangle of the window.
+output lines moves the source for late head-pose correction, a second
+layer with per-pixel alpha is blended over a rectangle of the window, and
+either layer can be read from a losslessly compressed frame buffer
+(TILE32C) and expanded on the way in.
 
 ```
  APB4 ──► ajg_cfg ◄──────── status, CRC, errors ──────────────┐
@@ -16,8 +18,9 @@ layer with per-pixel alpha is blended over a rectangle of the window.
  lock ◄──► ajg_tgen ── prefetch, deadlines, DE ──► ajg_trd x2, ajg_out, ajg_mon
             band start ┌──────── bank free ◄──┐
                        ▼                       │
- AXI AR ◄── ajg_axr ◄─ ajg_walk       ajg_tbuf (2 banks x 2 layers x 8 sub-bank
- AXI R  ──► ajg_axr ─► ajg_tbw ─────►  RAMs, ownership, outstanding counts)
+ AXI AR ◄── ajg_axr ◄─ ajg_walk ◄─ header codes ┐ ajg_tbuf (2 banks x 2 layers
+ AXI R  ──► ajg_axr ─┬──────────────────────────┘  x 8 sub-bank RAMs, ownership,
+                     └► ajg_dec ─► ajg_tbw ─────►  outstanding counts)
               ▲ QoS                        │ reads
             ajg_mon ◄── slack, underflow ─ ajg_trd ─► ajg_cvt ───────────┐
                                            ajg_trd ─► ajg_cvt (overlay) ─┴► ajg_clr ─► ajg_out ─► pixels
@@ -31,8 +34,8 @@ The register header for software is `sw/ajg_regs.h`.
 
 ## Features
 
-Release 1.0, the color pipeline, the per-band shift and the second layer.
-Working and tested at the top level:
+Release 1.0, the color pipeline, the per-band shift, the second layer and
+the decompression at fetch. Working and tested at the top level:
 
 - ROT 0, 90, 180 and 270 with and without mirror, LINEAR and TILE32
   layouts, RGB565, ARGB8888, ARGB2101010, NV12 and P010, any crop origin,
@@ -67,6 +70,15 @@ Working and tested at the top level:
   reader and converter, and blended in linear light with per-pixel alpha
   times a plane alpha, in coverage or premultiplied mode; the OVERLAY
   parameter leaves it out of a build with the same pipeline delay
+- lossless decompression at fetch: the TILE32C layout for ARGB8888 and
+  ARGB2101010 on either layer, each 256-byte block compressed alone into 1
+  to 8 beats (per-component bases and widths) with a 4-bit code a block in
+  a header surface; the walker reads a band's header codes one band ahead
+  into a header RAM and each block as one burst of its coded length, and
+  ajg_dec expands the compressed blocks to 8 beats, one a cycle, with
+  per-ID state for interleaved returns; reserved codes and malformed
+  blocks fail the frame at their band with a decode cause in ERR_INFO, and
+  a failure stops the reads of its band and later bands only
 - the reader's look-ahead FIFO and every table in RAM macros (1RW RAMs
   for the transpose buffer and the color tables, a 1R1W register file for
   the FIFO)
@@ -91,9 +103,9 @@ and which one runs each step are listed in `tools/README.rst`.
 | `make regress` | every test of `dv/tests/regress.list` in parallel, with the first six bands of each full-size frame (`_bands6`) |
 | `make eye` | the full-size eye and cast frames of `dv/tests/eye.list` in parallel, for sign-off; not run by CI |
 | `make model` | builds `model/ajg_ref` |
-| `make model-check` | the model's own checks (color matrix against double precision, ffmpeg rotation, CRC, the color stages against double precision and ffmpeg's lut3d, the per-band shift against moved crops, the overlay blend against double precision and the overlay placement against ffmpeg) |
+| `make model-check` | the model's own checks (color matrix against double precision, ffmpeg rotation, CRC, the color stages against double precision and ffmpeg's lut3d, the per-band shift against moved crops, the overlay blend against double precision, the overlay placement against ffmpeg, and the TILE32C encoder and decoder round trips, decode errors and beat counts) |
 | `make coverage` | line and branch coverage of the RTL over the first seed of each small test and the further seeds named in `dv/coverage/coverage.mk`, and the test plan's cover points |
-| `make formal` | proofs of bank ownership with both layers and both readers, beat balance, the bank mapping, the scatter of both layers under every bank shift and over every base format, the tag rings and their descriptors, the color table port and the color set in use |
+| `make formal` | proofs of bank ownership with both layers and both readers, beat balance, the bank mapping, the scatter of both layers under every bank shift and over every base format, the tag rings and their descriptors, the decoder's 8 beats a block, the color table port and the color set in use |
 | `make mutants` | the table of deliberate test bugs in `dv/mutants/mutants.tsv`, each applied to a copy of the RTL and run against its test |
 | `make synth` | full-size synthesis (MAX_LINE 2160) and timing at the slow corner |
 | `make pnr` | layout at a 512-pixel maximum line through OpenROAD-flow-scripts, then equivalence of the routed netlist and of every unit |
