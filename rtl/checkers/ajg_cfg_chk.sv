@@ -767,21 +767,23 @@ module ajg_cfg_chk #(
 
   // HEADER SETTINGS
   // The base layer's header base follows BUF_SEL as the surface base does.
+  // The expected copies are packed first, because Verilator takes no
+  // unpacked array element inside $past.
   logic [39:0] hdr_selected;
+  logic [56:0] hdr_expected;
+  logic [56:0] ovl_hdr_expected;
 
   assign hdr_selected = buf_sel_shadow ? {hdr_q[3][7:0], hdr_q[2]} : {hdr_q[1][7:0], hdr_q[0]};
+  assign hdr_expected = {layout_shadow == AJG_LAYOUT_CODE_TILE32C, hdr_selected, hdr_q[4][15:0]};
+  assign ovl_hdr_expected = {model_ovl_comp, ovl_hdr_q[1][7:0], ovl_hdr_q[0], ovl_hdr_q[2][15:0]};
 
   a_hdr_active_loads :
   assert property (@(posedge clk) disable iff (!rst_n)
-      apply |=> {cfg_compressed, cfg_hdr_base, cfg_hdr_pitch} == $past(
-      {layout_shadow == AJG_LAYOUT_CODE_TILE32C, hdr_selected, hdr_q[4][15:0]}
-  ));
+      apply |=> {cfg_compressed, cfg_hdr_base, cfg_hdr_pitch} == $past(hdr_expected));
 
   a_ovl_hdr_active_loads :
   assert property (@(posedge clk) disable iff (!rst_n)
-      apply |=> {cfg_ovl_compressed, cfg_ovl_hdr_base, cfg_ovl_hdr_pitch} == $past(
-      {model_ovl_comp, ovl_hdr_q[1][7:0], ovl_hdr_q[0], ovl_hdr_q[2][15:0]}
-  ));
+      apply |=> {cfg_ovl_compressed, cfg_ovl_hdr_base, cfg_ovl_hdr_pitch} == $past(ovl_hdr_expected));
 
   a_hdr_active_changes :
   assert property (@(posedge clk) disable iff (!rst_n) !$stable(
