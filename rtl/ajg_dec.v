@@ -146,28 +146,43 @@ module ajg_dec #(
   wire [HDR_W-1:0] dec_hdr_s0 = dec_first_s0 ? dec_hdr_new_s0 : dec_hdr_q[dec_id_s0];
   wire [DESC_W-1:0] dec_desc_s0 = dec_first_s0 ? dec_head_desc_s0 : dec_desc_q[dec_id_s0];
   wire dec_bad_s0 = dec_first_s0 ? dec_bad_new_s0 : dec_bad_q[dec_id_s0];
-  wire [4:0] dec_sum_s0 = dec_hdr_s0[5:1];
 
   // OUTPUT BEATS RELEASED BY THE HEAD BEAT
   // Output beat k ends at stream bit 48 + 8 (k + 1) S - 1, so it is complete
-  // in beat i when (k + 1) S <= 32 (i + 1) - 6. The last beat releases every
-  // beat still owed.
-  wire [8:0] dec_limit_s0 = {1'b0, axr_beat_index + 3'd1, 5'd0} - 9'd6;
+  // in beat i when (k + 1) S <= 32 (i + 1) - 6, that is when S is at most a
+  // constant of i and k. A first beat compares the sum of its own widths, so
+  // the well-formed test stays off this path, and a block that is not well
+  // formed, like the last beat, releases every beat still owed.
+  wire [5:0] dec_sum_cmp_s0 = dec_first_s0 ? dec_sum_raw_s0 : {1'b0, dec_hdr_q[dec_id_s0][5:1]};
+  wire dec_all_s0 = dec_last_s0 || (dec_first_s0 && dec_bad_new_s0);
   wire [7:0] dec_done_s0;
 
   genvar gk;
+  genvar gi;
   generate
     for (gk = 0; gk < AJG_BLOCK_BEATS; gk = gk + 1) begin : g_done
-      localparam [3:0] K1 = gk + 1;
-      wire [8:0] end_bit = K1 * {4'd0, dec_sum_s0};
-      assign dec_done_s0[gk] = end_bit <= dec_limit_s0;
+      wire [8*AJG_BLOCK_BEATS-1:0] limits;
+      for (gi = 0; gi < AJG_BLOCK_BEATS; gi = gi + 1) begin : g_limit
+        localparam integer LIMIT = (32 * (gi + 1) - 6) / (gk + 1);
+        assign limits[8*gi+:8] = LIMIT[7:0];
+      end
+      assign dec_done_s0[gk] = {2'd0, dec_sum_cmp_s0} <= limits[8*axr_beat_index+:8];
     end
   endgenerate
 
-  wire [KEEP_W-1:0] dec_count_s0 = {3'd0, dec_done_s0[0]} + {3'd0, dec_done_s0[1]} +
-      {3'd0, dec_done_s0[2]} + {3'd0, dec_done_s0[3]} + {3'd0, dec_done_s0[4]} +
-      {3'd0, dec_done_s0[5]} + {3'd0, dec_done_s0[6]} + {3'd0, dec_done_s0[7]};
-  wire [KEEP_W-1:0] dec_end_s0 = dec_last_s0 ? AJG_BLOCK_BEATS[KEEP_W-1:0] : dec_count_s0;
+  // Beat k + 1 is never complete before beat k, so the count is the
+  // position of the highest complete beat.
+  reg [KEEP_W-1:0] dec_count_s0;
+  integer m;
+
+  always @(*) begin
+    dec_count_s0 = {KEEP_W{1'b0}};
+    for (m = 0; m < AJG_BLOCK_BEATS; m = m + 1) begin
+      if (dec_done_s0[m]) dec_count_s0 = m[KEEP_W-1:0] + 1'b1;
+    end
+  end
+
+  wire [KEEP_W-1:0] dec_end_s0 = dec_all_s0 ? AJG_BLOCK_BEATS[KEEP_W-1:0] : dec_count_s0;
   wire [KEEP_W-1:0] dec_start_s0 = dec_first_s0 ? {KEEP_W{1'b0}} : dec_next_k_q[dec_id_s0];
 
   // WORK STAGE

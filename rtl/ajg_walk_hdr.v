@@ -209,6 +209,8 @@ module ajg_walk_hdr (
   reg [AJG_COORD_W-1:0] hdr_ya_g1;
   reg [AJG_COORD_W-1:0] hdr_yb_g1;
   reg hdr_miss_g1;
+  reg [AJG_PITCH_W-1:0] hdr_pitch_g1;  // the layer's header pitch and base
+  reg [AJG_ADDR_W-1:0] hdr_base_g1;
 
   wire [AJG_COORD_W-1:0] hdr_left = hdr_layer_q ? hdr_ovl_left_f1 : walk_crop_left;
   wire [AJG_COORD_W-1:0] hdr_right = hdr_layer_q ? hdr_ovl_right_f1 : walk_crop_right;
@@ -232,12 +234,16 @@ module ajg_walk_hdr (
       hdr_ya_g1   <= {AJG_COORD_W{1'b0}};
       hdr_yb_g1   <= {AJG_COORD_W{1'b0}};
       hdr_miss_g1 <= 1'b0;
+      hdr_pitch_g1 <= {AJG_PITCH_W{1'b0}};
+      hdr_base_g1 <= {AJG_ADDR_W{1'b0}};
     end else begin
       hdr_xa_g1   <= (cfg_transposed ? hdr_start : hdr_cross_lo) + hdr_sx;
       hdr_xb_g1   <= (cfg_transposed ? hdr_end : hdr_cross_hi) + hdr_sx;
       hdr_ya_g1   <= (cfg_transposed ? hdr_cross_lo : hdr_start) + hdr_sy;
       hdr_yb_g1   <= (cfg_transposed ? hdr_cross_hi : hdr_end) + hdr_sy;
       hdr_miss_g1 <= hdr_first > hdr_band_hi || hdr_last < hdr_band_lo;
+      hdr_pitch_g1 <= hdr_layer_q ? cfg_ovl_hdr_pitch : cfg_hdr_pitch;
+      hdr_base_g1 <= hdr_layer_q ? cfg_ovl_hdr_base : cfg_hdr_base;
     end
   end
 
@@ -257,8 +263,6 @@ module ajg_walk_hdr (
   wire [TILE_W-1:0] hdr_tx0 = hdr_xa_g1[AJG_COORD_W-1:TILE_LOG2];
   wire [TILE_W-1:0] hdr_ty0 = hdr_ya_g1[AJG_COORD_W-1:TILE_LOG2];
   wire [TILE_W-1:0] hdr_ty1 = hdr_yb_g1[AJG_COORD_W-1:TILE_LOG2];
-  wire [AJG_PITCH_W-1:0] hdr_pitch = hdr_layer_q ? cfg_ovl_hdr_pitch : cfg_hdr_pitch;
-  wire [AJG_ADDR_W-1:0] hdr_base = hdr_layer_q ? cfg_ovl_hdr_base : cfg_hdr_base;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -280,10 +284,10 @@ module ajg_walk_hdr (
       hdr_phase_g2      <= hdr_ty0[1:0];
       hdr_rows_m1_g2    <= hdr_ty1 - hdr_ty0;
       hdr_miss_g2       <= hdr_miss_g1;
-      hdr_col_off_g2    <= hdr_tx0 * hdr_pitch;
+      hdr_col_off_g2    <= hdr_tx0 * hdr_pitch_g1;
       hdr_first_off_g3  <= hdr_col_off_g2 +
           {{(TILE_W + AJG_PITCH_W - ROW4_W - 5) {1'b0}}, hdr_j0_g2, 5'd0};
-      hdr_first_addr_g4 <= hdr_base + {{(AJG_ADDR_W - TILE_W - AJG_PITCH_W) {1'b0}},
+      hdr_first_addr_g4 <= hdr_base_g1 + {{(AJG_ADDR_W - TILE_W - AJG_PITCH_W) {1'b0}},
           hdr_first_off_g3};
     end
   end
@@ -313,7 +317,7 @@ module ajg_walk_hdr (
     hdr_low_next[11:0]
   };
   wire [AJG_ADDR_W-1:0] hdr_col_next = hdr_col_addr_q +
-      {{(AJG_ADDR_W - AJG_PITCH_W) {1'b0}}, hdr_pitch};
+      {{(AJG_ADDR_W - AJG_PITCH_W) {1'b0}}, hdr_pitch_g1};
   wire hdr_issue = hdr_state_q == HS_ISSUE && !hdr_stop_q;
   wire hdr_take = hdr_issue && walk_hdr_req_take;
   wire hdr_more_ovl = !hdr_layer_q && walk_ovl_comp && (OVERLAY != 0);
