@@ -139,6 +139,10 @@ timing, and checks the same targets over those bands.
 | same in LINEAR, latency 200 to 700 | none, first band at least 4 lines | none; minimum slack 4 lines and first band 20 lines at SRC_X 64, 1 and 21 lines at SRC_X 79 | `make eye`: `eye_rot90_linear_argb_shift` seed 3 (and `_x79`); not run by CI |
 | underflow, eye frame, ROT 90, ARGB8888 TILE32 base with a full-window aligned ARGB8888 TILE32 overlay, prefetch 32 lines ahead, latency 200 to 1,500, 30% of R stolen | none, first band at least 4 lines | none; minimum slack 4 lines and first band 20 lines at SRC_X 0 and at SRC_X 15 (a one-column first band); 145,800 reads, 72,900 of them the overlay's; with the rectangle from window line 2 to the last and an aligned origin, minimum slack 4 lines and first band 20 lines, 145,800 reads | `make eye`: `eye_rot90_tile32_argb_ovl` seed 3 (and `_x15`, `_y2`); not run by CI |
 | same with SHIFT_EN and a new random shift within +-64 on both axes every band on the base layer, latency 200 to 700, 30% of R stolen | none, first band at least 4 lines | none; minimum slack 7 lines and first band 23 lines at SRC_X 64, 7 and 27 lines at SRC_X 79 | `make eye`: `eye_rot90_tile32_argb_ovl_shift` seed 3 (and `_x79`); not run by CI |
+| underflow, eye frame, ROT 90, ARGB8888 TILE32C base, incompressible content (every block raw), prefetch 16 lines ahead, latency 200 to 1,500, 60% of R stolen | none, first band at least 4 lines | none; minimum slack 9 lines, first band 9 lines; 585,495 beats, 2,295 of them header beats, equal to the model's count, against 583,200 as TILE32 blocks | `make eye`: `eye_rot90_tile32c_argb` seed 3; not run by CI |
+| same with compressible content (a random mix of solid, smooth, coded and raw blocks) | none, first band at least 4 lines | none; minimum slack 10 lines, first band 10 lines; 304,170 beats, 47.8% fewer than TILE32 | `make eye`: `eye_rot90_tile32c_argb_mixed` seed 3; not run by CI |
+| same as the incompressible frame with SHIFT_EN and a new random shift within +-64 every band, prefetch 32 lines ahead, latency 200 to 700, 30% of R stolen | none, first band at least 4 lines | none; minimum slack 8 lines, first band 24 lines; 142,849 reads and 1,141,502 beats, 3,686 of them header beats | `make eye`: `eye_rot90_tile32c_argb_shift` seed 3; not run by CI |
+| beats saved by TILE32C on the project's test images, eye frame at ROT 90, ARGB8888 | reported | against 583,200 beats as TILE32 blocks: random content -0.4% (the 2,295 header beats), smooth gradients 61.4%, solid blocks 87.1%, blocks of every coded length 43.4%, the random mix 47.8%; every TILE32C frame of the regression and of the eye frames reads exactly the model's count at the AXI port | `make model-check` (`comp_check`); the counts at the port in `make regress` and `make eye` |
 | DE to pixel output | equal in every mode, at most 40 cycles | 37 cycles on every line of every test of the regression and of every full-size frame, with the color stages and the overlay on or off, and in the OVERLAY = 0 build (53 from the slot's cadence cycle) | `make regress`, `make eye` |
 | color matrix of the model | within 1 LSB at 10 bits of double precision | within 1 LSB | `make model-check` |
 | overlay blend of the model, both modes | within 1 LSB at 16 bits of a double-precision blend over every alpha code and plane alpha (premultiplied against the double-precision un-premultiplied value), zero coverage giving the base and full alpha the overlay exactly | at most 0.9985 LSB in coverage mode and 0.9978 LSB in premultiplied mode over the 261 alpha codes of the three formats and 256 plane alphas; the weight and the un-premultiply exact for every input; both extremes exact | `make model-check` |
