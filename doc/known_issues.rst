@@ -33,6 +33,55 @@ Limits of the fetch
   or up to 3 beats a row (LINEAR), so other seeds or a longer latency may
   underflow. Only seed 3 is run at full size, by ``make eye`` outside CI.
 
+Decompression at fetch
+----------------------
+
+* An incompressible TILE32C surface reads slightly more than TILE32, by
+  its header beats (0.4% at the eye frame). The format saves bandwidth
+  only on content that compresses.
+* The header RAM is eight fakeram7_128x64 macros at full size, of which 72
+  words are used, because the records of a band at ROT 0 or 180 need as
+  many words as those at ROT 90. In the 512-pixel build it is 16,384 bits
+  of flops.
+* The decoder proof cuts the field select and base add to a free value, so
+  the data of expanded beats is checked by the decoder's unit test against
+  the model's decoder and by the top-level tests, not by the proof. The
+  proof's bounded task (bmc), which is not part of ``make formal``, does not
+  reach depth 24 within its 300 s time-out on a correct decoder.
+* The read master's proof ties ``walk_req_hdr`` low, so the header beat
+  path is checked by the read master's unit test and the bound checkers
+  only.
+* A header beat with an error response is counted, and its records are
+  written as reserved codes, so a band never waits for it. Every such beat
+  of the current frame fails the frame, so the reserved codes are never
+  used, and no test reaches that path.
+* The register proof leaves the commit checks free. The extended checks 5,
+  6, 12 and 13 are checked by the testbench's own model of the checks and
+  by the register checker (12 and 13), not proved.
+* The testbench compares a frame's beats with the model's count only for
+  frames that do not fail, because a failure stops reads part of the way
+  through a band. The failure tests check instead that no read of a failed
+  band is issued more than 8 cycles after the failure is seen, a tolerance
+  of the testbench, which the specification does not state.
+* ``comp_axi_error`` fails a header read while the band before it is still
+  being issued, as the design review asks. An error on a block read cannot
+  meet the same case, because a band's blocks are issued only after the
+  blocks of the band before it, so the test fails a block read while the
+  reads of the previous band are still outstanding instead.
+* The decode error capture bound of the specification (24 cycles after the
+  R handshake of the block's last beat when nothing is backed up) is
+  printed by the failure tests but not checked there, because their slave
+  steals R cycles. The decoder's unit test measured at most 8 cycles from
+  the decoder's input.
+* The monitor now moves the fill to an earlier band when a later failure
+  names one, which a header read error followed by an underflow of the
+  band before it needs. In the other layouts no failure can name an
+  earlier band than the first, so nothing there changes.
+* ajg_cfg.v (1,183 lines) and ajg_walk.v (1,048 lines) are past the
+  600-line split that the team keeps to. Their header logic is in
+  ajg_cfg_check.v and ajg_walk_hdr.v, but the register block and the band
+  loop are not split further.
+
 Sign-off
 --------
 
