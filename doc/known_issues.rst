@@ -169,27 +169,24 @@ Weaknesses found by reasoning
 * The reader's block windows and pair assembler (three 4 x 256-bit arrays)
   are still flops. They are read by two or three ports at once, which the
   platform's 1R1W register file cannot serve.
-* The setup margin by the layout estimate is thin. ``make synth`` at full
-  size gives +77.6 ps with an ideal clock, on the overlay rectangle's
-  column flag in the timing generator, and +1.7 ps by the layout estimate,
-  on the scatter's layer select into its second stage. Synthesis trades
-  spare time for area until its estimate just meets the clock, so the worst
-  estimated path stays within a few tens of picoseconds of zero and moves
-  between units with small changes of the RTL. Asked to keep 4% of the
-  period in hand, synthesis of the RTL before the second layer met the
-  clock with 103 ps to spare by its estimate. ``make pnr`` gives +118.7 ps
-  at WC.
+* The setup margin is thin. ``make synth`` at full size gives +1.2 ps
+  with an ideal clock, on the header read address of the walker's header
+  unit (a 40-bit increment across a 4 KB boundary), and +9.8 ps by the
+  layout estimate. Synthesis trades spare time for area until its estimate
+  just meets the clock, so the worst estimated path stays within a few
+  tens of picoseconds of zero and moves between units with small changes
+  of the RTL. Before the decompression the figures were +77.6 ps and
+  +1.7 ps. ``make pnr`` gives +127.9 ps at WC.
 * The MAX_LINE 512 netlist that ``make pnr`` and ``make gls`` use gives
-  -25.6 ps with an ideal clock in synthesis, from the timing generator's
-  state into the band deadline register, through the latch line's
-  horizontal rebuild. The layout of the same netlist meets the clock with
-  +118.7 ps at WC, and the full-size synthesis of the timing generator
-  has +77.6 ps, so this is the synthesis figure of one build only.
-* BC hold is +11.7 ps in ``make pnr``, in spite of the 20 ps repair
-  margin. No check of the flow counts slew violations. The final report
-  shows none for the layout of the second layer, and an earlier layout of
-  nearly the same RTL had one, a hold buffer in the buffer unit at 351 ps
-  against a 320 ps limit.
+  -39.3 ps with an ideal clock in synthesis, on the header unit's first
+  header address (a 40-bit add of the header base and the column offset).
+  Before the decompression the figure was -25.6 ps, in the timing
+  generator. The layout of the same netlist meets the clock with +127.9 ps
+  at WC, and the full-size synthesis of the walker has +1.2 ps, so this is
+  the synthesis figure of one build only. The add could take a second
+  stage within the header unit's settle time.
+* BC hold is +2.3 ps in ``make pnr``, in spite of the 20 ps repair
+  margin. No check of the flow counts slew violations.
 * The base layer's converter carries an un-premultiply that it never uses,
   because its premultiply input is tied low and synthesis does not pass a
   constant into a kept unit. Removing it takes a parameter, and each value
