@@ -7,7 +7,7 @@ count=${1:-10}
 shift $(($# > 0))
 only=" $* "
 table=dv/mutants/mutants.tsv
-units=" cfg tgen walk axr tbw tbuf trd cvt clr out mon fifo "
+units=" cfg tgen walk axr dec tbw tbuf trd cvt clr out mon fifo "
 
 # The same stream on every run, so a draw over unchanged RTL repeats
 random_source() {
