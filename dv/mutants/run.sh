@@ -225,7 +225,7 @@ make_copy "$out/base"
   else
     cat
   fi
-} < <(base_tests) | xargs -P "$jobs" -L 1 bash -c 'baseline_one "$@"' _ > "$out/base/results"
+} < <(base_tests) | xargs -r -P "$jobs" -L 1 bash -c 'baseline_one "$@"' _ > "$out/base/results"
 echo "mutants: baseline $(grep -c '^PASS' "$out/base/results") of $(wc -l < "$out/base/results") tests pass unmutated, $((SECONDS - start)) s"
 grep -v '^PASS' "$out/base/results" | sed 's/^/mutants: left out, /'
 
