@@ -160,6 +160,14 @@ Weaknesses found by reasoning
   candidate lines of that draw.
 * The equivalence proofs of mutant rows m20 and m54 take about 12 minutes
   each.
+* The ``sat`` strategy of the equivalence proofs is not sound for a fault
+  in a reset value: it passed the proof of row m87 with the decoder's FIFO
+  count left free, where PDR alone finds the difference. Rows m81 and m87
+  therefore run PDR alone. Most older reset-value rows (m06, m43, m54, m55,
+  m56 and m57 among them) try ``sat`` first, and many of their partitions
+  that hold the changed register were closed by it. They have not been
+  rerun with PDR alone, so some of their equivalences may not hold in
+  full.
 * The scatter proofs are the longest part of ``make formal``. On a shared
   machine at a load of 5 to 19 they took 21 to 36 minutes each, against a
   time-out of an hour. The proof of overlay beats over NV12 and P010 bases
