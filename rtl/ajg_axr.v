@@ -611,30 +611,30 @@ module ajg_axr (
     end
   end
 
-  assign axr_len_s2    = axr_desc_s2[AXR_DESC_LEN_LSB+:AJG_LEN_W];
-  assign axr_hdr_s2    = axr_valid_s2 & axr_desc_s2[AXR_DESC_HDR_BIT];
-  assign axr_queue_s2  = axr_valid_s2 & ~axr_desc_s2[AXR_DESC_HDR_BIT];
+  assign axr_len_s2 = axr_desc_s2[AXR_DESC_LEN_LSB+:AJG_LEN_W];
+  assign axr_hdr_s2 = axr_valid_s2 & axr_desc_s2[AXR_DESC_HDR_BIT];
+  assign axr_queue_s2 = axr_valid_s2 & ~axr_desc_s2[AXR_DESC_HDR_BIT];
 
   assign axr_err_valid = axr_err_valid_s2;
-  assign axr_err_addr  = axr_info_s2[AXR_INFO_W-1:AJG_BAND_W];
-  assign axr_err_resp  = axr_resp_s2;
-  assign axr_err_band  = axr_info_s2[AJG_BAND_W-1:0];
-  assign axr_err_old   = axr_err_valid_s2 & axr_old_s2;
+  assign axr_err_addr = axr_info_s2[AXR_INFO_W-1:AJG_BAND_W];
+  assign axr_err_resp = axr_resp_s2;
+  assign axr_err_band = axr_info_s2[AJG_BAND_W-1:0];
+  assign axr_err_old = axr_err_valid_s2 & axr_old_s2;
   assign axr_err_layer = axr_desc_s2[AXR_POS_LAYER_BIT];
-  assign axr_err_hdr   = axr_err_valid_s2 & axr_desc_s2[AXR_DESC_HDR_BIT];
+  assign axr_err_hdr = axr_err_valid_s2 & axr_desc_s2[AXR_DESC_HDR_BIT];
 
   // HEADER BEATS
   // Header beats go to the walker from stage 2, which takes every one.
   assign axr_hdr_valid = axr_hdr_s2;
-  assign axr_hdr_data  = axr_data_s2;
-  assign axr_hdr_resp  = axr_resp_s2;
+  assign axr_hdr_data = axr_data_s2;
+  assign axr_hdr_resp = axr_resp_s2;
   assign axr_hdr_index = axr_index_s2;
-  assign axr_hdr_x     = axr_desc_s2[AXR_POS_X_LSB+:AJG_COORD_W];
-  assign axr_hdr_y     = axr_desc_s2[AXR_POS_Y_LSB+:AJG_COORD_W];
+  assign axr_hdr_x = axr_desc_s2[AXR_POS_X_LSB+:AJG_COORD_W];
+  assign axr_hdr_y = axr_desc_s2[AXR_POS_Y_LSB+:AJG_COORD_W];
   assign axr_hdr_group = axr_desc_s2[AXR_POS_GROUP_LSB+:AJG_GROUP_W];
-  assign axr_hdr_band  = axr_info_s2[AJG_BAND_W-1:0];
+  assign axr_hdr_band = axr_info_s2[AJG_BAND_W-1:0];
   assign axr_hdr_layer = axr_desc_s2[AXR_POS_LAYER_BIT];
-  assign axr_hdr_old   = axr_old_s2;
+  assign axr_hdr_old = axr_old_s2;
 
   // BEAT QUEUE
   // The head register is loaded with the entry that the read pointer will

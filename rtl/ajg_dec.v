@@ -268,12 +268,12 @@ module ajg_dec #(
 
   always @(posedge clk) begin
     if (dec_take_coded) begin
-      dec_odd_w   <= axr_beat_index[0];
-      dec_data_w  <= axr_beat_data;
-      dec_prev_w  <= dec_prev_q[dec_id_s0];
-      dec_hdr_w   <= dec_hdr_s0;
-      dec_desc_w  <= dec_desc_s0;
-      dec_resp_w  <= axr_beat_resp;
+      dec_odd_w  <= axr_beat_index[0];
+      dec_data_w <= axr_beat_data;
+      dec_prev_w <= dec_prev_q[dec_id_s0];
+      dec_hdr_w  <= dec_hdr_s0;
+      dec_desc_w <= dec_desc_s0;
+      dec_resp_w <= axr_beat_resp;
     end
   end
 
@@ -314,9 +314,9 @@ module ajg_dec #(
   // OUTPUT FIFO
   // An issue takes a credit and a pop returns one, so the pipeline never
   // stalls and the FIFO cannot overflow.
-  reg [FIFO_ENTRY_W-1:0] dec_fifo_mem[0:FIFO_DEPTH-1];
-  reg [FIFO_PTR_W-1:0] dec_fifo_wr_q;
-  reg [FIFO_PTR_W-1:0] dec_fifo_rd_q;
+  reg [FIFO_ENTRY_W-1:0] dec_fifo_mem  [0:FIFO_DEPTH-1];
+  reg [  FIFO_PTR_W-1:0] dec_fifo_wr_q;
+  reg [  FIFO_PTR_W-1:0] dec_fifo_rd_q;
 
   always @(posedge clk) begin
     if (dec_valid_d1) begin
@@ -361,7 +361,7 @@ module ajg_dec #(
       dec_fifo_head[AJG_BEAT_W+:DESC_W];
 
   assign dec_beat_valid = dec_sel_pass ? dec_pass_valid : 1'b1;
-  assign dec_beat_data  = dec_sel_pass ? axr_beat_data : dec_fifo_head[AJG_BEAT_W-1:0];
+  assign dec_beat_data = dec_sel_pass ? axr_beat_data : dec_fifo_head[AJG_BEAT_W-1:0];
   assign dec_beat_index = dec_sel_pass ? axr_beat_index :
       dec_fifo_head[AJG_BEAT_W+DESC_W+:AJG_LEN_W];
   assign dec_beat_resp = dec_sel_pass ? axr_beat_resp : dec_fifo_head[FIFO_ENTRY_W-1-:2];
@@ -399,10 +399,10 @@ module ajg_dec #(
 
   assign dec_err_valid = dec_err_valid_q;
   assign dec_err_cause = dec_err_cause_q;
-  assign dec_err_band  = dec_err_band_q;
-  assign dec_err_addr  = dec_err_addr_q;
+  assign dec_err_band = dec_err_band_q;
+  assign dec_err_addr = dec_err_addr_q;
   assign dec_err_layer = dec_err_layer_q;
-  assign dec_err_old   = dec_err_old_q;
+  assign dec_err_old = dec_err_old_q;
 
   // IDLE
   assign dec_idle = !(|dec_open_q) && !dec_left_w && !dec_valid_d1 &&

@@ -1030,25 +1030,25 @@ module ajg_walk (
   // OUTPUTS
   // A held request of a failed band is withdrawn in the cycle mon_abort
   // rises, because axr must not take a read for a band that has failed.
-  assign walk_req_valid  = walk_out_valid_q && !walk_out_kill;
-  assign walk_req_addr   = walk_out_addr_q;
-  assign walk_req_len    = walk_out_len_q;
-  assign walk_req_bank   = walk_out_band_q[0];
-  assign walk_req_plane  = walk_out_plane_q;
-  assign walk_req_x      = walk_out_x_q;
-  assign walk_req_y      = walk_out_y_q;
-  assign walk_req_group  = walk_out_group_q;
-  assign walk_req_band   = walk_out_band_q;
-  assign walk_req_last   = walk_out_last_q;
-  assign walk_req_layer  = walk_out_layer_q;
-  assign walk_req_hdr    = walk_out_hdr_q;
-  assign walk_req_comp   = walk_out_comp_q;
-  assign walk_req_code   = walk_out_code_q;
+  assign walk_req_valid = walk_out_valid_q && !walk_out_kill;
+  assign walk_req_addr = walk_out_addr_q;
+  assign walk_req_len = walk_out_len_q;
+  assign walk_req_bank = walk_out_band_q[0];
+  assign walk_req_plane = walk_out_plane_q;
+  assign walk_req_x = walk_out_x_q;
+  assign walk_req_y = walk_out_y_q;
+  assign walk_req_group = walk_out_group_q;
+  assign walk_req_band = walk_out_band_q;
+  assign walk_req_last = walk_out_last_q;
+  assign walk_req_layer = walk_out_layer_q;
+  assign walk_req_hdr = walk_out_hdr_q;
+  assign walk_req_comp = walk_out_comp_q;
+  assign walk_req_code = walk_out_code_q;
   assign walk_band_start = walk_band_start_q;
-  assign walk_band_bank  = walk_band_q[0];
-  assign walk_band_band  = walk_band_q;
-  assign walk_idle       = walk_state_q == ST_IDLE && !walk_pending_q && !walk_held && walk_hdr_idle;
-  assign walk_bank_dx    = {walk_bank_dx_q[1], walk_bank_dx_q[0]};
-  assign walk_bank_dy    = {walk_bank_dy_q[1], walk_bank_dy_q[0]};
+  assign walk_band_bank = walk_band_q[0];
+  assign walk_band_band = walk_band_q;
+  assign walk_idle = walk_state_q == ST_IDLE && !walk_pending_q && !walk_held && walk_hdr_idle;
+  assign walk_bank_dx = {walk_bank_dx_q[1], walk_bank_dx_q[0]};
+  assign walk_bank_dy = {walk_bank_dy_q[1], walk_bank_dy_q[0]};
 
 endmodule

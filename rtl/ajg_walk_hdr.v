@@ -229,18 +229,18 @@ module ajg_walk_hdr (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      hdr_xa_g1   <= {AJG_COORD_W{1'b0}};
-      hdr_xb_g1   <= {AJG_COORD_W{1'b0}};
-      hdr_ya_g1   <= {AJG_COORD_W{1'b0}};
-      hdr_yb_g1   <= {AJG_COORD_W{1'b0}};
+      hdr_xa_g1 <= {AJG_COORD_W{1'b0}};
+      hdr_xb_g1 <= {AJG_COORD_W{1'b0}};
+      hdr_ya_g1 <= {AJG_COORD_W{1'b0}};
+      hdr_yb_g1 <= {AJG_COORD_W{1'b0}};
       hdr_miss_g1 <= 1'b0;
       hdr_pitch_g1 <= {AJG_PITCH_W{1'b0}};
       hdr_base_g1 <= {AJG_ADDR_W{1'b0}};
     end else begin
-      hdr_xa_g1   <= (cfg_transposed ? hdr_start : hdr_cross_lo) + hdr_sx;
-      hdr_xb_g1   <= (cfg_transposed ? hdr_end : hdr_cross_hi) + hdr_sx;
-      hdr_ya_g1   <= (cfg_transposed ? hdr_cross_lo : hdr_start) + hdr_sy;
-      hdr_yb_g1   <= (cfg_transposed ? hdr_cross_hi : hdr_end) + hdr_sy;
+      hdr_xa_g1 <= (cfg_transposed ? hdr_start : hdr_cross_lo) + hdr_sx;
+      hdr_xb_g1 <= (cfg_transposed ? hdr_end : hdr_cross_hi) + hdr_sx;
+      hdr_ya_g1 <= (cfg_transposed ? hdr_cross_lo : hdr_start) + hdr_sy;
+      hdr_yb_g1 <= (cfg_transposed ? hdr_cross_hi : hdr_end) + hdr_sy;
       hdr_miss_g1 <= hdr_first > hdr_band_hi || hdr_last < hdr_band_lo;
       hdr_pitch_g1 <= hdr_layer_q ? cfg_ovl_hdr_pitch : cfg_hdr_pitch;
       hdr_base_g1 <= hdr_layer_q ? cfg_ovl_hdr_base : cfg_hdr_base;
@@ -277,14 +277,14 @@ module ajg_walk_hdr (
       hdr_first_off_g3  <= {(TILE_W + AJG_PITCH_W) {1'b0}};
       hdr_first_addr_g4 <= {AJG_ADDR_W{1'b0}};
     end else begin
-      hdr_tx0_g2        <= hdr_tx0;
-      hdr_cols_m1_g2    <= hdr_tx1 - hdr_tx0;
-      hdr_j0_g2         <= hdr_ty0[TILE_W-1:2];
-      hdr_beats_m1_g2   <= hdr_ty1[TILE_W-1:2] - hdr_ty0[TILE_W-1:2];
-      hdr_phase_g2      <= hdr_ty0[1:0];
-      hdr_rows_m1_g2    <= hdr_ty1 - hdr_ty0;
-      hdr_miss_g2       <= hdr_miss_g1;
-      hdr_col_off_g2    <= hdr_tx0 * hdr_pitch_g1;
+      hdr_tx0_g2 <= hdr_tx0;
+      hdr_cols_m1_g2 <= hdr_tx1 - hdr_tx0;
+      hdr_j0_g2 <= hdr_ty0[TILE_W-1:2];
+      hdr_beats_m1_g2 <= hdr_ty1[TILE_W-1:2] - hdr_ty0[TILE_W-1:2];
+      hdr_phase_g2 <= hdr_ty0[1:0];
+      hdr_rows_m1_g2 <= hdr_ty1 - hdr_ty0;
+      hdr_miss_g2 <= hdr_miss_g1;
+      hdr_col_off_g2 <= hdr_tx0 * hdr_pitch_g1;
       hdr_first_off_g3  <= hdr_col_off_g2 +
           {{(TILE_W + AJG_PITCH_W - ROW4_W - 5) {1'b0}}, hdr_j0_g2, 5'd0};
       hdr_first_addr_g4 <= hdr_base_g1 + {{(AJG_ADDR_W - TILE_W - AJG_PITCH_W) {1'b0}},
@@ -313,8 +313,7 @@ module ajg_walk_hdr (
   wire [3:0] hdr_beats = {1'b0, hdr_len} + 4'd1;
   wire [12:0] hdr_low_next = {1'b0, hdr_addr_q[11:0]} + {4'd0, hdr_beats, 5'd0};
   wire [AJG_ADDR_W-1:0] hdr_addr_next = {
-    hdr_addr_q[AJG_ADDR_W-1:12] + {{(AJG_ADDR_W - 13) {1'b0}}, hdr_low_next[12]},
-    hdr_low_next[11:0]
+    hdr_addr_q[AJG_ADDR_W-1:12] + {{(AJG_ADDR_W - 13) {1'b0}}, hdr_low_next[12]}, hdr_low_next[11:0]
   };
   wire [AJG_ADDR_W-1:0] hdr_col_next = hdr_col_addr_q +
       {{(AJG_ADDR_W - AJG_PITCH_W) {1'b0}}, hdr_pitch_g1};
@@ -388,20 +387,20 @@ module ajg_walk_hdr (
         case (hdr_state_q)
           HS_IDLE: begin
             if (hdr_plan_go) begin
-              hdr_state_q                 <= HS_GEOM;
-              hdr_settle_q                <= GEOM_SETTLE;
-              hdr_band_q                  <= hdr_next_q[AJG_BAND_W-1:0];
-              hdr_group_q                 <= hdr_next_group_q;
-              hdr_layer_q                 <= walk_base_comp ? AJG_LAYER_BASE : AJG_LAYER_OVERLAY;
-              hdr_dx_q                    <= walk_hdr_dx;
-              hdr_dy_q                    <= walk_hdr_dy;
-              hdr_next_q                  <= hdr_next_q + 1'b1;
+              hdr_state_q <= HS_GEOM;
+              hdr_settle_q <= GEOM_SETTLE;
+              hdr_band_q <= hdr_next_q[AJG_BAND_W-1:0];
+              hdr_group_q <= hdr_next_group_q;
+              hdr_layer_q <= walk_base_comp ? AJG_LAYER_BASE : AJG_LAYER_OVERLAY;
+              hdr_dx_q <= walk_hdr_dx;
+              hdr_dy_q <= walk_hdr_dy;
+              hdr_next_q <= hdr_next_q + 1'b1;
               hdr_next_group_q            <= walk_hdr_descend ? hdr_next_group_q - 1'b1 :
                   hdr_next_group_q + 1'b1;
               hdr_plan_band_q[hdr_parity] <= hdr_next_q[AJG_BAND_W-1:0];
-              hdr_expect_q[hdr_parity]    <= {BEATS_W{1'b0}};
-              hdr_got_q[hdr_parity]       <= {BEATS_W{1'b0}};
-              hdr_planned_q[hdr_parity]   <= 1'b0;
+              hdr_expect_q[hdr_parity] <= {BEATS_W{1'b0}};
+              hdr_got_q[hdr_parity] <= {BEATS_W{1'b0}};
+              hdr_planned_q[hdr_parity] <= 1'b0;
             end
           end
           HS_GEOM: begin
@@ -646,7 +645,7 @@ module ajg_walk_hdr (
 
   assign walk_look_code = hdr_look_code;
 
-  assign walk_hdr_idle = hdr_state_q == HS_IDLE && !hdr_wr_valid_q;
+  assign walk_hdr_idle  = hdr_state_q == HS_IDLE && !hdr_wr_valid_q;
 
   // Bits that place nothing: the records need only the tile index, the
   // beat positions only the fields packed by the iterator.

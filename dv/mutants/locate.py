@@ -11,6 +11,11 @@ def place(texts, drawn, number):
     if number > len(drawn):
         return number
 
+    # Lines are compared with their spacing folded, so that a reformat of
+    # the file keeps its rows.
+    texts = [" ".join(text.split()) for text in texts]
+    drawn = [" ".join(text.split()) for text in drawn]
+
     def score(line):
         return sum(1 for step in range(-3, 4)
                    if 0 <= line - 1 + step < len(texts) and 0 <= number - 1 + step < len(drawn)
