@@ -143,7 +143,10 @@ Weaknesses found by reasoning
   each, 11 more mutant rows), and ``.ci/run`` has not been timed on two
   cores since. An estimate from the stage times measured on eight shared
   cores puts it near 140 minutes on two, past the 90-minute limit, with
-  the two new proofs alone taking an hour of one core.
+  the two new proofs alone taking an hour of one core. The decompression
+  added 27 regression entries (248 in all), 13 coverage runs (79), the
+  decoder proof (under a minute) and 12 mutant rows (80), most of which
+  end in seconds.
 * The coverage build is made with OVERLAY = 1 only, so the register
   block's zero read-back of the overlay registers in the OVERLAY = 0 build
   (``ajg_cfg_ovl.v``, the ``!BUILT`` arm) counts as missed. That build runs
