@@ -33,11 +33,10 @@ join *
 # Readers of the state register take its gold logic, reset included.
 amend tgen_state_q
 
-[strategy sat]
-use sat
-depth 5
-
+# The quick SAT strategy is left out. On a reset value it passed a partition
+# that PDR shows to differ, so only PDR is trusted here.
 [strategy sby]
 use sby
 depth 5
 engine abc pdr
+timeout 600

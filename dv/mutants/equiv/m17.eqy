@@ -15,11 +15,10 @@ gate-nomatch tbw_valid_s3
 [collect *]
 join *
 
-[strategy sat]
-use sat
-depth 5
-
+# The quick SAT strategy is left out. On a reset value it passed a partition
+# that PDR shows to differ, so only induction is trusted here.
 [strategy sby]
 use sby
 depth 5
 engine smtbmc yices
+timeout 600

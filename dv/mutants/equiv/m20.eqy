@@ -71,11 +71,10 @@ gate-nomatch u_tbuf.tbuf_fill_done
 [collect *]
 join *
 
-[strategy sat]
-use sat
-depth 5
-
+# The quick SAT strategy is left out. On a reset value it passed a partition
+# that PDR shows to differ, so only PDR is trusted here.
 [strategy sby]
 use sby
 depth 5
 engine abc pdr
+timeout 1500

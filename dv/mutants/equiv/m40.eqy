@@ -23,11 +23,10 @@ gate-nomatch u_axr.axr_req_fire
 [collect *]
 join *
 
-[strategy sat]
-use sat
-depth 5
-
+# The quick SAT strategy is left out. On a reset value it passed a partition
+# that PDR shows to differ, so only PDR is trusted here.
 [strategy sby]
 use sby
 depth 5
 engine abc pdr
+timeout 1500

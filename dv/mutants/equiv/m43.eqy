@@ -24,11 +24,10 @@ join *
 amend *walk_it_tiles_left_q
 amend *walk_it_head_q
 
-[strategy sat]
-use sat
-depth 5
-
+# The quick SAT strategy is left out. On a reset value it passed a partition
+# that PDR shows to differ, so only PDR is trusted here.
 [strategy sby]
 use sby
 depth 5
 engine abc pdr
+timeout 1500

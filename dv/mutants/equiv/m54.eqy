@@ -54,10 +54,8 @@ join *
 amend walk_state_q
 amend walk_settle_q
 
-[strategy sat]
-use sat
-depth 5
-
+# The quick SAT strategy is left out. On a reset value it passed a partition
+# that PDR shows to differ, so only induction and PDR are trusted here.
 [strategy induction]
 # The offset partitions carry the row multipliers, and PDR did not close them
 # in 20 minutes. Induction does, because the band pipeline settles within 6
@@ -65,8 +63,10 @@ depth 5
 use sby
 depth 8
 engine smtbmc bitwuzla
+timeout 1500
 
 [strategy sby]
 use sby
 depth 5
 engine abc pdr
+timeout 1500

@@ -9,11 +9,10 @@ prep -top ajg_mon
 [collect *]
 join *
 
-[strategy sat]
-use sat
-depth 5
-
+# The quick SAT strategy is left out. It has passed a partition that PDR shows
+# to differ, so only PDR is trusted here.
 [strategy sby]
 use sby
 depth 5
 engine abc pdr
+timeout 600
