@@ -164,13 +164,16 @@ Weaknesses found by reasoning
 * The equivalence proofs of mutant rows m20 and m54 take about 12 minutes
   each.
 * The ``sat`` strategy of the equivalence proofs is not sound for a fault
-  in a reset value: it passed the proof of row m87 with the decoder's FIFO
-  count left free, where PDR alone finds the difference. Rows m81 and m87
-  therefore run PDR alone. Most older reset-value rows (m06, m43, m54, m55,
-  m56 and m57 among them) try ``sat`` first, and many of their partitions
-  that hold the changed register were closed by it. They have not been
-  rerun with PDR alone, so some of their equivalences may not hold in
-  full.
+  in a reset value. It passed the proof of row m87 with the decoder's FIFO
+  count left free, where PDR alone finds the difference, so no proof uses
+  it now. Every partition is closed by PDR, or by k-induction where the
+  proof file asks for it (m17, m32 and m54). The 18 rows that used to try
+  ``sat`` first (m06, m07, m17, m20, m32, m33, m35, m40, m43, m48, m54,
+  m55, m56, m57, m60, m63, m67 and m69) now have a time-out on each
+  partition, and all of them proved equivalent again, in 6 s to 319 s a
+  row with two jobs on a loaded machine. The slowest partition was the
+  hold budget of row m57 (``tgen_hold_left_q``, up to 230 s). Rows m46,
+  m81 and m87 never used ``sat`` and were not rerun.
 * The scatter proofs are the longest part of ``make formal``. On a shared
   machine at a load of 5 to 19 they took 21 to 36 minutes each, against a
   time-out of an hour. The proof of overlay beats over NV12 and P010 bases
