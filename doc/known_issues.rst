@@ -161,8 +161,9 @@ Weaknesses found by reasoning
   ajg_trd, ajg_axr and ajg_mon. No row lies in ajg_cfg_ovl,
   ajg_cvt_unpremult or ajg_clr_blend, which offer 77 of the about 580
   candidate lines of that draw.
-* The equivalence proofs of mutant rows m20 and m54 take about 12 minutes
-  each.
+* The mutant runner reports an equivalence proof that runs out of time
+  and one that finds a difference both as a failed proof, so the proof's
+  own log tells the two apart. Either fails ``make mutants``.
 * The ``sat`` strategy of the equivalence proofs is not sound for a fault
   in a reset value. It passed the proof of row m87 with the decoder's FIFO
   count left free, where PDR alone finds the difference, so no proof uses
