@@ -130,9 +130,11 @@ Weaknesses found by reasoning
 * The testbench checks that no read of a band reaches AR before its event
   by address, so an early read of blocks that another latched band also
   needs would not be seen.
-* The CI run meets the half-hour aim on eight cores (28 minutes) but not
-  on two, where a clean-clone ``.ci/run`` takes 75 minutes, under the
-  90-minute limit. Coverage is half of it, because the Verilator build
+* The CI run misses the half-hour aim. With the decompression a
+  clean-clone ``.ci/run`` took 64 minutes on eight cores shared with other
+  jobs, 38 of them coverage. Before the second layer it took 28 minutes on
+  eight cores and 75 on two, under the 90-minute limit. Coverage is half of
+  it, because the Verilator build
   runs a test five to ten times slower than the simulator: the APB
   driver's tasks are inlined at about 1,900 call sites, and every cycle
   tests a nonblocking-assignment flag for each of them. The mutant rows'
