@@ -203,6 +203,7 @@ module tb #(
   `include "ajg_tb_tests_overlay.svh"
   `include "ajg_tb_tests_comp.svh"
   `include "ajg_tb_tests_comp_fail.svh"
+  `include "ajg_tb_tests_comp_bound.svh"
 
   initial begin
     int seed;
