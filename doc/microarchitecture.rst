@@ -1002,6 +1002,11 @@ too late.
   reciprocal ROM (``ajg_cvt_recip``) holds ``ceil(255 * 2^19 / a)`` and 0
   at ``a = 0`` as a case statement, which ``scripts/recip_rom.py``
   generates. The depth stays ``AJG_CVT_LAT``.
+* The base cvt is built with the parameter UNPREMULT = 0, which leaves out
+  ``ajg_cvt_unpremult`` and ignores ``cfg_premult``. Stages 3 to 5 of the
+  RGB path are then plain registers, so the pixels and the depth are those
+  of the full unit with ``cfg_premult`` low. The default is 1, so that an
+  instance that does not set the parameter keeps the un-premultiply.
 * clr delays ``tgen_de_ovl`` by ``AJG_TRD_LAT + AJG_CVT_LAT`` in a reset
   register to its cycle 0, where it is ANDed with ``cfg_ovl_en``. Each lane
   has its own ``ajg_clr_blend``, which forms the weight in cycles 0 to 3

@@ -24,6 +24,8 @@ module ajg_cvt (
   `include "ajg_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
+  parameter UNPREMULT = 1;  // 0: no un-premultiply, cfg_premult ignored
+
   // PIPELINE
   localparam STAGES = AJG_CVT_LAT;
   localparam COMP_W = 10;  // output component
@@ -92,7 +94,10 @@ module ajg_cvt (
 
   // FRAME SETTINGS
   reg [2:0] cvt_fmt_q;
+  // Held low without the un-premultiply, where only the checker reads it.
+  /* verilator lint_off UNUSEDSIGNAL */
   reg cvt_premult_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   reg cvt_yuv_q;
   reg cvt_nv12_q;
   reg [COMP_W-1:0] cvt_y_offset_q;
@@ -116,7 +121,7 @@ module ajg_cvt (
       cvt_kbu_q      <= KBU_709_LIMITED;
     end else begin
       cvt_fmt_q     <= cfg_fmt;
-      cvt_premult_q <= cfg_premult;
+      cvt_premult_q <= cfg_premult && (UNPREMULT != 0);
       cvt_yuv_q     <= (cfg_fmt == AJG_FMT_NV12) || (cfg_fmt == AJG_FMT_P010);
       cvt_nv12_q    <= cfg_fmt == AJG_FMT_NV12;
       case (cfg_csc_mode)
@@ -313,21 +318,44 @@ module ajg_cvt (
   reg  [AJG_COLOR_W-1:0] cvt_rgb0_s7;
   reg  [AJG_COLOR_W-1:0] cvt_rgb1_s7;
 
-  ajg_cvt_unpremult u_unpremult0 (
-      .clk         (clk),
-      .cvt_premult (cvt_premult_q),
-      .cvt_rgb_s2  (cvt_rgb0_s2),
-      .cvt_alpha_s2(cvt_alpha0_s2),
-      .cvt_rgb_s5  (cvt_rgb0_s5)
-  );
+  generate
+    if (UNPREMULT != 0) begin : g_unpremult
+      ajg_cvt_unpremult u_unpremult0 (
+          .clk         (clk),
+          .cvt_premult (cvt_premult_q),
+          .cvt_rgb_s2  (cvt_rgb0_s2),
+          .cvt_alpha_s2(cvt_alpha0_s2),
+          .cvt_rgb_s5  (cvt_rgb0_s5)
+      );
 
-  ajg_cvt_unpremult u_unpremult1 (
-      .clk         (clk),
-      .cvt_premult (cvt_premult_q),
-      .cvt_rgb_s2  (cvt_rgb1_s2),
-      .cvt_alpha_s2(cvt_alpha1_s2),
-      .cvt_rgb_s5  (cvt_rgb1_s5)
-  );
+      ajg_cvt_unpremult u_unpremult1 (
+          .clk         (clk),
+          .cvt_premult (cvt_premult_q),
+          .cvt_rgb_s2  (cvt_rgb1_s2),
+          .cvt_alpha_s2(cvt_alpha1_s2),
+          .cvt_rgb_s5  (cvt_rgb1_s5)
+      );
+    end else begin : g_rgb_delay
+      reg [AJG_COLOR_W-1:0] cvt_rgb0_s3;
+      reg [AJG_COLOR_W-1:0] cvt_rgb1_s3;
+      reg [AJG_COLOR_W-1:0] cvt_rgb0_s4;
+      reg [AJG_COLOR_W-1:0] cvt_rgb1_s4;
+      reg [AJG_COLOR_W-1:0] cvt_rgb0_q;
+      reg [AJG_COLOR_W-1:0] cvt_rgb1_q;
+
+      always @(posedge clk) begin
+        cvt_rgb0_s3 <= cvt_rgb0_s2;
+        cvt_rgb1_s3 <= cvt_rgb1_s2;
+        cvt_rgb0_s4 <= cvt_rgb0_s3;
+        cvt_rgb1_s4 <= cvt_rgb1_s3;
+        cvt_rgb0_q  <= cvt_rgb0_s4;
+        cvt_rgb1_q  <= cvt_rgb1_s4;
+      end
+
+      assign cvt_rgb0_s5 = cvt_rgb0_q;
+      assign cvt_rgb1_s5 = cvt_rgb1_q;
+    end
+  endgenerate
 
   always @(posedge clk) begin
     cvt_rgb0_s6 <= cvt_rgb0_s5;

@@ -859,7 +859,9 @@ module ajg_top #(
       .trd_pix_chroma1 (trd_pix_chroma1)
   );
 
-  ajg_cvt u_cvt (
+  ajg_cvt #(
+      .UNPREMULT(0)
+  ) u_cvt (
       .clk            (clk),
       .rst_n          (rst_sync_n),
       .cfg_fmt        (cfg_fmt),
@@ -933,7 +935,9 @@ module ajg_top #(
           .trd_pix_chroma1 (trd_ovl_pix_chroma1)
       );
 
-      ajg_cvt u_cvt_ovl (
+      ajg_cvt #(
+          .UNPREMULT(1)
+      ) u_cvt_ovl (
           .clk            (clk),
           .rst_n          (rst_sync_n),
           .cfg_fmt        (cfg_ovl_fmt),
