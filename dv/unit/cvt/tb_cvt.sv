@@ -1,5 +1,7 @@
 // Random pixel testbench for the converter
-module tb_cvt;
+module tb_cvt #(
+    parameter int UNPREMULT = 1
+);
 
   localparam int LATENCY = 8;  // trd_pix_valid to cvt_pix_valid
   localparam int GAP = LATENCY + 4;  // idle cycles around a settings change
@@ -48,7 +50,9 @@ module tb_cvt;
 
   always #5 clk = ~clk;
 
-  ajg_cvt u_dut (
+  ajg_cvt #(
+      .UNPREMULT(UNPREMULT)
+  ) u_dut (
       .clk            (clk),
       .rst_n          (rst_n),
       .cfg_fmt        (cfg_fmt),
@@ -168,6 +172,7 @@ module tb_cvt;
   int luma_zero[FORMATS];
   int luma_ones[FORMATS];
   int premult_checked[FORMATS];  // pixels checked in premultiplied mode
+  int premult_ignored[FORMATS];  // pixels checked with cfg_premult set and no un-premultiply
   bit alpha_seen[FORMATS][256];  // stored alpha values checked, by format
   int sweep_checked = 0;  // components checked by the sweep
   int sweep_failures = 0;
@@ -189,6 +194,11 @@ module tb_cvt;
       FMT_P010: return "P010";
       default: return $sformatf("FMT %0d", fmt);
     endcase
+  endfunction
+
+  function automatic string premult_label(bit premult);
+    if (!premult) return "";
+    return (UNPREMULT != 0) ? " premultiplied" : " with cfg_premult ignored";
   endfunction
 
   task automatic fail(input string text);
@@ -355,15 +365,18 @@ module tb_cvt;
                due.pixel[i]));
         else
           fail($sformatf("%s%s CSC_MODE %0d word%0d 0x%08h taken in cycle %0d: cvt_pix%0d 0x%08h, expected 0x%08h",
-                         fmt_name(due.fmt), due.premult ? " premultiplied" : "", due.mode, i, due.word[i], due.cycle,
-                         i, seen[i], due.pixel[i]));
+                         fmt_name(due.fmt), premult_label(due.premult), due.mode, i, due.word[i], due.cycle, i, seen[i],
+                         due.pixel[i]));
       end
       if (seen_alpha[i] !== 10'(due.alpha[i]))
         fail($sformatf("%s word%0d 0x%08h taken in cycle %0d: cvt_pix_alpha%0d 0x%03h, expected 0x%03h",
                        fmt_name(due.fmt), i, due.word[i], due.cycle, i, seen_alpha[i], due.alpha[i]));
       if (due.fmt == FMT_ARGB8888) alpha_seen[due.fmt][due.word[i][31:24]] = 1'b1;
       if (due.fmt == FMT_ARGB2101010) alpha_seen[due.fmt][int'(due.word[i][31:30])] = 1'b1;
-      if (due.premult && !yuv(due.fmt)) premult_checked[due.fmt]++;
+      if (due.premult && !yuv(due.fmt)) begin
+        if (UNPREMULT != 0) premult_checked[due.fmt]++;
+        else premult_ignored[due.fmt]++;
+      end
       if (yuv(due.fmt)) count_extremes(due.fmt, due.word[i], due.chroma[i]);
       checked[due.fmt][due.mode]++;
       pixels++;
@@ -391,7 +404,8 @@ module tb_cvt;
         now.cr[i] = NEUTRAL;
         if (yuv(now.fmt)) upsample(now.fmt, now.chroma[i], now.cb[i], now.cr[i]);
         now.pixel[i] = 30'(ajg_model_convert(now.fmt, now.mode, int'(now.word[i]), now.cb[i], now.cr[i]));
-        if (now.premult && !yuv(now.fmt)) now.pixel[i] = unpremult_pixel(now.pixel[i], alpha8(now.fmt, now.word[i]));
+        if (now.premult && !yuv(now.fmt) && UNPREMULT != 0)
+          now.pixel[i] = unpremult_pixel(now.pixel[i], alpha8(now.fmt, now.word[i]));
         now.alpha[i] = alpha10(now.fmt, now.word[i]);
       end
 
@@ -504,6 +518,7 @@ module tb_cvt;
     foreach (checked[f, m]) checked[f][m] = 0;
     for (int f = 0; f < FORMATS; f++) begin
       premult_checked[f] = 0;
+      premult_ignored[f] = 0;
       foreach (alpha_seen[f][a]) alpha_seen[f][a] = 1'b0;
       chroma_zero[f] = 0;
       chroma_ones[f] = 0;
@@ -537,7 +552,10 @@ module tb_cvt;
       if (luma_ones[f] == 0) fail($sformatf("no %s pixel with luma all ones was checked", fmt_name(f)));
     end
     for (int f = FMT_RGB565; f <= FMT_ARGB2101010; f++)
-      if (premult_checked[f] == 0) fail($sformatf("no premultiplied %s pixel was checked", fmt_name(f)));
+      if (UNPREMULT != 0 && premult_checked[f] == 0)
+        fail($sformatf("no premultiplied %s pixel was checked", fmt_name(f)));
+      else if (UNPREMULT == 0 && premult_ignored[f] == 0)
+        fail($sformatf("no %s pixel with cfg_premult set was checked", fmt_name(f)));
     for (int a = 0; a < 256; a++)
       if (!alpha_seen[FMT_ARGB8888][a]) fail($sformatf("ARGB8888 alpha %0d was never checked", a));
     for (int a = 0; a < 4; a++)
@@ -550,8 +568,12 @@ module tb_cvt;
     $display("seed %0d: %0d pixels checked, %0d empty pops, %0d segments, %0d reset with %0d pairs in flight", seed,
              pixels, empty_pairs, segments, count_reset, dropped);
     $display("un-premultiply sweep: %0d components checked, %0d wrong", sweep_checked, sweep_failures);
-    $display("premultiplied pixels checked: RGB565 %0d, ARGB8888 %0d, ARGB2101010 %0d", premult_checked[FMT_RGB565],
-             premult_checked[FMT_ARGB8888], premult_checked[FMT_ARGB2101010]);
+    if (UNPREMULT != 0)
+      $display("premultiplied pixels checked: RGB565 %0d, ARGB8888 %0d, ARGB2101010 %0d", premult_checked[FMT_RGB565],
+               premult_checked[FMT_ARGB8888], premult_checked[FMT_ARGB2101010]);
+    else
+      $display("pixels checked with cfg_premult set: RGB565 %0d, ARGB8888 %0d, ARGB2101010 %0d",
+               premult_ignored[FMT_RGB565], premult_ignored[FMT_ARGB8888], premult_ignored[FMT_ARGB2101010]);
     $display("extreme chroma: NV12 %0d zero %0d ones, P010 %0d zero %0d ones", chroma_zero[FMT_NV12],
              chroma_ones[FMT_NV12], chroma_zero[FMT_P010], chroma_ones[FMT_P010]);
     if (failures == 0) $display("PASS");
