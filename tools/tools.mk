@@ -48,9 +48,11 @@ synth_run = TMPDIR=/tmp SYNTH_FILE_LIST=$(1) SYNTH_TOP=$(2) SYNTH_PARAMS="$(3)" 
 	SYNTH_TIE_HIGH="$(SYNTH_TIE_HIGH)" SYNTH_TIE_LOW="$(SYNTH_TIE_LOW)" \
 	SYNTH_THREADS=$(JOBS) $(SYNTH_BIN) $(SYNTH_SCRIPT)
 
-# $(call synth_ref,file list,top,parameters,defines,libraries,output file,black boxes)
+# $(call synth_ref,file list,top,parameters,defines,libraries,output file,black boxes[,parameter file])
+# The parameter file holds further NAME=VALUE lines that are known only when
+# the recipe runs.
 synth_ref = TMPDIR=/tmp $(SYNTH_BIN) ref --top $(2) -F $(1) \
-	$(foreach p,$(3),-G$(p)) $(foreach d,$(4),-D$(d)) \
+	$(foreach p,$(3),-G$(p)) $(if $(8),$$(sed 's/^/-G/' $(8))) $(foreach d,$(4),-D$(d)) \
 	$(foreach l,$(5),--lib $(l)) $(foreach b,$(7),--blackbox $(b)) -o $(6)
 
 # LAYOUT
