@@ -14,9 +14,12 @@ PNR_MAX_LINE   := 512
 
 # Each unit keeps its module and ports through synthesis and is proved
 # alone. Units in SYN_SIZED_UNITS take the top's MAX_LINE. The overlay's
-# reader and converter are second instances of ajg_trd and ajg_cvt.
+# reader and converter are second instances of ajg_trd and ajg_cvt, and the
+# two converters differ in UNPREMULT, which each proof takes from its own
+# instance (SYN_INSTANCE_PARAMS).
 SYN_UNITS       := ajg_cfg ajg_tgen ajg_walk ajg_axr ajg_dec ajg_tbw ajg_tbuf ajg_trd ajg_cvt ajg_clr ajg_out ajg_mon
 SYN_SIZED_UNITS := ajg_cfg ajg_walk ajg_tbw ajg_tbuf ajg_trd
+SYN_INSTANCE_PARAMS := UNPREMULT
 SYN_INSTANCES   := $(patsubst ajg_%,u_%,$(SYN_UNITS)) g_overlay.u_trd_ovl g_overlay.u_cvt_ovl
 
 # Slow corner, regular Vt, as the layout's WC corner. The macros' libraries
@@ -83,37 +86,53 @@ pnr:
 # EQUIVALENCE
 # Each unit module of the synthesized netlist is proved against its own RTL,
 # and the top module against the RTL top with the units as black boxes. A
-# unit whose instances came out unlike is written in variants (ajg_cvt and
-# ajg_cvt$1, job ajg_cvt.1), and each variant gets its own proof. The list is
-# read from the netlist, which must hold every unit and nothing else. The
-# routed netlist, which the layout flattens, is then proved against the whole
-# synthesized netlist. The checker refuses inputs in its own working folder,
-# so each job keeps them one level below.
-SYN_ROUTED := $(SYN_RESULTS)/6_final.v
+# unit whose instances came out unlike is written in variants (ajg_trd and
+# ajg_trd$1, job ajg_trd.1, or ajg_cvt__c29fadbd, job ajg_cvt.c29fadbd, for
+# instances with other parameters), and each variant gets its own proof. The
+# list is read from the netlist, which must hold every unit and nothing else.
+# The routed netlist, which the layout flattens, is then proved against the
+# whole synthesized netlist. The checker refuses inputs in its own working
+# folder, so each job keeps them one level below.
+SYN_ROUTED  := $(SYN_RESULTS)/6_final.v
+SYN_NETLIST := $(SYN_PNR)/synth/$(SYN_TOP).v
+SYN_TREE    := $(SYN_EQUIV)/rtl_tree.json
 
 pnr-equiv:
 	@rm -rf $(SYN_EQUIV) && mkdir -p $(SYN_EQUIV)
-	@units=$$($(SYN_DIR)/split_modules.py --units $(SYN_PNR)/synth/$(SYN_TOP).v $(SYN_TOP) $(SYN_UNITS)) \
+	@units=$$($(SYN_DIR)/split_modules.py --units $(SYN_NETLIST) $(SYN_TOP) $(SYN_UNITS)) \
 	  || { echo "equivalence: FAIL (unit list)"; exit 1; }; \
 	jobs="$$(printf 'synth/%s ' $$units $(SYN_TOP)) routed/$(SYN_TOP)"; \
 	$(MAKE) --no-print-directory -k -j$(JOBS) $$(printf '$(SYN_EQUIV)/%s/status ' $$jobs) || true; \
 	status=0; \
-	printf '%-8s %-10s %6s %6s\n' netlist module exit time; \
+	printf '%-8s %-18s %6s %6s\n' netlist module exit time; \
 	for job in $$jobs; do \
 	  read code seconds < $(SYN_EQUIV)/$$job/status 2>/dev/null || { code=none; seconds=-; }; \
-	  printf '%-8s %-10s %6s %5ss\n' $$(dirname $$job) $$(basename $$job) $$code $$seconds; \
+	  printf '%-8s %-18s %6s %5ss\n' $$(dirname $$job) $$(basename $$job) $$code $$seconds; \
 	  [ "$$code" = 0 ] || status=1; \
 	done; \
 	if [ $$status -eq 0 ]; then echo "equivalence: PASS"; \
 	else echo "equivalence: FAIL (logs in $(SYN_EQUIV))"; fi; \
 	exit $$status
 
-# One unit or variant, or the top with the units as boxes, against its RTL
-$(SYN_EQUIV)/synth/%/status:
+# The elaborated RTL top, from which each unit proof takes the parameters of
+# its instance. The RAM macros are cells of the platform and have no RTL.
+$(SYN_TREE):
+	@mkdir -p $(@D)
+	@slang -q -F $(SYN_RTL)/$(notdir $(RTL_F)) --top $(SYN_TOP) -G MAX_LINE=$(PNR_MAX_LINE) \
+	  $(foreach d,$(SYN_DEFINES),-D $(d)) --ignore-unknown-modules \
+	  --ast-json $@.part --ast-json-scope $(SYN_TOP) && mv $@.part $@
+
+# One unit or variant, or the top with the units as boxes, against its RTL.
+# A variant that matches no instance, or instances that disagree in a
+# parameter, fails the job before its proof. The top module's instances are
+# renamed to the boxes that the reference gives the same instances.
+$(SYN_EQUIV)/synth/%/status: | $(SYN_TREE)
 	@mkdir -p $(@D)/in
-	@$(SYN_DIR)/split_modules.py $(SYN_PNR)/synth/$(SYN_TOP).v $* $(@D)/in/net.v
-	@$(call synth_ref,$(SYN_RTL)/$(notdir $(RTL_F)),$(basename $*),$(if $(filter $(basename $*),$(SYN_TOP) $(SYN_SIZED_UNITS)),MAX_LINE=$(PNR_MAX_LINE)),$(SYN_DEFINES),$(SYN_WC_LIBS),$(@D)/in/ref.v,$(if $(filter $*,$(SYN_TOP)),$(SYN_UNITS))) \
+	@$(SYN_DIR)/split_modules.py --params $(SYN_NETLIST) $(SYN_TOP) $* $(SYN_TREE) \
+	  $(SYN_INSTANCE_PARAMS) > $(@D)/params
+	@$(call synth_ref,$(SYN_RTL)/$(notdir $(RTL_F)),$(basename $*),$(if $(filter $(basename $*),$(SYN_TOP) $(SYN_SIZED_UNITS)),MAX_LINE=$(PNR_MAX_LINE)),$(SYN_DEFINES),$(SYN_WC_LIBS),$(@D)/in/ref.v,$(if $(filter $*,$(SYN_TOP)),$(SYN_UNITS)),$(@D)/params) \
 	  > $(@D)/ref.log 2>&1
+	@$(SYN_DIR)/split_modules.py $(SYN_NETLIST) $* $(@D)/in/net.v $(@D)/in/ref.v
 	@start=$$(date +%s); \
 	( $(call equiv_run,$(@D),$(basename $*),$(SYN_WC_LIBS),rst_n) ) > $(@D)/run.log 2>&1; \
 	echo $$? $$(( $$(date +%s) - start )) > $@
