@@ -193,7 +193,7 @@ module ajg_cfg_formal (
   );
 
   // The commit state is taken from the unit. Everything else is modelled from the ports.
-  wire  pending = u_cfg.cfg_pending_q;
+  wire  pending = u_cfg.cfg_pending;
 
   // The first cycle is always in reset.
   logic started_q = 1'b0;

@@ -13,7 +13,7 @@ prove: abc pdr
 cover: smtbmc bitwuzla
 
 [script]
-read_slang -I . ajg_rst_sync.v ajg_cfg_color.v ajg_cfg_check_free.sv ajg_cfg_status.v ajg_cfg_shift.v ajg_cfg_ovl.v ajg_cfg.v ajg_cfg_formal.sv --top ajg_cfg_formal
+read_slang -I . ajg_rst_sync.v ajg_cfg_color.v ajg_cfg_check_free.sv ajg_cfg_status.v ajg_cfg_shift.v ajg_cfg_ovl.v ajg_cfg_base.v ajg_cfg_commit.v ajg_cfg_read.v ajg_cfg.v ajg_cfg_formal.sv --top ajg_cfg_formal
 prep -top ajg_cfg_formal
 
 [files]
@@ -25,5 +25,8 @@ ajg_cfg_check_free.sv
 ../rtl/ajg_cfg_status.v
 ../rtl/ajg_cfg_shift.v
 ../rtl/ajg_cfg_ovl.v
+../rtl/ajg_cfg_base.v
+../rtl/ajg_cfg_commit.v
+../rtl/ajg_cfg_read.v
 ../rtl/ajg_cfg.v
 ajg_cfg_formal.sv

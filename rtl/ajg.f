@@ -5,10 +5,13 @@ ajg_ram_sp.v
 ajg_ram_2p.v
 ajg_cfg_color.v
 ajg_cfg.v
+ajg_cfg_base.v
 ajg_cfg_check.v
+ajg_cfg_commit.v
 ajg_cfg_status.v
 ajg_cfg_shift.v
 ajg_cfg_ovl.v
+ajg_cfg_read.v
 ajg_tgen.v
 ajg_walk_shift.v
 ajg_walk.v

@@ -141,22 +141,18 @@ module ajg_cfg (
   localparam ROT_W = 2;
   localparam CSC_W = 2;
   localparam RESP_W = 2;
+  localparam CAUSE_W = 2;
   localparam SKIP_W = 4;
   localparam QOS_LEVEL_W = 3 * AJG_QOS_W;
   localparam QOS_WM_W = 2 * AJG_WM_W;
   localparam UNDERFLOW_W = 16;
-  localparam CAPS_W = 16;
   localparam TILE_ALIGN_W = 12;
   localparam TILE_PITCH_W = 7;
   localparam BAND_SUM_W = AJG_BAND_W + SKIP_W;
-  localparam SHIFT_DX_MSB = AJG_SHIFT_DX_LSB + AJG_SHIFT_W - 1;
-  localparam SHIFT_DY_MSB = AJG_SHIFT_DY_LSB + AJG_SHIFT_W - 1;
   localparam HDR_ALIGN_W = AJG_HDR_ALIGN_LOG2;
   localparam ACTIVE_W = LOCK_W + 1 + AJG_ADDR_W + AJG_OFFSET_W + AJG_PITCH_W + FMT_W + 1 + 1
       + AJG_ADDR_W + AJG_PITCH_W + ROT_W + 1 + 1 + CSC_W + 16 * AJG_COORD_W + SKIP_W + 2 * AJG_CAD_W + 2 * AJG_COLOR_W
       + QOS_LEVEL_W + QOS_WM_W;
-  localparam [CAPS_W-1:0] CAPS_MAX_LINE = MAX_LINE[CAPS_W-1:0];
-  localparam CAPS_OVERLAY = (OVERLAY != 0);
 
   input clk;
   input rst_n;
@@ -296,336 +292,127 @@ module ajg_cfg (
   wire [WORD_W-1:0] cfg_wset = apb_pwdata & cfg_wmask;
   wire [WORD_W-1:0] cfg_wkeep = ~cfg_wmask;
 
-  wire cfg_wr_ctrl = cfg_write && (cfg_addr == AJG_REG_CTRL);
   wire cfg_wr_commit = cfg_write && (cfg_addr == AJG_REG_COMMIT);
   wire cfg_wr_int_status = cfg_write && (cfg_addr == AJG_REG_INT_STATUS);
   wire cfg_wr_int_enable = cfg_write && (cfg_addr == AJG_REG_INT_ENABLE);
   wire cfg_wr_err_info = cfg_write && (cfg_addr == AJG_REG_ERR_INFO);
   wire cfg_wr_underflow_count = cfg_write && (cfg_addr == AJG_REG_UNDERFLOW_COUNT);
-  wire cfg_wr_src0_lo = cfg_write && (cfg_addr == AJG_REG_SRC0_BASE_LO);
-  wire cfg_wr_src0_hi = cfg_write && (cfg_addr == AJG_REG_SRC0_BASE_HI);
-  wire cfg_wr_src1_lo = cfg_write && (cfg_addr == AJG_REG_SRC1_BASE_LO);
-  wire cfg_wr_src1_hi = cfg_write && (cfg_addr == AJG_REG_SRC1_BASE_HI);
-  wire cfg_wr_plane1_offset = cfg_write && (cfg_addr == AJG_REG_PLANE1_OFFSET);
-  wire cfg_wr_pitch = cfg_write && (cfg_addr == AJG_REG_PITCH);
-  wire cfg_wr_fmt = cfg_write && (cfg_addr == AJG_REG_FMT);
-  wire cfg_wr_layout = cfg_write && (cfg_addr == AJG_REG_LAYOUT);
-  wire cfg_wr_rot = cfg_write && (cfg_addr == AJG_REG_ROT);
-  wire cfg_wr_csc_mode = cfg_write && (cfg_addr == AJG_REG_CSC_MODE);
-  wire cfg_wr_src_x = cfg_write && (cfg_addr == AJG_REG_SRC_X);
-  wire cfg_wr_src_y = cfg_write && (cfg_addr == AJG_REG_SRC_Y);
-  wire cfg_wr_src_w = cfg_write && (cfg_addr == AJG_REG_SRC_W);
-  wire cfg_wr_src_h = cfg_write && (cfg_addr == AJG_REG_SRC_H);
-  wire cfg_wr_win_x = cfg_write && (cfg_addr == AJG_REG_WIN_X);
-  wire cfg_wr_win_y = cfg_write && (cfg_addr == AJG_REG_WIN_Y);
-  wire cfg_wr_h_total = cfg_write && (cfg_addr == AJG_REG_H_TOTAL);
-  wire cfg_wr_h_active_start = cfg_write && (cfg_addr == AJG_REG_H_ACTIVE_START);
-  wire cfg_wr_h_active = cfg_write && (cfg_addr == AJG_REG_H_ACTIVE);
-  wire cfg_wr_v_total = cfg_write && (cfg_addr == AJG_REG_V_TOTAL);
-  wire cfg_wr_v_active_start = cfg_write && (cfg_addr == AJG_REG_V_ACTIVE_START);
-  wire cfg_wr_v_active = cfg_write && (cfg_addr == AJG_REG_V_ACTIVE);
-  wire cfg_wr_cadence_num = cfg_write && (cfg_addr == AJG_REG_CADENCE_NUM);
-  wire cfg_wr_cadence_den = cfg_write && (cfg_addr == AJG_REG_CADENCE_DEN);
-  wire cfg_wr_prefetch_line = cfg_write && (cfg_addr == AJG_REG_PREFETCH_LINE);
-  wire cfg_wr_latch_line = cfg_write && (cfg_addr == AJG_REG_LATCH_LINE);
-  wire cfg_wr_bg_color = cfg_write && (cfg_addr == AJG_REG_BG_COLOR);
-  wire cfg_wr_fill_color = cfg_write && (cfg_addr == AJG_REG_FILL_COLOR);
-  wire cfg_wr_qos_level = cfg_write && (cfg_addr == AJG_REG_QOS_LEVEL);
-  wire cfg_wr_qos_wm = cfg_write && (cfg_addr == AJG_REG_QOS_WM);
-  wire cfg_wr_hdr0_lo = cfg_write && (cfg_addr == AJG_REG_HDR0_BASE_LO);
-  wire cfg_wr_hdr0_hi = cfg_write && (cfg_addr == AJG_REG_HDR0_BASE_HI);
-  wire cfg_wr_hdr1_lo = cfg_write && (cfg_addr == AJG_REG_HDR1_BASE_LO);
-  wire cfg_wr_hdr1_hi = cfg_write && (cfg_addr == AJG_REG_HDR1_BASE_HI);
-  wire cfg_wr_hdr_pitch = cfg_write && (cfg_addr == AJG_REG_HDR_PITCH);
 
-  // CONTROL AND SHADOW REGISTERS
-  reg cfg_enable_q;
+  wire cfg_commit = cfg_wr_commit && cfg_wset[0];
+
+  // INTERRUPT ENABLE
   reg [AJG_INTS-1:0] cfg_int_enable_q;
-  reg cfg_shadow_buf_sel_q;
-  reg [LOCK_W-1:0] cfg_shadow_lock_mode_q;
-  reg [WORD_W-1:0] cfg_shadow_src0_lo_q;
-  reg [BASE_HI_W-1:0] cfg_shadow_src0_hi_q;
-  reg [WORD_W-1:0] cfg_shadow_src1_lo_q;
-  reg [BASE_HI_W-1:0] cfg_shadow_src1_hi_q;
-  reg [AJG_OFFSET_W-1:0] cfg_shadow_plane1_offset_q;
-  reg [AJG_PITCH_W-1:0] cfg_shadow_pitch_q;
-  reg [FMT_W-1:0] cfg_shadow_fmt_q;
-  reg [LAYOUT_W-1:0] cfg_shadow_layout_q;
-  reg [ROT_W-1:0] cfg_shadow_rot_q;
-  reg cfg_shadow_mirror_q;
-  reg [CSC_W-1:0] cfg_shadow_csc_mode_q;
-  reg [AJG_COORD_W-1:0] cfg_shadow_src_x_q;
-  reg [AJG_COORD_W-1:0] cfg_shadow_src_y_q;
-  reg [AJG_COORD_W-1:0] cfg_shadow_src_w_q;
-  reg [AJG_COORD_W-1:0] cfg_shadow_src_h_q;
-  reg [AJG_COORD_W-1:0] cfg_shadow_win_x_q;
-  reg [AJG_COORD_W-1:0] cfg_shadow_win_y_q;
-  reg [AJG_COORD_W-1:0] cfg_shadow_h_total_q;
-  reg [AJG_COORD_W-1:0] cfg_shadow_h_active_start_q;
-  reg [AJG_COORD_W-1:0] cfg_shadow_h_active_q;
-  reg [AJG_COORD_W-1:0] cfg_shadow_v_total_q;
-  reg [AJG_COORD_W-1:0] cfg_shadow_v_active_start_q;
-  reg [AJG_COORD_W-1:0] cfg_shadow_v_active_q;
-  reg [AJG_CAD_W-1:0] cfg_shadow_cadence_num_q;
-  reg [AJG_CAD_W-1:0] cfg_shadow_cadence_den_q;
-  reg [AJG_COORD_W-1:0] cfg_shadow_prefetch_line_q;
-  reg [AJG_COORD_W-1:0] cfg_shadow_latch_line_q;
-  reg [AJG_COLOR_W-1:0] cfg_shadow_bg_color_q;
-  reg [AJG_COLOR_W-1:0] cfg_shadow_fill_color_q;
-  reg [QOS_LEVEL_W-1:0] cfg_shadow_qos_level_q;
-  reg [QOS_WM_W-1:0] cfg_shadow_qos_wm_q;
-  reg [WORD_W-1:0] cfg_shadow_hdr0_lo_q;
-  reg [BASE_HI_W-1:0] cfg_shadow_hdr0_hi_q;
-  reg [WORD_W-1:0] cfg_shadow_hdr1_lo_q;
-  reg [BASE_HI_W-1:0] cfg_shadow_hdr1_hi_q;
-  reg [AJG_PITCH_W-1:0] cfg_shadow_hdr_pitch_q;
 
-  // NEXT VALUES UNDER THE BYTE STROBES
-  wire cfg_enable_d = cfg_wr_ctrl ?
-      (cfg_enable_q & cfg_wkeep[AJG_CTRL_ENABLE]) | cfg_wset[AJG_CTRL_ENABLE] : cfg_enable_q;
   wire [AJG_INTS-1:0] cfg_int_enable_d = cfg_wr_int_enable ?
       (cfg_int_enable_q & cfg_wkeep[AJG_INTS-1:0]) | cfg_wset[AJG_INTS-1:0] : cfg_int_enable_q;
-  wire cfg_shadow_buf_sel_d = cfg_wr_ctrl ?
-      (cfg_shadow_buf_sel_q & cfg_wkeep[AJG_CTRL_BUF_SEL]) | cfg_wset[AJG_CTRL_BUF_SEL] :
-      cfg_shadow_buf_sel_q;
-  wire [LOCK_W-1:0] cfg_shadow_lock_mode_d = cfg_wr_ctrl ?
-      (cfg_shadow_lock_mode_q & cfg_wkeep[AJG_CTRL_LOCK_MSB:AJG_CTRL_LOCK_LSB])
-      | cfg_wset[AJG_CTRL_LOCK_MSB:AJG_CTRL_LOCK_LSB] : cfg_shadow_lock_mode_q;
-  wire [WORD_W-1:0] cfg_shadow_src0_lo_d = cfg_wr_src0_lo ?
-      (cfg_shadow_src0_lo_q & cfg_wkeep) | cfg_wset : cfg_shadow_src0_lo_q;
-  wire [BASE_HI_W-1:0] cfg_shadow_src0_hi_d = cfg_wr_src0_hi ?
-      (cfg_shadow_src0_hi_q & cfg_wkeep[BASE_HI_W-1:0]) | cfg_wset[BASE_HI_W-1:0] :
-      cfg_shadow_src0_hi_q;
-  wire [WORD_W-1:0] cfg_shadow_src1_lo_d = cfg_wr_src1_lo ?
-      (cfg_shadow_src1_lo_q & cfg_wkeep) | cfg_wset : cfg_shadow_src1_lo_q;
-  wire [BASE_HI_W-1:0] cfg_shadow_src1_hi_d = cfg_wr_src1_hi ?
-      (cfg_shadow_src1_hi_q & cfg_wkeep[BASE_HI_W-1:0]) | cfg_wset[BASE_HI_W-1:0] :
-      cfg_shadow_src1_hi_q;
-  wire [AJG_OFFSET_W-1:0] cfg_shadow_plane1_offset_d = cfg_wr_plane1_offset ?
-      (cfg_shadow_plane1_offset_q & cfg_wkeep[AJG_OFFSET_W-1:0]) | cfg_wset[AJG_OFFSET_W-1:0] :
-      cfg_shadow_plane1_offset_q;
-  wire [AJG_PITCH_W-1:0] cfg_shadow_pitch_d = cfg_wr_pitch ?
-      (cfg_shadow_pitch_q & cfg_wkeep[AJG_PITCH_W-1:0]) | cfg_wset[AJG_PITCH_W-1:0] :
-      cfg_shadow_pitch_q;
-  wire [FMT_W-1:0] cfg_shadow_fmt_d = cfg_wr_fmt ?
-      (cfg_shadow_fmt_q & cfg_wkeep[FMT_W-1:0]) | cfg_wset[FMT_W-1:0] : cfg_shadow_fmt_q;
-  wire [LAYOUT_W-1:0] cfg_shadow_layout_d = cfg_wr_layout ?
-      (cfg_shadow_layout_q & cfg_wkeep[LAYOUT_W-1:0]) | cfg_wset[LAYOUT_W-1:0] :
-      cfg_shadow_layout_q;
-  wire [ROT_W-1:0] cfg_shadow_rot_d = cfg_wr_rot ?
-      (cfg_shadow_rot_q & cfg_wkeep[AJG_ROT_MSB:AJG_ROT_LSB]) | cfg_wset[AJG_ROT_MSB:AJG_ROT_LSB] :
-      cfg_shadow_rot_q;
-  wire cfg_shadow_mirror_d = cfg_wr_rot ?
-      (cfg_shadow_mirror_q & cfg_wkeep[AJG_ROT_MIRROR]) | cfg_wset[AJG_ROT_MIRROR] :
-      cfg_shadow_mirror_q;
-  wire [CSC_W-1:0] cfg_shadow_csc_mode_d = cfg_wr_csc_mode ?
-      (cfg_shadow_csc_mode_q & cfg_wkeep[CSC_W-1:0]) | cfg_wset[CSC_W-1:0] : cfg_shadow_csc_mode_q;
-  wire [AJG_COORD_W-1:0] cfg_shadow_src_x_d = cfg_wr_src_x ?
-      (cfg_shadow_src_x_q & cfg_wkeep[AJG_COORD_W-1:0]) | cfg_wset[AJG_COORD_W-1:0] :
-      cfg_shadow_src_x_q;
-  wire [AJG_COORD_W-1:0] cfg_shadow_src_y_d = cfg_wr_src_y ?
-      (cfg_shadow_src_y_q & cfg_wkeep[AJG_COORD_W-1:0]) | cfg_wset[AJG_COORD_W-1:0] :
-      cfg_shadow_src_y_q;
-  wire [AJG_COORD_W-1:0] cfg_shadow_src_w_d = cfg_wr_src_w ?
-      (cfg_shadow_src_w_q & cfg_wkeep[AJG_COORD_W-1:0]) | cfg_wset[AJG_COORD_W-1:0] :
-      cfg_shadow_src_w_q;
-  wire [AJG_COORD_W-1:0] cfg_shadow_src_h_d = cfg_wr_src_h ?
-      (cfg_shadow_src_h_q & cfg_wkeep[AJG_COORD_W-1:0]) | cfg_wset[AJG_COORD_W-1:0] :
-      cfg_shadow_src_h_q;
-  wire [AJG_COORD_W-1:0] cfg_shadow_win_x_d = cfg_wr_win_x ?
-      (cfg_shadow_win_x_q & cfg_wkeep[AJG_COORD_W-1:0]) | cfg_wset[AJG_COORD_W-1:0] :
-      cfg_shadow_win_x_q;
-  wire [AJG_COORD_W-1:0] cfg_shadow_win_y_d = cfg_wr_win_y ?
-      (cfg_shadow_win_y_q & cfg_wkeep[AJG_COORD_W-1:0]) | cfg_wset[AJG_COORD_W-1:0] :
-      cfg_shadow_win_y_q;
-  wire [AJG_COORD_W-1:0] cfg_shadow_h_total_d = cfg_wr_h_total ?
-      (cfg_shadow_h_total_q & cfg_wkeep[AJG_COORD_W-1:0]) | cfg_wset[AJG_COORD_W-1:0] :
-      cfg_shadow_h_total_q;
-  wire [AJG_COORD_W-1:0] cfg_shadow_h_active_start_d = cfg_wr_h_active_start ?
-      (cfg_shadow_h_active_start_q & cfg_wkeep[AJG_COORD_W-1:0]) | cfg_wset[AJG_COORD_W-1:0] :
-      cfg_shadow_h_active_start_q;
-  wire [AJG_COORD_W-1:0] cfg_shadow_h_active_d = cfg_wr_h_active ?
-      (cfg_shadow_h_active_q & cfg_wkeep[AJG_COORD_W-1:0]) | cfg_wset[AJG_COORD_W-1:0] :
-      cfg_shadow_h_active_q;
-  wire [AJG_COORD_W-1:0] cfg_shadow_v_total_d = cfg_wr_v_total ?
-      (cfg_shadow_v_total_q & cfg_wkeep[AJG_COORD_W-1:0]) | cfg_wset[AJG_COORD_W-1:0] :
-      cfg_shadow_v_total_q;
-  wire [AJG_COORD_W-1:0] cfg_shadow_v_active_start_d = cfg_wr_v_active_start ?
-      (cfg_shadow_v_active_start_q & cfg_wkeep[AJG_COORD_W-1:0]) | cfg_wset[AJG_COORD_W-1:0] :
-      cfg_shadow_v_active_start_q;
-  wire [AJG_COORD_W-1:0] cfg_shadow_v_active_d = cfg_wr_v_active ?
-      (cfg_shadow_v_active_q & cfg_wkeep[AJG_COORD_W-1:0]) | cfg_wset[AJG_COORD_W-1:0] :
-      cfg_shadow_v_active_q;
-  wire [AJG_CAD_W-1:0] cfg_shadow_cadence_num_d = cfg_wr_cadence_num ?
-      (cfg_shadow_cadence_num_q & cfg_wkeep[AJG_CAD_W-1:0]) | cfg_wset[AJG_CAD_W-1:0] :
-      cfg_shadow_cadence_num_q;
-  wire [AJG_CAD_W-1:0] cfg_shadow_cadence_den_d = cfg_wr_cadence_den ?
-      (cfg_shadow_cadence_den_q & cfg_wkeep[AJG_CAD_W-1:0]) | cfg_wset[AJG_CAD_W-1:0] :
-      cfg_shadow_cadence_den_q;
-  wire [AJG_COORD_W-1:0] cfg_shadow_prefetch_line_d = cfg_wr_prefetch_line ?
-      (cfg_shadow_prefetch_line_q & cfg_wkeep[AJG_COORD_W-1:0]) | cfg_wset[AJG_COORD_W-1:0] :
-      cfg_shadow_prefetch_line_q;
-  wire [AJG_COORD_W-1:0] cfg_shadow_latch_line_d = cfg_wr_latch_line ?
-      (cfg_shadow_latch_line_q & cfg_wkeep[AJG_COORD_W-1:0]) | cfg_wset[AJG_COORD_W-1:0] :
-      cfg_shadow_latch_line_q;
-  wire [AJG_COLOR_W-1:0] cfg_shadow_bg_color_d = cfg_wr_bg_color ?
-      (cfg_shadow_bg_color_q & cfg_wkeep[AJG_COLOR_W-1:0]) | cfg_wset[AJG_COLOR_W-1:0] :
-      cfg_shadow_bg_color_q;
-  wire [AJG_COLOR_W-1:0] cfg_shadow_fill_color_d = cfg_wr_fill_color ?
-      (cfg_shadow_fill_color_q & cfg_wkeep[AJG_COLOR_W-1:0]) | cfg_wset[AJG_COLOR_W-1:0] :
-      cfg_shadow_fill_color_q;
-  wire [QOS_LEVEL_W-1:0] cfg_shadow_qos_level_d = cfg_wr_qos_level ?
-      (cfg_shadow_qos_level_q & cfg_wkeep[QOS_LEVEL_W-1:0]) | cfg_wset[QOS_LEVEL_W-1:0] :
-      cfg_shadow_qos_level_q;
-  wire [QOS_WM_W-1:0] cfg_shadow_qos_wm_d = cfg_wr_qos_wm ?
-      (cfg_shadow_qos_wm_q & cfg_wkeep[QOS_WM_W-1:0]) | cfg_wset[QOS_WM_W-1:0] :
-      cfg_shadow_qos_wm_q;
-  wire [WORD_W-1:0] cfg_shadow_hdr0_lo_d = cfg_wr_hdr0_lo ?
-      (cfg_shadow_hdr0_lo_q & cfg_wkeep) | cfg_wset : cfg_shadow_hdr0_lo_q;
-  wire [BASE_HI_W-1:0] cfg_shadow_hdr0_hi_d = cfg_wr_hdr0_hi ?
-      (cfg_shadow_hdr0_hi_q & cfg_wkeep[BASE_HI_W-1:0]) | cfg_wset[BASE_HI_W-1:0] :
-      cfg_shadow_hdr0_hi_q;
-  wire [WORD_W-1:0] cfg_shadow_hdr1_lo_d = cfg_wr_hdr1_lo ?
-      (cfg_shadow_hdr1_lo_q & cfg_wkeep) | cfg_wset : cfg_shadow_hdr1_lo_q;
-  wire [BASE_HI_W-1:0] cfg_shadow_hdr1_hi_d = cfg_wr_hdr1_hi ?
-      (cfg_shadow_hdr1_hi_q & cfg_wkeep[BASE_HI_W-1:0]) | cfg_wset[BASE_HI_W-1:0] :
-      cfg_shadow_hdr1_hi_q;
-  wire [AJG_PITCH_W-1:0] cfg_shadow_hdr_pitch_d = cfg_wr_hdr_pitch ?
-      (cfg_shadow_hdr_pitch_q & cfg_wkeep[AJG_PITCH_W-1:0]) | cfg_wset[AJG_PITCH_W-1:0] :
-      cfg_shadow_hdr_pitch_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cfg_enable_q                <= 1'b0;
-      cfg_int_enable_q            <= {AJG_INTS{1'b0}};
-      cfg_shadow_buf_sel_q        <= 1'b0;
-      cfg_shadow_lock_mode_q      <= {LOCK_W{1'b0}};
-      cfg_shadow_src0_lo_q        <= {WORD_W{1'b0}};
-      cfg_shadow_src0_hi_q        <= {BASE_HI_W{1'b0}};
-      cfg_shadow_src1_lo_q        <= {WORD_W{1'b0}};
-      cfg_shadow_src1_hi_q        <= {BASE_HI_W{1'b0}};
-      cfg_shadow_plane1_offset_q  <= {AJG_OFFSET_W{1'b0}};
-      cfg_shadow_pitch_q          <= {AJG_PITCH_W{1'b0}};
-      cfg_shadow_fmt_q            <= {FMT_W{1'b0}};
-      cfg_shadow_layout_q         <= {LAYOUT_W{1'b0}};
-      cfg_shadow_rot_q            <= {ROT_W{1'b0}};
-      cfg_shadow_mirror_q         <= 1'b0;
-      cfg_shadow_csc_mode_q       <= {CSC_W{1'b0}};
-      cfg_shadow_src_x_q          <= {AJG_COORD_W{1'b0}};
-      cfg_shadow_src_y_q          <= {AJG_COORD_W{1'b0}};
-      cfg_shadow_src_w_q          <= {AJG_COORD_W{1'b0}};
-      cfg_shadow_src_h_q          <= {AJG_COORD_W{1'b0}};
-      cfg_shadow_win_x_q          <= {AJG_COORD_W{1'b0}};
-      cfg_shadow_win_y_q          <= {AJG_COORD_W{1'b0}};
-      cfg_shadow_h_total_q        <= {AJG_COORD_W{1'b0}};
-      cfg_shadow_h_active_start_q <= {AJG_COORD_W{1'b0}};
-      cfg_shadow_h_active_q       <= {AJG_COORD_W{1'b0}};
-      cfg_shadow_v_total_q        <= {AJG_COORD_W{1'b0}};
-      cfg_shadow_v_active_start_q <= {AJG_COORD_W{1'b0}};
-      cfg_shadow_v_active_q       <= {AJG_COORD_W{1'b0}};
-      cfg_shadow_cadence_num_q    <= {AJG_CAD_W{1'b0}};
-      cfg_shadow_cadence_den_q    <= {AJG_CAD_W{1'b0}};
-      cfg_shadow_prefetch_line_q  <= {AJG_COORD_W{1'b0}};
-      cfg_shadow_latch_line_q     <= {AJG_COORD_W{1'b0}};
-      cfg_shadow_bg_color_q       <= {AJG_COLOR_W{1'b0}};
-      cfg_shadow_fill_color_q     <= {AJG_COLOR_W{1'b0}};
-      cfg_shadow_qos_level_q      <= {QOS_LEVEL_W{1'b0}};
-      cfg_shadow_qos_wm_q         <= {QOS_WM_W{1'b0}};
-      cfg_shadow_hdr0_lo_q        <= {WORD_W{1'b0}};
-      cfg_shadow_hdr0_hi_q        <= {BASE_HI_W{1'b0}};
-      cfg_shadow_hdr1_lo_q        <= {WORD_W{1'b0}};
-      cfg_shadow_hdr1_hi_q        <= {BASE_HI_W{1'b0}};
-      cfg_shadow_hdr_pitch_q      <= {AJG_PITCH_W{1'b0}};
+      cfg_int_enable_q <= {AJG_INTS{1'b0}};
     end else begin
-      cfg_enable_q                <= cfg_enable_d;
-      cfg_int_enable_q            <= cfg_int_enable_d;
-      cfg_shadow_buf_sel_q        <= cfg_shadow_buf_sel_d;
-      cfg_shadow_lock_mode_q      <= cfg_shadow_lock_mode_d;
-      cfg_shadow_src0_lo_q        <= cfg_shadow_src0_lo_d;
-      cfg_shadow_src0_hi_q        <= cfg_shadow_src0_hi_d;
-      cfg_shadow_src1_lo_q        <= cfg_shadow_src1_lo_d;
-      cfg_shadow_src1_hi_q        <= cfg_shadow_src1_hi_d;
-      cfg_shadow_plane1_offset_q  <= cfg_shadow_plane1_offset_d;
-      cfg_shadow_pitch_q          <= cfg_shadow_pitch_d;
-      cfg_shadow_fmt_q            <= cfg_shadow_fmt_d;
-      cfg_shadow_layout_q         <= cfg_shadow_layout_d;
-      cfg_shadow_rot_q            <= cfg_shadow_rot_d;
-      cfg_shadow_mirror_q         <= cfg_shadow_mirror_d;
-      cfg_shadow_csc_mode_q       <= cfg_shadow_csc_mode_d;
-      cfg_shadow_src_x_q          <= cfg_shadow_src_x_d;
-      cfg_shadow_src_y_q          <= cfg_shadow_src_y_d;
-      cfg_shadow_src_w_q          <= cfg_shadow_src_w_d;
-      cfg_shadow_src_h_q          <= cfg_shadow_src_h_d;
-      cfg_shadow_win_x_q          <= cfg_shadow_win_x_d;
-      cfg_shadow_win_y_q          <= cfg_shadow_win_y_d;
-      cfg_shadow_h_total_q        <= cfg_shadow_h_total_d;
-      cfg_shadow_h_active_start_q <= cfg_shadow_h_active_start_d;
-      cfg_shadow_h_active_q       <= cfg_shadow_h_active_d;
-      cfg_shadow_v_total_q        <= cfg_shadow_v_total_d;
-      cfg_shadow_v_active_start_q <= cfg_shadow_v_active_start_d;
-      cfg_shadow_v_active_q       <= cfg_shadow_v_active_d;
-      cfg_shadow_cadence_num_q    <= cfg_shadow_cadence_num_d;
-      cfg_shadow_cadence_den_q    <= cfg_shadow_cadence_den_d;
-      cfg_shadow_prefetch_line_q  <= cfg_shadow_prefetch_line_d;
-      cfg_shadow_latch_line_q     <= cfg_shadow_latch_line_d;
-      cfg_shadow_bg_color_q       <= cfg_shadow_bg_color_d;
-      cfg_shadow_fill_color_q     <= cfg_shadow_fill_color_d;
-      cfg_shadow_qos_level_q      <= cfg_shadow_qos_level_d;
-      cfg_shadow_qos_wm_q         <= cfg_shadow_qos_wm_d;
-      cfg_shadow_hdr0_lo_q        <= cfg_shadow_hdr0_lo_d;
-      cfg_shadow_hdr0_hi_q        <= cfg_shadow_hdr0_hi_d;
-      cfg_shadow_hdr1_lo_q        <= cfg_shadow_hdr1_lo_d;
-      cfg_shadow_hdr1_hi_q        <= cfg_shadow_hdr1_hi_d;
-      cfg_shadow_hdr_pitch_q      <= cfg_shadow_hdr_pitch_d;
+      cfg_int_enable_q <= cfg_int_enable_d;
     end
   end
 
-  // DERIVED VALUES
-  // The staged values are computed from the next shadow state, not the current one, so that a
-  // shadow write completing in the cycle before the latch is still taken by a plain transfer.
-  reg [AJG_ADDR_W-1:0] cfg_staged_base_q;
-  reg [AJG_ADDR_W-1:0] cfg_staged_hdr_base_q;
-  reg cfg_staged_transposed_q;
-  reg [AJG_COORD_W-1:0] cfg_staged_out_w_q;
-  reg [AJG_COORD_W-1:0] cfg_staged_out_h_q;
-  reg [SKIP_W-1:0] cfg_staged_band_skip_q;
+  // CONTROL AND BASE LAYER SHADOW REGISTERS
+  wire cfg_shadow_buf_sel;
+  wire [LOCK_W-1:0] cfg_shadow_lock_mode;
+  wire [WORD_W-1:0] cfg_shadow_src0_lo;
+  wire [BASE_HI_W-1:0] cfg_shadow_src0_hi;
+  wire [WORD_W-1:0] cfg_shadow_src1_lo;
+  wire [BASE_HI_W-1:0] cfg_shadow_src1_hi;
+  wire [AJG_OFFSET_W-1:0] cfg_shadow_plane1_offset;
+  wire [AJG_PITCH_W-1:0] cfg_shadow_pitch;
+  wire [FMT_W-1:0] cfg_shadow_fmt;
+  wire [LAYOUT_W-1:0] cfg_shadow_layout;
+  wire [ROT_W-1:0] cfg_shadow_rot;
+  wire cfg_shadow_mirror;
+  wire [CSC_W-1:0] cfg_shadow_csc_mode;
+  wire [AJG_COORD_W-1:0] cfg_shadow_src_x;
+  wire [AJG_COORD_W-1:0] cfg_shadow_src_y;
+  wire [AJG_COORD_W-1:0] cfg_shadow_src_w;
+  wire [AJG_COORD_W-1:0] cfg_shadow_src_h;
+  wire [AJG_COORD_W-1:0] cfg_shadow_win_x;
+  wire [AJG_COORD_W-1:0] cfg_shadow_win_y;
+  wire [AJG_COORD_W-1:0] cfg_shadow_h_total;
+  wire [AJG_COORD_W-1:0] cfg_shadow_h_active_start;
+  wire [AJG_COORD_W-1:0] cfg_shadow_h_active;
+  wire [AJG_COORD_W-1:0] cfg_shadow_v_total;
+  wire [AJG_COORD_W-1:0] cfg_shadow_v_active_start;
+  wire [AJG_COORD_W-1:0] cfg_shadow_v_active;
+  wire [AJG_CAD_W-1:0] cfg_shadow_cadence_num;
+  wire [AJG_CAD_W-1:0] cfg_shadow_cadence_den;
+  wire [AJG_COORD_W-1:0] cfg_shadow_prefetch_line;
+  wire [AJG_COORD_W-1:0] cfg_shadow_latch_line;
+  wire [AJG_COLOR_W-1:0] cfg_shadow_bg_color;
+  wire [AJG_COLOR_W-1:0] cfg_shadow_fill_color;
+  wire [QOS_LEVEL_W-1:0] cfg_shadow_qos_level;
+  wire [QOS_WM_W-1:0] cfg_shadow_qos_wm;
+  wire [WORD_W-1:0] cfg_shadow_hdr0_lo;
+  wire [BASE_HI_W-1:0] cfg_shadow_hdr0_hi;
+  wire [WORD_W-1:0] cfg_shadow_hdr1_lo;
+  wire [BASE_HI_W-1:0] cfg_shadow_hdr1_hi;
+  wire [AJG_PITCH_W-1:0] cfg_shadow_hdr_pitch;
+  wire [AJG_ADDR_W-1:0] cfg_staged_base;
+  wire [AJG_ADDR_W-1:0] cfg_staged_hdr_base;
+  wire cfg_staged_transposed;
+  wire [AJG_COORD_W-1:0] cfg_staged_out_w;
+  wire [AJG_COORD_W-1:0] cfg_staged_out_h;
+  wire [SKIP_W-1:0] cfg_staged_band_skip;
 
-  wire [AJG_ADDR_W-1:0] cfg_base_d = cfg_shadow_buf_sel_d ?
-      {cfg_shadow_src1_hi_d, cfg_shadow_src1_lo_d} : {cfg_shadow_src0_hi_d, cfg_shadow_src0_lo_d};
-  wire [AJG_ADDR_W-1:0] cfg_hdr_base_d = cfg_shadow_buf_sel_d ?
-      {cfg_shadow_hdr1_hi_d, cfg_shadow_hdr1_lo_d} : {cfg_shadow_hdr0_hi_d, cfg_shadow_hdr0_lo_d};
-  wire cfg_transposed_d = (cfg_shadow_rot_d == AJG_ROT_90) || (cfg_shadow_rot_d == AJG_ROT_270);
-  wire cfg_band_rising_d = (cfg_shadow_rot_d == AJG_ROT_0)
-      || ((cfg_shadow_rot_d == AJG_ROT_90) && !cfg_shadow_mirror_d)
-      || ((cfg_shadow_rot_d == AJG_ROT_270) && cfg_shadow_mirror_d);
-  wire [AJG_COORD_W-1:0] cfg_out_w_d = cfg_transposed_d ? cfg_shadow_src_h_d : cfg_shadow_src_w_d;
-  wire [AJG_COORD_W-1:0] cfg_out_h_d = cfg_transposed_d ? cfg_shadow_src_w_d : cfg_shadow_src_h_d;
-
-  // Only the low four bits of the band coordinate of window line 0 set the skip.
-  wire [SKIP_W-1:0] cfg_band_origin_d = cfg_transposed_d ?
-      cfg_shadow_src_x_d[SKIP_W-1:0] : cfg_shadow_src_y_d[SKIP_W-1:0];
-  wire [SKIP_W-1:0] cfg_band_size_d = cfg_transposed_d ?
-      cfg_shadow_src_w_d[SKIP_W-1:0] : cfg_shadow_src_h_d[SKIP_W-1:0];
-  wire [SKIP_W-1:0] cfg_band_far_d = cfg_band_origin_d + cfg_band_size_d - 1'b1;
-  wire [SKIP_W-1:0] cfg_band_skip_d = cfg_band_rising_d ? cfg_band_origin_d : ~cfg_band_far_d;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cfg_staged_base_q       <= {AJG_ADDR_W{1'b0}};
-      cfg_staged_hdr_base_q   <= {AJG_ADDR_W{1'b0}};
-      cfg_staged_transposed_q <= 1'b0;
-      cfg_staged_out_w_q      <= {AJG_COORD_W{1'b0}};
-      cfg_staged_out_h_q      <= {AJG_COORD_W{1'b0}};
-      cfg_staged_band_skip_q  <= {SKIP_W{1'b0}};
-    end else begin
-      cfg_staged_base_q       <= cfg_base_d;
-      cfg_staged_hdr_base_q   <= cfg_hdr_base_d;
-      cfg_staged_transposed_q <= cfg_transposed_d;
-      cfg_staged_out_w_q      <= cfg_out_w_d;
-      cfg_staged_out_h_q      <= cfg_out_h_d;
-      cfg_staged_band_skip_q  <= cfg_band_skip_d;
-    end
-  end
+  ajg_cfg_base u_base (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .cfg_write                (cfg_write),
+      .cfg_addr                 (cfg_addr),
+      .cfg_wset                 (cfg_wset),
+      .cfg_wkeep                (cfg_wkeep),
+      .cfg_enable               (cfg_enable),
+      .cfg_shadow_buf_sel       (cfg_shadow_buf_sel),
+      .cfg_shadow_lock_mode     (cfg_shadow_lock_mode),
+      .cfg_shadow_src0_lo       (cfg_shadow_src0_lo),
+      .cfg_shadow_src0_hi       (cfg_shadow_src0_hi),
+      .cfg_shadow_src1_lo       (cfg_shadow_src1_lo),
+      .cfg_shadow_src1_hi       (cfg_shadow_src1_hi),
+      .cfg_shadow_plane1_offset (cfg_shadow_plane1_offset),
+      .cfg_shadow_pitch         (cfg_shadow_pitch),
+      .cfg_shadow_fmt           (cfg_shadow_fmt),
+      .cfg_shadow_layout        (cfg_shadow_layout),
+      .cfg_shadow_rot           (cfg_shadow_rot),
+      .cfg_shadow_mirror        (cfg_shadow_mirror),
+      .cfg_shadow_csc_mode      (cfg_shadow_csc_mode),
+      .cfg_shadow_src_x         (cfg_shadow_src_x),
+      .cfg_shadow_src_y         (cfg_shadow_src_y),
+      .cfg_shadow_src_w         (cfg_shadow_src_w),
+      .cfg_shadow_src_h         (cfg_shadow_src_h),
+      .cfg_shadow_win_x         (cfg_shadow_win_x),
+      .cfg_shadow_win_y         (cfg_shadow_win_y),
+      .cfg_shadow_h_total       (cfg_shadow_h_total),
+      .cfg_shadow_h_active_start(cfg_shadow_h_active_start),
+      .cfg_shadow_h_active      (cfg_shadow_h_active),
+      .cfg_shadow_v_total       (cfg_shadow_v_total),
+      .cfg_shadow_v_active_start(cfg_shadow_v_active_start),
+      .cfg_shadow_v_active      (cfg_shadow_v_active),
+      .cfg_shadow_cadence_num   (cfg_shadow_cadence_num),
+      .cfg_shadow_cadence_den   (cfg_shadow_cadence_den),
+      .cfg_shadow_prefetch_line (cfg_shadow_prefetch_line),
+      .cfg_shadow_latch_line    (cfg_shadow_latch_line),
+      .cfg_shadow_bg_color      (cfg_shadow_bg_color),
+      .cfg_shadow_fill_color    (cfg_shadow_fill_color),
+      .cfg_shadow_qos_level     (cfg_shadow_qos_level),
+      .cfg_shadow_qos_wm        (cfg_shadow_qos_wm),
+      .cfg_shadow_hdr0_lo       (cfg_shadow_hdr0_lo),
+      .cfg_shadow_hdr0_hi       (cfg_shadow_hdr0_hi),
+      .cfg_shadow_hdr1_lo       (cfg_shadow_hdr1_lo),
+      .cfg_shadow_hdr1_hi       (cfg_shadow_hdr1_hi),
+      .cfg_shadow_hdr_pitch     (cfg_shadow_hdr_pitch),
+      .cfg_staged_base          (cfg_staged_base),
+      .cfg_staged_hdr_base      (cfg_staged_hdr_base),
+      .cfg_staged_transposed    (cfg_staged_transposed),
+      .cfg_staged_out_w         (cfg_staged_out_w),
+      .cfg_staged_out_h         (cfg_staged_out_h),
+      .cfg_staged_band_skip     (cfg_staged_band_skip)
+  );
 
   // SHIFT SHADOW SETTINGS
   wire cfg_shadow_shift_en;
@@ -655,34 +442,34 @@ module ajg_cfg (
   ) u_check (
       .clk                         (clk),
       .rst_n                       (rst_n),
-      .cfg_shadow_buf_sel          (cfg_shadow_buf_sel_q),
-      .cfg_shadow_lock_mode        (cfg_shadow_lock_mode_q),
-      .cfg_shadow_src0_low         (cfg_shadow_src0_lo_q[TILE_ALIGN_W-1:0]),
-      .cfg_shadow_src1_low         (cfg_shadow_src1_lo_q[TILE_ALIGN_W-1:0]),
-      .cfg_shadow_plane1_low       (cfg_shadow_plane1_offset_q[TILE_ALIGN_W-1:0]),
-      .cfg_shadow_pitch_low        (cfg_shadow_pitch_q[TILE_PITCH_W-1:0]),
-      .cfg_shadow_hdr0_low         (cfg_shadow_hdr0_lo_q[HDR_ALIGN_W-1:0]),
-      .cfg_shadow_hdr1_low         (cfg_shadow_hdr1_lo_q[HDR_ALIGN_W-1:0]),
-      .cfg_shadow_hdr_pitch_low    (cfg_shadow_hdr_pitch_q[HDR_ALIGN_W-1:0]),
-      .cfg_shadow_fmt              (cfg_shadow_fmt_q),
-      .cfg_shadow_layout           (cfg_shadow_layout_q),
-      .cfg_shadow_transposed       (cfg_staged_transposed_q),
-      .cfg_shadow_src_x            (cfg_shadow_src_x_q),
-      .cfg_shadow_src_y            (cfg_shadow_src_y_q),
-      .cfg_shadow_src_w            (cfg_shadow_src_w_q),
-      .cfg_shadow_src_h            (cfg_shadow_src_h_q),
-      .cfg_shadow_win_x            (cfg_shadow_win_x_q),
-      .cfg_shadow_win_y            (cfg_shadow_win_y_q),
-      .cfg_shadow_h_total          (cfg_shadow_h_total_q),
-      .cfg_shadow_h_active_start   (cfg_shadow_h_active_start_q),
-      .cfg_shadow_h_active         (cfg_shadow_h_active_q),
-      .cfg_shadow_v_total          (cfg_shadow_v_total_q),
-      .cfg_shadow_v_active_start   (cfg_shadow_v_active_start_q),
-      .cfg_shadow_v_active         (cfg_shadow_v_active_q),
-      .cfg_shadow_cadence_num      (cfg_shadow_cadence_num_q),
-      .cfg_shadow_cadence_den      (cfg_shadow_cadence_den_q),
-      .cfg_shadow_prefetch_line    (cfg_shadow_prefetch_line_q),
-      .cfg_shadow_latch_line       (cfg_shadow_latch_line_q),
+      .cfg_shadow_buf_sel          (cfg_shadow_buf_sel),
+      .cfg_shadow_lock_mode        (cfg_shadow_lock_mode),
+      .cfg_shadow_src0_low         (cfg_shadow_src0_lo[TILE_ALIGN_W-1:0]),
+      .cfg_shadow_src1_low         (cfg_shadow_src1_lo[TILE_ALIGN_W-1:0]),
+      .cfg_shadow_plane1_low       (cfg_shadow_plane1_offset[TILE_ALIGN_W-1:0]),
+      .cfg_shadow_pitch_low        (cfg_shadow_pitch[TILE_PITCH_W-1:0]),
+      .cfg_shadow_hdr0_low         (cfg_shadow_hdr0_lo[HDR_ALIGN_W-1:0]),
+      .cfg_shadow_hdr1_low         (cfg_shadow_hdr1_lo[HDR_ALIGN_W-1:0]),
+      .cfg_shadow_hdr_pitch_low    (cfg_shadow_hdr_pitch[HDR_ALIGN_W-1:0]),
+      .cfg_shadow_fmt              (cfg_shadow_fmt),
+      .cfg_shadow_layout           (cfg_shadow_layout),
+      .cfg_shadow_transposed       (cfg_staged_transposed),
+      .cfg_shadow_src_x            (cfg_shadow_src_x),
+      .cfg_shadow_src_y            (cfg_shadow_src_y),
+      .cfg_shadow_src_w            (cfg_shadow_src_w),
+      .cfg_shadow_src_h            (cfg_shadow_src_h),
+      .cfg_shadow_win_x            (cfg_shadow_win_x),
+      .cfg_shadow_win_y            (cfg_shadow_win_y),
+      .cfg_shadow_h_total          (cfg_shadow_h_total),
+      .cfg_shadow_h_active_start   (cfg_shadow_h_active_start),
+      .cfg_shadow_h_active         (cfg_shadow_h_active),
+      .cfg_shadow_v_total          (cfg_shadow_v_total),
+      .cfg_shadow_v_active_start   (cfg_shadow_v_active_start),
+      .cfg_shadow_v_active         (cfg_shadow_v_active),
+      .cfg_shadow_cadence_num      (cfg_shadow_cadence_num),
+      .cfg_shadow_cadence_den      (cfg_shadow_cadence_den),
+      .cfg_shadow_prefetch_line    (cfg_shadow_prefetch_line),
+      .cfg_shadow_latch_line       (cfg_shadow_latch_line),
       .cfg_shadow_shift_en         (cfg_shadow_shift_en),
       .cfg_shadow_shift_max        (cfg_shadow_shift_max),
       .cfg_shadow_ovl_en           (cfg_shadow_ovl_en),
@@ -702,87 +489,77 @@ module ajg_cfg (
   );
 
   // COMMIT AND APPLY
-  // The check result is one cycle behind the shadow registers. APB completes two writes at
-  // least two cycles apart, so in the COMMIT cycle it always reflects the current shadow copy.
-  reg cfg_pending_q;
-  reg cfg_rejected_q;
-  reg [AJG_CHECKS-1:0] cfg_reject_cause_q;
-  reg cfg_valid_q;
-  reg [ACTIVE_W-1:0] cfg_active_q;
-
-  wire cfg_commit = cfg_wr_commit && cfg_wset[0];
-  wire cfg_commit_accept = cfg_commit && (cfg_check_cause == {AJG_CHECKS{1'b0}});
-  wire cfg_commit_reject = cfg_commit && (cfg_check_cause != {AJG_CHECKS{1'b0}});
-  wire cfg_apply = cfg_pending_q && (tgen_latch || !tgen_running);
-
   // Units see a tiled flag, shared by TILE32 and TILE32C, and a compressed flag. The reserved
   // code never reaches them, because check 5 rejects it.
-  wire cfg_shadow_tiled = (cfg_shadow_layout_q == AJG_LAYOUT_CODE_TILE32)
-      || (cfg_shadow_layout_q == AJG_LAYOUT_CODE_TILE32C);
-  wire cfg_shadow_compressed = (cfg_shadow_layout_q == AJG_LAYOUT_CODE_TILE32C);
+  wire cfg_shadow_tiled = (cfg_shadow_layout == AJG_LAYOUT_CODE_TILE32)
+      || (cfg_shadow_layout == AJG_LAYOUT_CODE_TILE32C);
+  wire cfg_shadow_compressed = (cfg_shadow_layout == AJG_LAYOUT_CODE_TILE32C);
 
   wire [ACTIVE_W-1:0] cfg_active_d = {
-    cfg_shadow_lock_mode_q,
-    cfg_shadow_buf_sel_q,
-    cfg_staged_base_q,
-    cfg_shadow_plane1_offset_q,
-    cfg_shadow_pitch_q,
-    cfg_shadow_fmt_q,
+    cfg_shadow_lock_mode,
+    cfg_shadow_buf_sel,
+    cfg_staged_base,
+    cfg_shadow_plane1_offset,
+    cfg_shadow_pitch,
+    cfg_shadow_fmt,
     cfg_shadow_tiled,
     cfg_shadow_compressed,
-    cfg_staged_hdr_base_q,
-    cfg_shadow_hdr_pitch_q,
-    cfg_shadow_rot_q,
-    cfg_shadow_mirror_q,
-    cfg_staged_transposed_q,
-    cfg_shadow_csc_mode_q,
-    cfg_shadow_src_x_q,
-    cfg_shadow_src_y_q,
-    cfg_shadow_src_w_q,
-    cfg_shadow_src_h_q,
-    cfg_shadow_win_x_q,
-    cfg_shadow_win_y_q,
-    cfg_staged_out_w_q,
-    cfg_staged_out_h_q,
-    cfg_staged_band_skip_q,
-    cfg_shadow_h_total_q,
-    cfg_shadow_h_active_start_q,
-    cfg_shadow_h_active_q,
-    cfg_shadow_v_total_q,
-    cfg_shadow_v_active_start_q,
-    cfg_shadow_v_active_q,
-    cfg_shadow_cadence_num_q,
-    cfg_shadow_cadence_den_q,
-    cfg_shadow_prefetch_line_q,
-    cfg_shadow_latch_line_q,
-    cfg_shadow_bg_color_q,
-    cfg_shadow_fill_color_q,
-    cfg_shadow_qos_level_q,
-    cfg_shadow_qos_wm_q
+    cfg_staged_hdr_base,
+    cfg_shadow_hdr_pitch,
+    cfg_shadow_rot,
+    cfg_shadow_mirror,
+    cfg_staged_transposed,
+    cfg_shadow_csc_mode,
+    cfg_shadow_src_x,
+    cfg_shadow_src_y,
+    cfg_shadow_src_w,
+    cfg_shadow_src_h,
+    cfg_shadow_win_x,
+    cfg_shadow_win_y,
+    cfg_staged_out_w,
+    cfg_staged_out_h,
+    cfg_staged_band_skip,
+    cfg_shadow_h_total,
+    cfg_shadow_h_active_start,
+    cfg_shadow_h_active,
+    cfg_shadow_v_total,
+    cfg_shadow_v_active_start,
+    cfg_shadow_v_active,
+    cfg_shadow_cadence_num,
+    cfg_shadow_cadence_den,
+    cfg_shadow_prefetch_line,
+    cfg_shadow_latch_line,
+    cfg_shadow_bg_color,
+    cfg_shadow_fill_color,
+    cfg_shadow_qos_level,
+    cfg_shadow_qos_wm
   };
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cfg_pending_q      <= 1'b0;
-      cfg_rejected_q     <= 1'b0;
-      cfg_reject_cause_q <= {AJG_CHECKS{1'b0}};
-      cfg_valid_q        <= 1'b0;
-      cfg_active_q       <= {ACTIVE_W{1'b0}};
-    end else begin
-      cfg_pending_q <= cfg_commit_accept || (cfg_pending_q && !cfg_apply);
-      if (cfg_commit_reject) begin
-        cfg_rejected_q     <= 1'b1;
-        cfg_reject_cause_q <= cfg_check_cause;
-      end else if (cfg_commit_accept) begin
-        cfg_rejected_q     <= 1'b0;
-        cfg_reject_cause_q <= {AJG_CHECKS{1'b0}};
-      end
-      if (cfg_apply) begin
-        cfg_valid_q  <= 1'b1;
-        cfg_active_q <= cfg_active_d;
-      end
-    end
-  end
+  wire cfg_apply;
+  wire cfg_commit_reject;
+  wire cfg_pending;
+  wire cfg_rejected;
+  wire [AJG_CHECKS-1:0] cfg_reject_cause;
+  wire [ACTIVE_W-1:0] cfg_active;
+
+  ajg_cfg_commit #(
+      .ACTIVE_W(ACTIVE_W)
+  ) u_commit (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .cfg_commit       (cfg_commit),
+      .tgen_running     (tgen_running),
+      .tgen_latch       (tgen_latch),
+      .cfg_check_cause  (cfg_check_cause),
+      .cfg_active_d     (cfg_active_d),
+      .cfg_commit_reject(cfg_commit_reject),
+      .cfg_apply        (cfg_apply),
+      .cfg_pending      (cfg_pending),
+      .cfg_rejected     (cfg_rejected),
+      .cfg_reject_cause (cfg_reject_cause),
+      .cfg_valid        (cfg_valid),
+      .cfg_active       (cfg_active)
+  );
 
   // ACTIVE OUTPUTS
   wire cfg_active_buf_sel;
@@ -828,7 +605,7 @@ module ajg_cfg (
     cfg_qos_level0,
     cfg_qos_wm2,
     cfg_qos_wm1
-  } = cfg_active_q;
+  } = cfg_active;
 
   // LAST BAND
   // Taken from the active copy a cycle after it changes, which keeps the add off the APB write
@@ -849,8 +626,6 @@ module ajg_cfg (
   end
 
   assign cfg_band_last = cfg_band_last_q;
-  assign cfg_enable = cfg_enable_q;
-  assign cfg_valid = cfg_valid_q;
 
   // FRAME RESULTS AND INTERRUPTS
   wire cfg_idle;
@@ -865,7 +640,7 @@ module ajg_cfg (
   wire [AJG_BAND_W-1:0] cfg_err_band;
   wire cfg_err_old;
   wire cfg_err_layer;
-  wire [1:0] cfg_err_cause;
+  wire [CAUSE_W-1:0] cfg_err_cause;
   wire [AJG_ADDR_W-1:0] cfg_err_addr;
   wire [AJG_INTS-1:0] cfg_int_status;
 
@@ -1044,140 +819,96 @@ module ajg_cfg (
       .cfg_color_refused    (cfg_color_refused)
   );
 
-  // READ WORDS
-  reg [WORD_W-1:0] cfg_ctrl_word;
-  reg [WORD_W-1:0] cfg_status_word;
-  reg [WORD_W-1:0] cfg_err_info_word;
-  reg [WORD_W-1:0] cfg_rot_word;
-  reg [WORD_W-1:0] cfg_shift_status_word;
+  // READ WORDS AND MUX
+  wire [WORD_W-1:0] cfg_read_word;
+  wire cfg_read_mapped;
 
-  always @(*) begin
-    cfg_ctrl_word = {WORD_W{1'b0}};
-    cfg_ctrl_word[AJG_CTRL_ENABLE] = cfg_enable_q;
-    cfg_ctrl_word[AJG_CTRL_BUF_SEL] = cfg_shadow_buf_sel_q;
-    cfg_ctrl_word[AJG_CTRL_LOCK_MSB:AJG_CTRL_LOCK_LSB] = cfg_shadow_lock_mode_q;
-
-    cfg_status_word = {WORD_W{1'b0}};
-    cfg_status_word[AJG_STATUS_ACTIVE_BUF] = cfg_active_buf_sel;
-    cfg_status_word[AJG_STATUS_COMMIT_PENDING] = cfg_pending_q;
-    cfg_status_word[AJG_STATUS_COMMIT_REJECT] = cfg_rejected_q;
-    cfg_status_word[AJG_STATUS_IDLE] = cfg_idle;
-    cfg_status_word[AJG_STATUS_LOCKED] = tgen_locked;
-    cfg_status_word[AJG_STATUS_FRAME_FAILED] = cfg_frame_failed;
-    cfg_status_word[AJG_STATUS_RUNNING] = tgen_running;
-    cfg_status_word[AJG_STATUS_CAUSE_MSB:AJG_STATUS_CAUSE_LSB] = cfg_reject_cause_q;
-
-    cfg_err_info_word = {WORD_W{1'b0}};
-    cfg_err_info_word[AJG_ERR_RESP_MSB:AJG_ERR_RESP_LSB] = cfg_err_resp;
-    cfg_err_info_word[AJG_ERR_BAND_MSB:AJG_ERR_BAND_LSB] = cfg_err_band;
-    cfg_err_info_word[AJG_ERR_OLD_FRAME] = cfg_err_old;
-    cfg_err_info_word[AJG_ERR_LAYER] = cfg_err_layer;
-    cfg_err_info_word[AJG_ERR_CAUSE_MSB:AJG_ERR_CAUSE_LSB] = cfg_err_cause;
-    cfg_err_info_word[AJG_ERR_VALID] = cfg_err_valid;
-
-    cfg_rot_word = {WORD_W{1'b0}};
-    cfg_rot_word[AJG_ROT_MSB:AJG_ROT_LSB] = cfg_shadow_rot_q;
-    cfg_rot_word[AJG_ROT_MIRROR] = cfg_shadow_mirror_q;
-
-    cfg_shift_status_word = {WORD_W{1'b0}};
-    cfg_shift_status_word[SHIFT_DX_MSB:AJG_SHIFT_DX_LSB] = walk_shift_last_dx;
-    cfg_shift_status_word[SHIFT_DY_MSB:AJG_SHIFT_DY_LSB] = walk_shift_last_dy;
-  end
-
-  // READ MUX
-  reg [WORD_W-1:0] cfg_read_data;
-  reg cfg_mapped;
-
-  always @(*) begin
-    cfg_read_data = {WORD_W{1'b0}};
-    cfg_mapped = 1'b1;
-    case (cfg_addr)
-      AJG_REG_ID: cfg_read_data = {AJG_ID_MAGIC, AJG_ID_VERSION};
-      AJG_REG_CAPS: begin
-        cfg_read_data[CAPS_W-1:0] = CAPS_MAX_LINE;
-        cfg_read_data[AJG_CAPS_OVERLAY] = CAPS_OVERLAY;
-      end
-      AJG_REG_CTRL: cfg_read_data = cfg_ctrl_word;
-      AJG_REG_COMMIT: cfg_read_data[0] = cfg_pending_q;
-      AJG_REG_STATUS: cfg_read_data = cfg_status_word;
-      AJG_REG_INT_STATUS: cfg_read_data[AJG_INTS-1:0] = cfg_int_status;
-      AJG_REG_INT_ENABLE: cfg_read_data[AJG_INTS-1:0] = cfg_int_enable_q;
-      AJG_REG_ERR_INFO: cfg_read_data = cfg_err_info_word;
-      AJG_REG_ERR_ADDR_LO: cfg_read_data = cfg_err_addr[WORD_W-1:0];
-      AJG_REG_ERR_ADDR_HI: cfg_read_data[BASE_HI_W-1:0] = cfg_err_addr[AJG_ADDR_W-1:WORD_W];
-      AJG_REG_FRAME_CRC: cfg_read_data = cfg_frame_crc;
-      AJG_REG_UNDERFLOW_COUNT: cfg_read_data[UNDERFLOW_W-1:0] = cfg_underflow_count;
-      AJG_REG_MIN_SLACK: cfg_read_data[AJG_SLACK_W-1:0] = cfg_min_slack;
-      AJG_REG_FIRST_SLACK: cfg_read_data[AJG_SLACK_W-1:0] = cfg_first_slack;
-      AJG_REG_FRAME_COUNT: cfg_read_data = cfg_frame_count;
-      AJG_REG_SRC0_BASE_LO: cfg_read_data = cfg_shadow_src0_lo_q;
-      AJG_REG_SRC0_BASE_HI: cfg_read_data[BASE_HI_W-1:0] = cfg_shadow_src0_hi_q;
-      AJG_REG_SRC1_BASE_LO: cfg_read_data = cfg_shadow_src1_lo_q;
-      AJG_REG_SRC1_BASE_HI: cfg_read_data[BASE_HI_W-1:0] = cfg_shadow_src1_hi_q;
-      AJG_REG_PLANE1_OFFSET: cfg_read_data[AJG_OFFSET_W-1:0] = cfg_shadow_plane1_offset_q;
-      AJG_REG_PITCH: cfg_read_data[AJG_PITCH_W-1:0] = cfg_shadow_pitch_q;
-      AJG_REG_FMT: cfg_read_data[FMT_W-1:0] = cfg_shadow_fmt_q;
-      AJG_REG_LAYOUT: cfg_read_data[LAYOUT_W-1:0] = cfg_shadow_layout_q;
-      AJG_REG_ROT: cfg_read_data = cfg_rot_word;
-      AJG_REG_CSC_MODE: cfg_read_data[CSC_W-1:0] = cfg_shadow_csc_mode_q;
-      AJG_REG_SRC_X: cfg_read_data[AJG_COORD_W-1:0] = cfg_shadow_src_x_q;
-      AJG_REG_SRC_Y: cfg_read_data[AJG_COORD_W-1:0] = cfg_shadow_src_y_q;
-      AJG_REG_SRC_W: cfg_read_data[AJG_COORD_W-1:0] = cfg_shadow_src_w_q;
-      AJG_REG_SRC_H: cfg_read_data[AJG_COORD_W-1:0] = cfg_shadow_src_h_q;
-      AJG_REG_WIN_X: cfg_read_data[AJG_COORD_W-1:0] = cfg_shadow_win_x_q;
-      AJG_REG_WIN_Y: cfg_read_data[AJG_COORD_W-1:0] = cfg_shadow_win_y_q;
-      AJG_REG_H_TOTAL: cfg_read_data[AJG_COORD_W-1:0] = cfg_shadow_h_total_q;
-      AJG_REG_H_ACTIVE_START: cfg_read_data[AJG_COORD_W-1:0] = cfg_shadow_h_active_start_q;
-      AJG_REG_H_ACTIVE: cfg_read_data[AJG_COORD_W-1:0] = cfg_shadow_h_active_q;
-      AJG_REG_V_TOTAL: cfg_read_data[AJG_COORD_W-1:0] = cfg_shadow_v_total_q;
-      AJG_REG_V_ACTIVE_START: cfg_read_data[AJG_COORD_W-1:0] = cfg_shadow_v_active_start_q;
-      AJG_REG_V_ACTIVE: cfg_read_data[AJG_COORD_W-1:0] = cfg_shadow_v_active_q;
-      AJG_REG_CADENCE_NUM: cfg_read_data[AJG_CAD_W-1:0] = cfg_shadow_cadence_num_q;
-      AJG_REG_CADENCE_DEN: cfg_read_data[AJG_CAD_W-1:0] = cfg_shadow_cadence_den_q;
-      AJG_REG_PREFETCH_LINE: cfg_read_data[AJG_COORD_W-1:0] = cfg_shadow_prefetch_line_q;
-      AJG_REG_LATCH_LINE: cfg_read_data[AJG_COORD_W-1:0] = cfg_shadow_latch_line_q;
-      AJG_REG_BG_COLOR: cfg_read_data[AJG_COLOR_W-1:0] = cfg_shadow_bg_color_q;
-      AJG_REG_FILL_COLOR: cfg_read_data[AJG_COLOR_W-1:0] = cfg_shadow_fill_color_q;
-      AJG_REG_QOS_LEVEL: cfg_read_data[QOS_LEVEL_W-1:0] = cfg_shadow_qos_level_q;
-      AJG_REG_QOS_WM: cfg_read_data[QOS_WM_W-1:0] = cfg_shadow_qos_wm_q;
-      AJG_REG_COLOR_CTRL: cfg_read_data = cfg_color_ctrl_word;
-      AJG_REG_COLOR_TABLE: cfg_read_data = cfg_color_table_word;
-      AJG_REG_COLOR_INDEX: cfg_read_data = cfg_color_index_word;
-      AJG_REG_COLOR_DATA: cfg_read_data = cfg_color_data_word;
-      AJG_REG_COLOR_DATA_B: cfg_read_data = cfg_color_data_b_word;
-      AJG_REG_SHIFT: cfg_read_data = cfg_shift_word;
-      AJG_REG_SHIFT_CTRL: cfg_read_data = cfg_shift_ctrl_word;
-      AJG_REG_SHIFT_STATUS: cfg_read_data = cfg_shift_status_word;
-      AJG_REG_OVL_CTRL: cfg_read_data = cfg_ovl_word;
-      AJG_REG_OVL_BASE_LO: cfg_read_data = cfg_ovl_word;
-      AJG_REG_OVL_BASE_HI: cfg_read_data = cfg_ovl_word;
-      AJG_REG_OVL_PITCH: cfg_read_data = cfg_ovl_word;
-      AJG_REG_OVL_FMT: cfg_read_data = cfg_ovl_word;
-      AJG_REG_OVL_LAYOUT: cfg_read_data = cfg_ovl_word;
-      AJG_REG_OVL_SRC_X: cfg_read_data = cfg_ovl_word;
-      AJG_REG_OVL_SRC_Y: cfg_read_data = cfg_ovl_word;
-      AJG_REG_OVL_X: cfg_read_data = cfg_ovl_word;
-      AJG_REG_OVL_Y: cfg_read_data = cfg_ovl_word;
-      AJG_REG_OVL_W: cfg_read_data = cfg_ovl_word;
-      AJG_REG_OVL_H: cfg_read_data = cfg_ovl_word;
-      AJG_REG_HDR0_BASE_LO: cfg_read_data = cfg_shadow_hdr0_lo_q;
-      AJG_REG_HDR0_BASE_HI: cfg_read_data[BASE_HI_W-1:0] = cfg_shadow_hdr0_hi_q;
-      AJG_REG_HDR1_BASE_LO: cfg_read_data = cfg_shadow_hdr1_lo_q;
-      AJG_REG_HDR1_BASE_HI: cfg_read_data[BASE_HI_W-1:0] = cfg_shadow_hdr1_hi_q;
-      AJG_REG_HDR_PITCH: cfg_read_data[AJG_PITCH_W-1:0] = cfg_shadow_hdr_pitch_q;
-      AJG_REG_OVL_HDR_BASE_LO: cfg_read_data = cfg_ovl_word;
-      AJG_REG_OVL_HDR_BASE_HI: cfg_read_data = cfg_ovl_word;
-      AJG_REG_OVL_HDR_PITCH: cfg_read_data = cfg_ovl_word;
-      default: cfg_mapped = 1'b0;
-    endcase
-  end
+  ajg_cfg_read #(
+      .MAX_LINE(MAX_LINE),
+      .OVERLAY (OVERLAY)
+  ) u_read (
+      .cfg_addr                 (cfg_addr),
+      .tgen_running             (tgen_running),
+      .tgen_locked              (tgen_locked),
+      .walk_shift_last_dx       (walk_shift_last_dx),
+      .walk_shift_last_dy       (walk_shift_last_dy),
+      .cfg_enable               (cfg_enable),
+      .cfg_int_enable           (cfg_int_enable_q),
+      .cfg_active_buf_sel       (cfg_active_buf_sel),
+      .cfg_pending              (cfg_pending),
+      .cfg_rejected             (cfg_rejected),
+      .cfg_reject_cause         (cfg_reject_cause),
+      .cfg_shadow_buf_sel       (cfg_shadow_buf_sel),
+      .cfg_shadow_lock_mode     (cfg_shadow_lock_mode),
+      .cfg_shadow_src0_lo       (cfg_shadow_src0_lo),
+      .cfg_shadow_src0_hi       (cfg_shadow_src0_hi),
+      .cfg_shadow_src1_lo       (cfg_shadow_src1_lo),
+      .cfg_shadow_src1_hi       (cfg_shadow_src1_hi),
+      .cfg_shadow_plane1_offset (cfg_shadow_plane1_offset),
+      .cfg_shadow_pitch         (cfg_shadow_pitch),
+      .cfg_shadow_fmt           (cfg_shadow_fmt),
+      .cfg_shadow_layout        (cfg_shadow_layout),
+      .cfg_shadow_rot           (cfg_shadow_rot),
+      .cfg_shadow_mirror        (cfg_shadow_mirror),
+      .cfg_shadow_csc_mode      (cfg_shadow_csc_mode),
+      .cfg_shadow_src_x         (cfg_shadow_src_x),
+      .cfg_shadow_src_y         (cfg_shadow_src_y),
+      .cfg_shadow_src_w         (cfg_shadow_src_w),
+      .cfg_shadow_src_h         (cfg_shadow_src_h),
+      .cfg_shadow_win_x         (cfg_shadow_win_x),
+      .cfg_shadow_win_y         (cfg_shadow_win_y),
+      .cfg_shadow_h_total       (cfg_shadow_h_total),
+      .cfg_shadow_h_active_start(cfg_shadow_h_active_start),
+      .cfg_shadow_h_active      (cfg_shadow_h_active),
+      .cfg_shadow_v_total       (cfg_shadow_v_total),
+      .cfg_shadow_v_active_start(cfg_shadow_v_active_start),
+      .cfg_shadow_v_active      (cfg_shadow_v_active),
+      .cfg_shadow_cadence_num   (cfg_shadow_cadence_num),
+      .cfg_shadow_cadence_den   (cfg_shadow_cadence_den),
+      .cfg_shadow_prefetch_line (cfg_shadow_prefetch_line),
+      .cfg_shadow_latch_line    (cfg_shadow_latch_line),
+      .cfg_shadow_bg_color      (cfg_shadow_bg_color),
+      .cfg_shadow_fill_color    (cfg_shadow_fill_color),
+      .cfg_shadow_qos_level     (cfg_shadow_qos_level),
+      .cfg_shadow_qos_wm        (cfg_shadow_qos_wm),
+      .cfg_shadow_hdr0_lo       (cfg_shadow_hdr0_lo),
+      .cfg_shadow_hdr0_hi       (cfg_shadow_hdr0_hi),
+      .cfg_shadow_hdr1_lo       (cfg_shadow_hdr1_lo),
+      .cfg_shadow_hdr1_hi       (cfg_shadow_hdr1_hi),
+      .cfg_shadow_hdr_pitch     (cfg_shadow_hdr_pitch),
+      .cfg_idle                 (cfg_idle),
+      .cfg_frame_failed         (cfg_frame_failed),
+      .cfg_min_slack            (cfg_min_slack),
+      .cfg_first_slack          (cfg_first_slack),
+      .cfg_frame_count          (cfg_frame_count),
+      .cfg_frame_crc            (cfg_frame_crc),
+      .cfg_underflow_count      (cfg_underflow_count),
+      .cfg_err_valid            (cfg_err_valid),
+      .cfg_err_resp             (cfg_err_resp),
+      .cfg_err_band             (cfg_err_band),
+      .cfg_err_old              (cfg_err_old),
+      .cfg_err_layer            (cfg_err_layer),
+      .cfg_err_cause            (cfg_err_cause),
+      .cfg_err_addr             (cfg_err_addr),
+      .cfg_int_status           (cfg_int_status),
+      .cfg_color_ctrl_word      (cfg_color_ctrl_word),
+      .cfg_color_table_word     (cfg_color_table_word),
+      .cfg_color_index_word     (cfg_color_index_word),
+      .cfg_color_data_word      (cfg_color_data_word),
+      .cfg_color_data_b_word    (cfg_color_data_b_word),
+      .cfg_shift_word           (cfg_shift_word),
+      .cfg_shift_ctrl_word      (cfg_shift_ctrl_word),
+      .cfg_ovl_word             (cfg_ovl_word),
+      .cfg_read_word            (cfg_read_word),
+      .cfg_read_mapped          (cfg_read_mapped)
+  );
 
   // APB RESPONSE
   // PREADY follows the synchronized reset itself, so that a transfer held in reset completes
   // in the first cycle after the reset ends. A register would add a cycle. Only a COLOR_DATA
   // access waits. PSLVERR is formed without the wait, which keeps the table grant off its path.
   assign apb_pready  = rst_n && !cfg_color_wait;
-  assign apb_prdata  = cfg_read_data;
-  assign apb_pslverr = apb_psel && apb_penable && rst_n && (!cfg_mapped || cfg_color_refused);
+  assign apb_prdata  = cfg_read_word;
+  assign apb_pslverr = apb_psel && apb_penable && rst_n && (!cfg_read_mapped || cfg_color_refused);
 
 endmodule
