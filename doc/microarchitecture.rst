@@ -97,6 +97,29 @@ therefore treat every ``cfg_*`` signal as static within a frame, except
    * - cfg_valid
      - an accepted commit has been applied since reset
 
+The register block is split into these modules:
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - contents
+   * - ajg_cfg
+     - APB access and response, INT_ENABLE, the layout of the active copy and the last band
+   * - ajg_cfg_base
+     - CTRL, the base layer's shadow registers with the TILE32C header registers, and the values
+       staged from them
+   * - ajg_cfg_check
+     - commit checks on the shadow copy
+   * - ajg_cfg_commit
+     - COMMIT, the latch and the active copy
+   * - ajg_cfg_shift, ajg_cfg_ovl, ajg_cfg_color
+     - SHIFT, overlay and color registers, each with its own shadow and active copies
+   * - ajg_cfg_status
+     - frame results, error capture and interrupts
+   * - ajg_cfg_read
+     - read words and read mux
+
 Bands
 -----
 
