@@ -407,6 +407,22 @@ tgen keeps two timelines. The early timeline makes ``tgen_frame_start``,
 delayed by ``AJG_L`` cycles and makes every ``tgen_de*`` signal, so a band's
 deadline is exactly ``AJG_L`` cycles before the DE of its first window slot.
 
+tgen is built from three modules:
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - contents
+   * - ajg_tgen_count
+     - cadence accumulator, slot and line counters, slot and line flags,
+       limits and the band deadline look-ahead
+   * - ajg_tgen_event
+     - frame, latch, prefetch, band deadline and shift latch events, the DE
+       timeline and the overlay flags
+   * - ajg_tgen_lock
+     - frame sequencer, frame lock input and output, and the hold limit
+
 .. list-table::
    :header-rows: 1
 

@@ -10,6 +10,9 @@ ajg_cfg_status.v
 ajg_cfg_shift.v
 ajg_cfg_ovl.v
 ajg_tgen.v
+ajg_tgen_lock.v
+ajg_tgen_count.v
+ajg_tgen_event.v
 ajg_walk_shift.v
 ajg_walk.v
 ajg_walk_hdr.v

@@ -1,16 +1,18 @@
 [gold]
-read_slang -I @GOLD@/include @GOLD@/ajg_tgen.v --top ajg_tgen
-prep -top ajg_tgen
+read_slang -I @GOLD@/include @GOLD@/ajg_tgen.v @GOLD@/ajg_tgen_lock.v @GOLD@/ajg_tgen_count.v @GOLD@/ajg_tgen_event.v --top ajg_tgen
+prep -flatten -top ajg_tgen
 
 [gate]
-read_slang -I @GATE@/include @GATE@/ajg_tgen.v --top ajg_tgen
-prep -top ajg_tgen
+read_slang -I @GATE@/include @GATE@/ajg_tgen.v @GATE@/ajg_tgen_lock.v @GATE@/ajg_tgen_count.v @GATE@/ajg_tgen_event.v --top ajg_tgen
+prep -flatten -top ajg_tgen
 
 [match *]
-gold-nomatch tgen_decide_q
-gate-nomatch tgen_decide_q
-gold-nomatch tgen_state_q
-gate-nomatch tgen_state_q
+# A flattened name carries its instance path, and a port keeps a name in
+# every module that it passes through.
+gold-nomatch tgen_decide_q,*.tgen_decide_q
+gate-nomatch tgen_decide_q,*.tgen_decide_q
+gold-nomatch tgen_state_q,*.tgen_state_q
+gate-nomatch tgen_state_q,*.tgen_state_q
 
 [collect *]
 join *
