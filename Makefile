@@ -58,13 +58,25 @@ tool-check:
 	@$(tool_versions)
 
 # LINT
+# The formatter exits 0 on a missing file or a syntax error and prints a
+# message instead, so a file passes only with a clean exit and no output.
 lint:
-	@set -e; for b in $(LINT_BUILDS); do n=$${b%:*}; o=$${b#*:}; \
+	@set -e; status=0; \
+	command -v verible-verilog-format > /dev/null \
+	  || { echo "lint: verible-verilog-format not found"; exit 1; }; \
+	echo "lint: verible-verilog-format rtl/*.v rtl/include/*.vh"; \
+	for f in rtl/*.v rtl/include/*.vh; do \
+	  if ! msg=$$(verible-verilog-format --verify "$$f" 2>&1) || [ -n "$$msg" ]; then \
+	    echo "lint: not formatted or not parsed: $$f"; printf '%s\n' "$$msg" | head -n 5; status=1; \
+	  fi; \
+	done; \
+	for b in $(LINT_BUILDS); do n=$${b%:*}; o=$${b#*:}; \
 	  echo "lint: verilator MAX_LINE=$$n OVERLAY=$$o"; \
 	  verilator --lint-only -Wall -F $(RTL_F) --top-module ajg_top -GMAX_LINE=$$n -GOVERLAY=$$o; \
 	  echo "lint: slang MAX_LINE=$$n OVERLAY=$$o"; \
 	  slang -q -F $(RTL_F) --top ajg_top -G MAX_LINE=$$n -G OVERLAY=$$o; \
-	done
+	done; \
+	exit $$status
 
 # ELABORATION
 elab:
