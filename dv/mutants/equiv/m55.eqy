@@ -13,6 +13,9 @@ gold-nomatch tgen_n_win_first_q,*.tgen_n_win_first_q
 gate-nomatch tgen_n_win_first_q,*.tgen_n_win_first_q
 gold-nomatch tgen_n_vpos_q,*.tgen_n_vpos_q
 gate-nomatch tgen_n_vpos_q,*.tgen_n_vpos_q
+# The band bits of tgen_n_vpos_q also go by tgen_n_band.
+gold-nomatch tgen_n_band,*.tgen_n_band
+gate-nomatch tgen_n_band,*.tgen_n_band
 gold-nomatch tgen_n_band_first,*.tgen_n_band_first
 gate-nomatch tgen_n_band_first,*.tgen_n_band_first
 gold-nomatch tgen_due_next,*.tgen_due_next
