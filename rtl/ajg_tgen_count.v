@@ -52,15 +52,7 @@ module ajg_tgen_count (
   localparam TGEN_SUM_W = AJG_COORD_W + 2;  // coordinate sums before halving
   localparam TGEN_VPOS_W = AJG_BAND_W + 4;  // window line plus skip
 
-  // DE PIPELINE FIELDS
-  // The field order must match the DE timeline of ajg_tgen_event.
-  localparam TGEN_DE_W = 6;
-  localparam TGEN_DE_BIT = 0;
-  localparam TGEN_WIN_BIT = 1;
-  localparam TGEN_LINE_FIRST_BIT = 2;
-  localparam TGEN_FRAME_FIRST_BIT = 3;
-  localparam TGEN_FRAME_LAST_BIT = 4;
-  localparam TGEN_BAND_FIRST_BIT = 5;
+  `include "ajg_tgen_fields.vh"
 
   // HORIZONTAL FLAGS OF A SLOT FROM THE NEW COPY
   localparam TGEN_HF_W = 7;

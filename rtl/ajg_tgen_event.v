@@ -46,15 +46,8 @@ module ajg_tgen_event (
 
   `include "ajg_defs.vh"
 
-  // DE PIPELINE FIELDS
-  // The field order must match the flags that ajg_tgen_count packs.
-  localparam TGEN_DE_W = 6;
-  localparam TGEN_DE_BIT = 0;
-  localparam TGEN_WIN_BIT = 1;
-  localparam TGEN_LINE_FIRST_BIT = 2;
-  localparam TGEN_FRAME_FIRST_BIT = 3;
-  localparam TGEN_FRAME_LAST_BIT = 4;
-  localparam TGEN_BAND_FIRST_BIT = 5;
+  `include "ajg_tgen_fields.vh"
+
   localparam TGEN_PIPE_W = TGEN_DE_W * AJG_L;
   localparam TGEN_OUT_LSB = TGEN_DE_W * (AJG_L - 1);
   localparam TGEN_PRE_LSB = TGEN_DE_W * (AJG_L - 2);
