@@ -68,11 +68,14 @@ Decompression at fetch
   meet the same case, because a band's blocks are issued only after the
   blocks of the band before it, so the test fails a block read while the
   reads of the previous band are still outstanding instead.
-* The decode error capture bound of the specification (24 cycles after the
-  R handshake of the block's last beat when nothing is backed up) is
-  printed by the failure tests but not checked there, because their slave
-  steals R cycles. The decoder's unit test measured at most 8 cycles from
-  the decoder's input.
+* The decode error capture bound of the specification is checked only
+  with the failing block returned alone after a quiet R channel
+  (``comp_decode_bound`` and ``comp_decode_bound_overlay``), because the
+  specification states it only when nothing is backed up. Under
+  back-to-back short compressed blocks with no R cycle stolen, runs outside
+  the suite measured captures up to 38 cycles after the block's last beat.
+  The specification states no bound for that case, and the failure tests
+  that steal R cycles only print the time.
 * The monitor now moves the fill to an earlier band when a later failure
   names one, which a header read error followed by an underflow of the
   band before it needs. In the other layouts no failure can name an
@@ -159,6 +162,16 @@ Weaknesses found by reasoning
 * The AXI slave model checks overlay beats against the overlay's whole
   source rectangle. The check that every overlay burst lies in the blocks
   of its own band runs in ``ovl_orientations`` only.
+* The small tests run at a cadence of 1/2, so pixel pairs never reach
+  the converter in consecutive cycles. A converter data path one stage off
+  its valid passes them: a copy with the base converter's plain delay one
+  stage short passed ``rot90_small_linear``. The converter's unit test,
+  the tests at one pair every cycle and the ``_bands6`` frames catch it.
+* The layout flow proves each unit at MAX_LINE (for the sized units) and
+  at the parameters named in ``SYN_INSTANCE_PARAMS`` (today UNPREMULT of
+  the two converters). A parameter that ``ajg_top`` moved off its default
+  on one instance alone would not be proved at that value. OVERLAY and IDS
+  are at their defaults in every unit instance.
 * The second layer's mutant draw fell on ajg_walk, ajg_tbuf, ajg_tbw,
   ajg_trd, ajg_axr and ajg_mon. No row lies in ajg_cfg_ovl,
   ajg_cvt_unpremult or ajg_clr_blend, which offer 77 of the about 580
@@ -204,10 +217,6 @@ Weaknesses found by reasoning
   stage within the header unit's settle time.
 * BC hold is +2.3 ps in ``make pnr``, in spite of the 20 ps repair
   margin. No check of the flow counts slew violations.
-* The base layer's converter carries an un-premultiply that it never uses,
-  because its premultiply input is tied low and synthesis does not pass a
-  constant into a kept unit. Removing it takes a parameter, and each value
-  of the parameter its own equivalence proof.
 * After the latch line rebuild and the clock-edge reset of the color table
   port, full-size synthesis gave -49.9 ps with an ideal clock, from the
   cadence accumulator through the slot test into the line flag enables of
