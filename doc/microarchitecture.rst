@@ -309,6 +309,25 @@ elements of each pixel with selects that depend only on the frame.
 Request descriptors
 -------------------
 
+The walker is built from these modules:
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - contents
+   * - ajg_walk
+     - frame constants, band sequence and state machine, bank and shift
+       waits, header planning window
+   * - ajg_walk_plane
+     - one plane iterator (luma, chroma or overlay)
+   * - ajg_walk_shift
+     - pending shift copies of the two bank parities
+   * - ajg_walk_hdr
+     - header reads, header RAM and code lookup for TILE32C
+   * - ajg_walk_req
+     - run arbiter, burst splitter, lookup stage and request register
+
 ajg_walk offers at most one request a cycle on ``walk_req_*``, and axr takes
 it when ``axr_req_ready`` is high. A request is at most 8 beats, never
 crosses a 4 KB boundary and belongs to exactly one band.

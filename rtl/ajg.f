@@ -12,6 +12,7 @@ ajg_cfg_ovl.v
 ajg_tgen.v
 ajg_walk_shift.v
 ajg_walk.v
+ajg_walk_req.v
 ajg_walk_hdr.v
 ajg_walk_plane.v
 ajg_axr.v

@@ -691,8 +691,8 @@ bind ajg_top ajg_top_cover u_top_cover (
                          u_walk.u_luma.walk_plane_transposed),
     .walk_slab_head     (u_walk.u_luma.walk_it_head_q),
     .walk_slab_tail     (u_walk.u_luma.walk_it_tail),
-    .walk_page_split    (u_walk.walk_adv && u_walk.walk_sp_valid_q && u_walk.walk_sp_whole &&
-                         !u_walk.walk_sp_final),
+    .walk_page_split    (u_walk.u_req.walk_adv && u_walk.u_req.walk_sp_valid_q &&
+                         u_walk.u_req.walk_sp_whole && !u_walk.u_req.walk_sp_final),
     .apb_prdata         (apb_prdata),
     .cfg_out_w          (cfg_out_w),
     .cfg_ovl_en         (cfg_ovl_en),

@@ -1,11 +1,11 @@
 [gold]
 # The header planner and its RAMs are out of the fault's reach, so they are
 # black boxes.
-read_slang -I @GOLD@/include @GOLD@/ajg_walk_shift.v @GOLD@/ajg_ram_sp.v @GOLD@/ajg_walk_hdr.v @GOLD@/ajg_walk_plane.v @GOLD@/ajg_walk.v --top ajg_walk --blackboxed-module ajg_walk_hdr --blackboxed-module ajg_ram_sp
+read_slang -I @GOLD@/include @GOLD@/ajg_walk_shift.v @GOLD@/ajg_ram_sp.v @GOLD@/ajg_walk_hdr.v @GOLD@/ajg_walk_plane.v @GOLD@/ajg_walk.v @GOLD@/ajg_walk_req.v --top ajg_walk --blackboxed-module ajg_walk_hdr --blackboxed-module ajg_ram_sp
 prep -top ajg_walk
 
 [gate]
-read_slang -I @GATE@/include @GATE@/ajg_walk_shift.v @GATE@/ajg_ram_sp.v @GATE@/ajg_walk_hdr.v @GATE@/ajg_walk_plane.v @GATE@/ajg_walk.v --top ajg_walk --blackboxed-module ajg_walk_hdr --blackboxed-module ajg_ram_sp
+read_slang -I @GATE@/include @GATE@/ajg_walk_shift.v @GATE@/ajg_ram_sp.v @GATE@/ajg_walk_hdr.v @GATE@/ajg_walk_plane.v @GATE@/ajg_walk.v @GATE@/ajg_walk_req.v --top ajg_walk --blackboxed-module ajg_walk_hdr --blackboxed-module ajg_ram_sp
 prep -top ajg_walk
 
 [match *]
@@ -45,6 +45,8 @@ gold-nomatch walk_plan_state
 gate-nomatch walk_plan_state
 gold-nomatch *walk_band_load
 gate-nomatch *walk_band_load
+gold-nomatch *walk_run_en
+gate-nomatch *walk_run_en
 
 [collect *]
 join *

@@ -13,10 +13,10 @@ gold-nomatch *walk_req_valid
 gate-nomatch *walk_req_valid
 gold-nomatch *walk_req_addr
 gate-nomatch *walk_req_addr
-gold-nomatch u_walk.walk_out_valid_q
-gate-nomatch u_walk.walk_out_valid_q
-gold-nomatch u_walk.walk_out_addr_q
-gate-nomatch u_walk.walk_out_addr_q
+gold-nomatch u_walk.u_req.walk_out_valid_q
+gate-nomatch u_walk.u_req.walk_out_valid_q
+gold-nomatch u_walk.u_req.walk_out_addr_q
+gate-nomatch u_walk.u_req.walk_out_addr_q
 gold-nomatch u_axr.axr_req_fire
 gate-nomatch u_axr.axr_req_fire
 
