@@ -1210,12 +1210,18 @@ and written in one cycle, which a bound checker asserts. The lookup reads
 the record of each lane, picks the block's code from each, and merges the
 eight results.
 
-Every header beat of the frame is counted, error beats included, and the
-records of an error beat are written as reserved codes. The band then fails
-by the error beat as usual, and if it did not, its blocks would be read as
-8-beat bursts with decode errors, so a band never waits for a beat that
-does not come. A bound checker fails when a lookup is made for a band whose
-header beats are not all in.
+Every header beat of the frame is counted and its records are written,
+error beats included, so a band never waits for a beat that does not come.
+The records of an error beat are never read. mon raises ``mon_abort`` with
+``mon_abort_band`` at or below the beat's band in the cycle after the walker
+takes the beat, the count can start that band no earlier than two cycles
+later, and ``mon_abort`` holds to the next ``tgen_frame_start``. Later
+beats of the frame's reads are old and are dropped uncounted. A beat taken
+in the cycle of ``tgen_frame_start`` itself, which mon does not count,
+belongs to a frame that has already failed or been disabled, because only
+such a frame has reads left at a frame start. A bound checker fails when a
+lookup is made for a band whose header beats are not all in, and when a
+block of a band is issued after an error beat of that band.
 
 Failures by band
 ~~~~~~~~~~~~~~~~

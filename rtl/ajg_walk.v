@@ -155,7 +155,11 @@ module ajg_walk (
   input [1:0] tbuf_bank_free;
   input axr_hdr_valid;
   input [AJG_BEAT_W-1:0] axr_hdr_data;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // A header error beat fails its band in mon before any block of the band
+  // reads its records, so the response is not needed here.
   input [1:0] axr_hdr_resp;
+  /* verilator lint_on UNUSEDSIGNAL */
   input [AJG_LEN_W-1:0] axr_hdr_index;
   input [AJG_COORD_W-1:0] axr_hdr_x;
   input [AJG_COORD_W-1:0] axr_hdr_y;
@@ -760,7 +764,6 @@ module ajg_walk (
       .mon_abort_band      (mon_abort_band),
       .axr_hdr_valid       (axr_hdr_valid),
       .axr_hdr_data        (axr_hdr_data),
-      .axr_hdr_resp        (axr_hdr_resp),
       .axr_hdr_index       (axr_hdr_index),
       .axr_hdr_x           (axr_hdr_x),
       .axr_hdr_y           (axr_hdr_y),

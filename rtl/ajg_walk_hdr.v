@@ -32,7 +32,6 @@ module ajg_walk_hdr (
     mon_abort_band,
     axr_hdr_valid,
     axr_hdr_data,
-    axr_hdr_resp,
     axr_hdr_index,
     axr_hdr_x,
     axr_hdr_y,
@@ -128,7 +127,6 @@ module ajg_walk_hdr (
   input [AJG_BAND_W-1:0] mon_abort_band;
   input axr_hdr_valid;
   input [AJG_BEAT_W-1:0] axr_hdr_data;
-  input [1:0] axr_hdr_resp;
   input [AJG_LEN_W-1:0] axr_hdr_index;
   input [AJG_COORD_W-1:0] axr_hdr_x;
   input [AJG_COORD_W-1:0] axr_hdr_y;
@@ -490,10 +488,10 @@ module ajg_walk_hdr (
   // rows can come from two beats. Old beats belong to an earlier frame and
   // are dropped.
   //
-  // Error beats are counted, so a band never waits for them. mon fails the
-  // band a cycle before the count can complete it. Should that failure not
-  // come, the records are written as reserved codes, so every block of
-  // those tiles is read as 8 beats and the decoder reports it.
+  // Error beats are counted and written like any other, so a band never
+  // waits for them. Their records are never read, because mon fails the band
+  // in the cycle after the beat, two cycles before the count can start the
+  // band, and keeps it failed to the next frame start.
   reg hdr_wr_layer_q;
   reg [IDX_W-1:0] hdr_wr_idx_q;
   reg [LANES-1:0] hdr_wr_lanes_q;
@@ -508,7 +506,6 @@ module ajg_walk_hdr (
       {{(TILE_W - ROW4_W - 1) {1'b0}}, hdr_in_row, hdr_in_col[0]} :
       {1'b0, hdr_in_col[TILE_W-1:1]};
   wire hdr_in_take = axr_hdr_valid && !axr_hdr_old;
-  wire hdr_in_error = axr_hdr_resp[1];
   wire [LANES-1:0] hdr_in_lanes;
   wire [AJG_BEAT_W-1:0] hdr_in_data;
 
@@ -529,11 +526,10 @@ module ajg_walk_hdr (
       wire row_used = !ROW[0] || hdr_in_rows_m1 != {TILE_W{1'b0}};
       wire along = hdr_in_col[0] == COL[0] && row_used &&
           hdr_in_row == {{(ROW4_W - 1) {1'b0}}, row_at[2]};
-      wire [RECORD_W-1:0] record = cfg_transposed ? axr_hdr_data[gn*RECORD_W+:RECORD_W] :
-          axr_hdr_data[{row_at[1:0], 6'd0}+:RECORD_W];
 
       assign hdr_in_lanes[gn] = cfg_transposed ? across : along;
-      assign hdr_in_data[gn*RECORD_W+:RECORD_W] = hdr_in_error ? {RECORD_W{1'b1}} : record;
+      assign hdr_in_data[gn*RECORD_W+:RECORD_W] = cfg_transposed ?
+          axr_hdr_data[gn*RECORD_W+:RECORD_W] : axr_hdr_data[{row_at[1:0], 6'd0}+:RECORD_W];
     end
   endgenerate
 
@@ -650,7 +646,7 @@ module ajg_walk_hdr (
   // Bits that place nothing: the records need only the tile index, the
   // beat positions only the fields packed by the iterator.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire hdr_unused = ^{axr_hdr_resp[0], axr_hdr_x, axr_hdr_y, axr_hdr_group, axr_hdr_band,
+  wire hdr_unused = ^{axr_hdr_x, axr_hdr_y, axr_hdr_group, axr_hdr_band,
       walk_look_x[3:0], walk_look_y[1:0], hdr_xa_g1[4:0], hdr_xb_g1[4:0], hdr_ya_g1[4:0],
       hdr_yb_g1[4:0], hdr_in_idx_wide, hdr_look_idx_wide, hdr_look_ty0[1], hdr_wr_layer_q};
   /* verilator lint_on UNUSEDSIGNAL */

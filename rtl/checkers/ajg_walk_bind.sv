@@ -87,5 +87,11 @@ bind ajg_walk ajg_walk_chk #(
     .hdr_got_0         (u_hdr.hdr_got_q[0]),
     .hdr_got_1         (u_hdr.hdr_got_q[1]),
     .hdr_ram_wr        (u_hdr.hdr_ram_wr),
-    .hdr_ram_rd        (u_hdr.hdr_ram_rd)
+    .hdr_ram_rd        (u_hdr.hdr_ram_rd),
+    .axr_hdr_valid     (axr_hdr_valid),
+    .axr_hdr_resp      (axr_hdr_resp),
+    .axr_hdr_band      (axr_hdr_band),
+    .axr_hdr_old       (axr_hdr_old),
+    .hdr_plan_go       (u_hdr.hdr_plan_go),
+    .hdr_plan_parity   (u_hdr.hdr_next_q[0])
 );

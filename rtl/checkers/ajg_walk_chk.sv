@@ -85,7 +85,13 @@ module ajg_walk_chk (
     hdr_got_0,
     hdr_got_1,
     hdr_ram_wr,
-    hdr_ram_rd
+    hdr_ram_rd,
+    axr_hdr_valid,
+    axr_hdr_resp,
+    axr_hdr_band,
+    axr_hdr_old,
+    hdr_plan_go,
+    hdr_plan_parity
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -189,6 +195,12 @@ module ajg_walk_chk (
   input [8:0] hdr_got_1;
   input [7:0] hdr_ram_wr;  // header RAM enables, per bank parity and lane
   input [7:0] hdr_ram_rd;
+  input axr_hdr_valid;
+  input [1:0] axr_hdr_resp;
+  input [AJG_BAND_W-1:0] axr_hdr_band;
+  input axr_hdr_old;
+  input hdr_plan_go;  // the header unit starts a band
+  input hdr_plan_parity;
 
   wire chk_req_fire = walk_req_valid && axr_req_ready;
   wire chk_pay_valid = walk_req_valid && !walk_req_hdr;  // a payload request
@@ -827,6 +839,40 @@ module ajg_walk_chk (
   // would lose the read.
   a_hdr_ram_one_access :
   assert property (@(posedge clk) disable iff (!rst_n) (hdr_ram_wr & hdr_ram_rd) == 8'd0);
+
+  // HEADER ERROR BEATS
+  // The records of an error beat are written unchanged. The band must fail
+  // before any of its blocks is issued, and it stays failed until a later
+  // plan of the same parity rewrites the records.
+  bit chk_hdr_err_q[2];
+  logic [AJG_BAND_W-1:0] chk_hdr_err_band_q[2];
+  wire chk_hdr_err_beat = axr_hdr_valid && !axr_hdr_old && axr_hdr_resp[1];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_hdr_err_q[0] <= 1'b0;
+      chk_hdr_err_q[1] <= 1'b0;
+      chk_hdr_err_band_q[0] <= '0;
+      chk_hdr_err_band_q[1] <= '0;
+    end else begin
+      for (int p = 0; p < 2; p++) begin
+        if (hdr_plan_go && hdr_plan_parity == p) begin
+          chk_hdr_err_q[p] <= 1'b0;
+        end else if (chk_hdr_err_beat && axr_hdr_band[0] == p) begin
+          chk_hdr_err_q[p] <= 1'b1;
+          chk_hdr_err_band_q[p] <= axr_hdr_band;
+        end
+      end
+    end
+  end
+
+  a_hdr_error_unread :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chk_req_fire && walk_req_comp && chk_hdr_err_q[walk_req_band[0]] |->
+      walk_req_band != chk_hdr_err_band_q[walk_req_band[0]]);
+
+  c_hdr_error_beat :
+  cover property (@(posedge clk) disable iff (!rst_n) chk_hdr_err_beat);
 
   c_hdr_req :
   cover property (@(posedge clk) disable iff (!rst_n) chk_req_fire && walk_req_hdr);
