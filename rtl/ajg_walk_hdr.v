@@ -71,6 +71,7 @@ module ajg_walk_hdr (
   localparam TILE_W = AJG_COORD_W - TILE_LOG2;  // tile column or row index
   localparam ROW4_W = TILE_W - 2;  // header beat row, four tile rows
   localparam BEATS_W = 9;  // header beats of one band, both layers
+  localparam FIRST_LOW_W = TILE_W + AJG_PITCH_W;  // first header offset
   localparam RECORD_W = 64;
   localparam LANES = 4;  // records of one header beat
   localparam LAYERS = (OVERLAY != 0) ? 2 : 1;
@@ -93,7 +94,7 @@ module ajg_walk_hdr (
   localparam [1:0] HS_IDLE = 2'd0;
   localparam [1:0] HS_GEOM = 2'd1;  // layer geometry settles
   localparam [1:0] HS_ISSUE = 2'd2;
-  localparam [2:0] GEOM_SETTLE = 3'd5;
+  localparam [2:0] GEOM_SETTLE = 3'd5;  // stages g1 to g5
 
   input clk;
   input rst_n;
@@ -254,8 +255,9 @@ module ajg_walk_hdr (
   reg [TILE_W-1:0] hdr_rows_m1_g2;
   reg hdr_miss_g2;
   reg [TILE_W+AJG_PITCH_W-1:0] hdr_col_off_g2;
-  reg [TILE_W+AJG_PITCH_W-1:0] hdr_first_off_g3;
-  reg [AJG_ADDR_W-1:0] hdr_first_addr_g4;
+  reg [FIRST_LOW_W-1:0] hdr_first_off_g3;
+  reg [FIRST_LOW_W:0] hdr_first_low_g4;  // low address bits and their carry
+  reg [AJG_ADDR_W-1:0] hdr_first_addr_g5;
 
   wire [TILE_W-1:0] hdr_tx1 = hdr_xb_g1[AJG_COORD_W-1:TILE_LOG2];
   wire [TILE_W-1:0] hdr_tx0 = hdr_xa_g1[AJG_COORD_W-1:TILE_LOG2];
@@ -272,8 +274,9 @@ module ajg_walk_hdr (
       hdr_rows_m1_g2    <= {TILE_W{1'b0}};
       hdr_miss_g2       <= 1'b0;
       hdr_col_off_g2    <= {(TILE_W + AJG_PITCH_W) {1'b0}};
-      hdr_first_off_g3  <= {(TILE_W + AJG_PITCH_W) {1'b0}};
-      hdr_first_addr_g4 <= {AJG_ADDR_W{1'b0}};
+      hdr_first_off_g3  <= {FIRST_LOW_W{1'b0}};
+      hdr_first_low_g4  <= {(FIRST_LOW_W + 1) {1'b0}};
+      hdr_first_addr_g5 <= {AJG_ADDR_W{1'b0}};
     end else begin
       hdr_tx0_g2 <= hdr_tx0;
       hdr_cols_m1_g2 <= hdr_tx1 - hdr_tx0;
@@ -285,8 +288,16 @@ module ajg_walk_hdr (
       hdr_col_off_g2 <= hdr_tx0 * hdr_pitch_g1;
       hdr_first_off_g3  <= hdr_col_off_g2 +
           {{(TILE_W + AJG_PITCH_W - ROW4_W - 5) {1'b0}}, hdr_j0_g2, 5'd0};
-      hdr_first_addr_g4 <= hdr_base_g1 + {{(AJG_ADDR_W - TILE_W - AJG_PITCH_W) {1'b0}},
-          hdr_first_off_g3};
+
+      // The first address takes two stages, the low bits and then the
+      // carry into the base's top bits, to meet the clock. The base holds
+      // still through the settle time, so both stages read the same value.
+      hdr_first_low_g4 <= {1'b0, hdr_base_g1[FIRST_LOW_W-1:0]} + {1'b0, hdr_first_off_g3};
+      hdr_first_addr_g5 <= {
+        hdr_base_g1[AJG_ADDR_W-1:FIRST_LOW_W] +
+            {{(AJG_ADDR_W - FIRST_LOW_W - 1) {1'b0}}, hdr_first_low_g4[FIRST_LOW_W]},
+        hdr_first_low_g4[FIRST_LOW_W-1:0]
+      };
     end
   end
 
@@ -412,8 +423,8 @@ module ajg_walk_hdr (
               hdr_planned_q[hdr_band_q[0]] <= 1'b1;
             end else begin
               hdr_state_q <= HS_ISSUE;
-              hdr_col_addr_q <= hdr_first_addr_g4;
-              hdr_addr_q <= hdr_first_addr_g4;
+              hdr_col_addr_q <= hdr_first_addr_g5;
+              hdr_addr_q <= hdr_first_addr_g5;
               hdr_col_q <= {TILE_W{1'b0}};
               hdr_cols_m1_q <= hdr_cols_m1_g2;
               hdr_row_q <= {ROW4_W{1'b0}};

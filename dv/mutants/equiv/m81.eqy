@@ -12,8 +12,10 @@ gold-nomatch hdr_j0_g2
 gate-nomatch hdr_j0_g2
 gold-nomatch hdr_first_off_g3
 gate-nomatch hdr_first_off_g3
-gold-nomatch hdr_first_addr_g4
-gate-nomatch hdr_first_addr_g4
+gold-nomatch hdr_first_low_g4
+gate-nomatch hdr_first_low_g4
+gold-nomatch hdr_first_addr_g5
+gate-nomatch hdr_first_addr_g5
 
 [collect *]
 join *
