@@ -72,6 +72,8 @@ module ajg_walk_hdr (
   localparam ROW4_W = TILE_W - 2;  // header beat row, four tile rows
   localparam BEATS_W = 9;  // header beats of one band, both layers
   localparam FIRST_LOW_W = TILE_W + AJG_PITCH_W;  // first header offset
+  localparam HIGH_W = AJG_ADDR_W - FIRST_LOW_W;
+  localparam PAGE_W = AJG_ADDR_W - 12;  // 4 KB page index
   localparam RECORD_W = 64;
   localparam LANES = 4;  // records of one header beat
   localparam LAYERS = (OVERLAY != 0) ? 2 : 1;
@@ -258,6 +260,8 @@ module ajg_walk_hdr (
   reg [FIRST_LOW_W-1:0] hdr_first_off_g3;
   reg [FIRST_LOW_W:0] hdr_first_low_g4;  // low address bits and their carry
   reg [AJG_ADDR_W-1:0] hdr_first_addr_g5;
+  reg [FIRST_LOW_W+1:0] hdr_next_low_g4;  // the same for the second column
+  reg [AJG_ADDR_W-1:0] hdr_next_addr_g5;
 
   wire [TILE_W-1:0] hdr_tx1 = hdr_xb_g1[AJG_COORD_W-1:TILE_LOG2];
   wire [TILE_W-1:0] hdr_tx0 = hdr_xa_g1[AJG_COORD_W-1:TILE_LOG2];
@@ -277,6 +281,8 @@ module ajg_walk_hdr (
       hdr_first_off_g3  <= {FIRST_LOW_W{1'b0}};
       hdr_first_low_g4  <= {(FIRST_LOW_W + 1) {1'b0}};
       hdr_first_addr_g5 <= {AJG_ADDR_W{1'b0}};
+      hdr_next_low_g4   <= {(FIRST_LOW_W + 2) {1'b0}};
+      hdr_next_addr_g5  <= {AJG_ADDR_W{1'b0}};
     end else begin
       hdr_tx0_g2 <= hdr_tx0;
       hdr_cols_m1_g2 <= hdr_tx1 - hdr_tx0;
@@ -298,14 +304,30 @@ module ajg_walk_hdr (
             {{(AJG_ADDR_W - FIRST_LOW_W - 1) {1'b0}}, hdr_first_low_g4[FIRST_LOW_W]},
         hdr_first_low_g4[FIRST_LOW_W-1:0]
       };
+      hdr_next_low_g4 <= {2'b00, hdr_base_g1[FIRST_LOW_W-1:0]} + {2'b00, hdr_first_off_g3} +
+          {{(FIRST_LOW_W + 2 - AJG_PITCH_W) {1'b0}}, hdr_pitch_g1};
+      hdr_next_addr_g5 <= {
+        hdr_base_g1[AJG_ADDR_W-1:FIRST_LOW_W] +
+            {{(AJG_ADDR_W - FIRST_LOW_W - 2) {1'b0}}, hdr_next_low_g4[FIRST_LOW_W+1:FIRST_LOW_W]},
+        hdr_next_low_g4[FIRST_LOW_W-1:0]
+      };
     end
   end
 
   // HEADER READ ITERATOR
   // Each tile column of the layer gets one run of header beats, cut into
-  // bursts of at most 8 beats that end at 4 KB boundaries.
-  reg [AJG_ADDR_W-1:0] hdr_col_addr_q;  // first beat of the current column
+  // bursts of at most 8 beats that end at 4 KB boundaries. The first beat
+  // of the next column is kept a column ahead. A column step adds the pitch
+  // to its low bits only and registers the carry, which picks the top bits
+  // from a copy held incremented at the next read, so no carry chain and no
+  // wide select follow the add. The burst address keeps its next 4 KB page
+  // in the same way.
+  reg [FIRST_LOW_W-1:0] hdr_col_low_q;
+  reg [HIGH_W-1:0] hdr_col_high_q;
+  reg [HIGH_W-1:0] hdr_col_high_inc_q;  // hdr_col_high_q + 1
+  reg hdr_col_carry_q;  // the top bits are hdr_col_high_inc_q
   reg [AJG_ADDR_W-1:0] hdr_addr_q;
+  reg [PAGE_W-1:0] hdr_page_inc_q;  // 4 KB page of hdr_addr_q, plus one
   reg [TILE_W-1:0] hdr_col_q;
   reg [TILE_W-1:0] hdr_cols_m1_q;
   reg [ROW4_W-1:0] hdr_row_q;  // beat row of the next burst, from the first
@@ -322,10 +344,17 @@ module ajg_walk_hdr (
   wire [3:0] hdr_beats = {1'b0, hdr_len} + 4'd1;
   wire [12:0] hdr_low_next = {1'b0, hdr_addr_q[11:0]} + {4'd0, hdr_beats, 5'd0};
   wire [AJG_ADDR_W-1:0] hdr_addr_next = {
-    hdr_addr_q[AJG_ADDR_W-1:12] + {{(AJG_ADDR_W - 13) {1'b0}}, hdr_low_next[12]}, hdr_low_next[11:0]
+    hdr_low_next[12] ? hdr_page_inc_q : hdr_addr_q[AJG_ADDR_W-1:12], hdr_low_next[11:0]
   };
-  wire [AJG_ADDR_W-1:0] hdr_col_next = hdr_col_addr_q +
-      {{(AJG_ADDR_W - AJG_PITCH_W) {1'b0}}, hdr_pitch_g1};
+  wire [FIRST_LOW_W:0] hdr_col_low_step = {1'b0, hdr_col_low_q} +
+      {{(FIRST_LOW_W + 1 - AJG_PITCH_W) {1'b0}}, hdr_pitch_g1};
+  wire [HIGH_W-1:0] hdr_col_high = hdr_col_carry_q ? hdr_col_high_inc_q : hdr_col_high_q;
+  wire [HIGH_W-1:0] hdr_col_high_inc = hdr_col_carry_q ? hdr_col_high_inc_q + 1'b1 :
+      hdr_col_high_inc_q;
+  wire [11:0] hdr_col_page_low = hdr_col_low_q[FIRST_LOW_W-1:12];
+  wire [PAGE_W-1:0] hdr_col_page_inc = {
+    &hdr_col_page_low ? hdr_col_high_inc : hdr_col_high, hdr_col_page_low + 1'b1
+  };
   wire hdr_issue = hdr_state_q == HS_ISSUE && !hdr_stop_q;
   wire hdr_take = hdr_issue && walk_hdr_req_take;
   wire hdr_more_ovl = !hdr_layer_q && walk_ovl_comp && (OVERLAY != 0);
@@ -352,25 +381,29 @@ module ajg_walk_hdr (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      hdr_state_q      <= HS_IDLE;
-      hdr_settle_q     <= 3'd0;
-      hdr_next_q       <= {(AJG_BAND_W + 1) {1'b0}};
-      hdr_next_group_q <= {AJG_GROUP_W{1'b0}};
-      hdr_band_q       <= {AJG_BAND_W{1'b0}};
-      hdr_group_q      <= {AJG_GROUP_W{1'b0}};
-      hdr_layer_q      <= AJG_LAYER_BASE;
-      hdr_dx_q         <= {AJG_COORD_W{1'b0}};
-      hdr_dy_q         <= {AJG_COORD_W{1'b0}};
-      hdr_col_addr_q   <= {AJG_ADDR_W{1'b0}};
-      hdr_addr_q       <= {AJG_ADDR_W{1'b0}};
-      hdr_col_q        <= {TILE_W{1'b0}};
-      hdr_cols_m1_q    <= {TILE_W{1'b0}};
-      hdr_row_q        <= {ROW4_W{1'b0}};
-      hdr_left_q       <= {ROW4_W{1'b0}};
-      hdr_beats_m1_q   <= {ROW4_W{1'b0}};
-      hdr_phase_q      <= 2'd0;
-      hdr_rows_m1_q    <= {TILE_W{1'b0}};
-      hdr_planned_q    <= 2'b00;
+      hdr_state_q        <= HS_IDLE;
+      hdr_settle_q       <= 3'd0;
+      hdr_next_q         <= {(AJG_BAND_W + 1) {1'b0}};
+      hdr_next_group_q   <= {AJG_GROUP_W{1'b0}};
+      hdr_band_q         <= {AJG_BAND_W{1'b0}};
+      hdr_group_q        <= {AJG_GROUP_W{1'b0}};
+      hdr_layer_q        <= AJG_LAYER_BASE;
+      hdr_dx_q           <= {AJG_COORD_W{1'b0}};
+      hdr_dy_q           <= {AJG_COORD_W{1'b0}};
+      hdr_col_low_q      <= {FIRST_LOW_W{1'b0}};
+      hdr_col_high_q     <= {HIGH_W{1'b0}};
+      hdr_col_high_inc_q <= {HIGH_W{1'b0}};
+      hdr_col_carry_q    <= 1'b0;
+      hdr_addr_q         <= {AJG_ADDR_W{1'b0}};
+      hdr_page_inc_q     <= {PAGE_W{1'b0}};
+      hdr_col_q          <= {TILE_W{1'b0}};
+      hdr_cols_m1_q      <= {TILE_W{1'b0}};
+      hdr_row_q          <= {ROW4_W{1'b0}};
+      hdr_left_q         <= {ROW4_W{1'b0}};
+      hdr_beats_m1_q     <= {ROW4_W{1'b0}};
+      hdr_phase_q        <= 2'd0;
+      hdr_rows_m1_q      <= {TILE_W{1'b0}};
+      hdr_planned_q      <= 2'b00;
       for (i = 0; i < 2; i = i + 1) begin
         hdr_plan_band_q[i] <= {AJG_BAND_W{1'b0}};
         hdr_expect_q[i]    <= {BEATS_W{1'b0}};
@@ -423,8 +456,12 @@ module ajg_walk_hdr (
               hdr_planned_q[hdr_band_q[0]] <= 1'b1;
             end else begin
               hdr_state_q <= HS_ISSUE;
-              hdr_col_addr_q <= hdr_first_addr_g5;
+              hdr_col_low_q <= hdr_next_addr_g5[FIRST_LOW_W-1:0];
+              hdr_col_high_q <= hdr_next_addr_g5[AJG_ADDR_W-1:FIRST_LOW_W];
+              hdr_col_high_inc_q <= hdr_next_addr_g5[AJG_ADDR_W-1:FIRST_LOW_W] + 1'b1;
+              hdr_col_carry_q <= 1'b0;
               hdr_addr_q <= hdr_first_addr_g5;
+              hdr_page_inc_q <= hdr_first_addr_g5[AJG_ADDR_W-1:12] + 1'b1;
               hdr_col_q <= {TILE_W{1'b0}};
               hdr_cols_m1_q <= hdr_cols_m1_g2;
               hdr_row_q <= {ROW4_W{1'b0}};
@@ -448,14 +485,19 @@ module ajg_walk_hdr (
                 hdr_state_q <= HS_IDLE;
                 hdr_planned_q[hdr_band_q[0]] <= 1'b1;
               end else if (hdr_col_end) begin
-                hdr_col_q      <= hdr_col_q + 1'b1;
-                hdr_col_addr_q <= hdr_col_next;
-                hdr_addr_q     <= hdr_col_next;
-                hdr_row_q      <= {ROW4_W{1'b0}};
-                hdr_left_q     <= hdr_beats_m1_q;
+                hdr_col_q          <= hdr_col_q + 1'b1;
+                hdr_col_low_q      <= hdr_col_low_step[FIRST_LOW_W-1:0];
+                hdr_col_high_q     <= hdr_col_high;
+                hdr_col_high_inc_q <= hdr_col_high_inc;
+                hdr_col_carry_q    <= hdr_col_low_step[FIRST_LOW_W];
+                hdr_addr_q         <= {hdr_col_high, hdr_col_low_q};
+                hdr_page_inc_q     <= hdr_col_page_inc;
+                hdr_row_q          <= {ROW4_W{1'b0}};
+                hdr_left_q         <= hdr_beats_m1_q;
               end else begin
                 hdr_addr_q <= hdr_addr_next;
-                hdr_row_q  <= hdr_row_q + {{(ROW4_W - 4) {1'b0}}, hdr_beats};
+                hdr_page_inc_q <= hdr_page_inc_q + {{(PAGE_W - 1) {1'b0}}, hdr_low_next[12]};
+                hdr_row_q <= hdr_row_q + {{(ROW4_W - 4) {1'b0}}, hdr_beats};
                 hdr_left_q <= hdr_left_q - {{(ROW4_W - 4) {1'b0}}, hdr_beats};
               end
             end

@@ -16,6 +16,10 @@ gold-nomatch hdr_first_low_g4
 gate-nomatch hdr_first_low_g4
 gold-nomatch hdr_first_addr_g5
 gate-nomatch hdr_first_addr_g5
+gold-nomatch hdr_next_low_g4
+gate-nomatch hdr_next_low_g4
+gold-nomatch hdr_next_addr_g5
+gate-nomatch hdr_next_addr_g5
 
 [collect *]
 join *
