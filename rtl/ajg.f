@@ -18,6 +18,7 @@ ajg_tgen_count.v
 ajg_tgen_event.v
 ajg_walk_shift.v
 ajg_walk.v
+ajg_walk_req.v
 ajg_walk_hdr.v
 ajg_walk_plane.v
 ajg_axr.v

@@ -32,7 +32,6 @@ module ajg_walk_hdr (
     mon_abort_band,
     axr_hdr_valid,
     axr_hdr_data,
-    axr_hdr_resp,
     axr_hdr_index,
     axr_hdr_x,
     axr_hdr_y,
@@ -72,6 +71,9 @@ module ajg_walk_hdr (
   localparam TILE_W = AJG_COORD_W - TILE_LOG2;  // tile column or row index
   localparam ROW4_W = TILE_W - 2;  // header beat row, four tile rows
   localparam BEATS_W = 9;  // header beats of one band, both layers
+  localparam FIRST_LOW_W = TILE_W + AJG_PITCH_W;  // first header offset
+  localparam HIGH_W = AJG_ADDR_W - FIRST_LOW_W;
+  localparam PAGE_W = AJG_ADDR_W - 12;  // 4 KB page index
   localparam RECORD_W = 64;
   localparam LANES = 4;  // records of one header beat
   localparam LAYERS = (OVERLAY != 0) ? 2 : 1;
@@ -94,7 +96,7 @@ module ajg_walk_hdr (
   localparam [1:0] HS_IDLE = 2'd0;
   localparam [1:0] HS_GEOM = 2'd1;  // layer geometry settles
   localparam [1:0] HS_ISSUE = 2'd2;
-  localparam [2:0] GEOM_SETTLE = 3'd5;
+  localparam [2:0] GEOM_SETTLE = 3'd5;  // stages g1 to g5
 
   input clk;
   input rst_n;
@@ -128,7 +130,6 @@ module ajg_walk_hdr (
   input [AJG_BAND_W-1:0] mon_abort_band;
   input axr_hdr_valid;
   input [AJG_BEAT_W-1:0] axr_hdr_data;
-  input [1:0] axr_hdr_resp;
   input [AJG_LEN_W-1:0] axr_hdr_index;
   input [AJG_COORD_W-1:0] axr_hdr_x;
   input [AJG_COORD_W-1:0] axr_hdr_y;
@@ -256,8 +257,11 @@ module ajg_walk_hdr (
   reg [TILE_W-1:0] hdr_rows_m1_g2;
   reg hdr_miss_g2;
   reg [TILE_W+AJG_PITCH_W-1:0] hdr_col_off_g2;
-  reg [TILE_W+AJG_PITCH_W-1:0] hdr_first_off_g3;
-  reg [AJG_ADDR_W-1:0] hdr_first_addr_g4;
+  reg [FIRST_LOW_W-1:0] hdr_first_off_g3;
+  reg [FIRST_LOW_W:0] hdr_first_low_g4;  // low address bits and their carry
+  reg [AJG_ADDR_W-1:0] hdr_first_addr_g5;
+  reg [FIRST_LOW_W+1:0] hdr_next_low_g4;  // the same for the second column
+  reg [AJG_ADDR_W-1:0] hdr_next_addr_g5;
 
   wire [TILE_W-1:0] hdr_tx1 = hdr_xb_g1[AJG_COORD_W-1:TILE_LOG2];
   wire [TILE_W-1:0] hdr_tx0 = hdr_xa_g1[AJG_COORD_W-1:TILE_LOG2];
@@ -274,8 +278,11 @@ module ajg_walk_hdr (
       hdr_rows_m1_g2    <= {TILE_W{1'b0}};
       hdr_miss_g2       <= 1'b0;
       hdr_col_off_g2    <= {(TILE_W + AJG_PITCH_W) {1'b0}};
-      hdr_first_off_g3  <= {(TILE_W + AJG_PITCH_W) {1'b0}};
-      hdr_first_addr_g4 <= {AJG_ADDR_W{1'b0}};
+      hdr_first_off_g3  <= {FIRST_LOW_W{1'b0}};
+      hdr_first_low_g4  <= {(FIRST_LOW_W + 1) {1'b0}};
+      hdr_first_addr_g5 <= {AJG_ADDR_W{1'b0}};
+      hdr_next_low_g4   <= {(FIRST_LOW_W + 2) {1'b0}};
+      hdr_next_addr_g5  <= {AJG_ADDR_W{1'b0}};
     end else begin
       hdr_tx0_g2 <= hdr_tx0;
       hdr_cols_m1_g2 <= hdr_tx1 - hdr_tx0;
@@ -287,16 +294,40 @@ module ajg_walk_hdr (
       hdr_col_off_g2 <= hdr_tx0 * hdr_pitch_g1;
       hdr_first_off_g3  <= hdr_col_off_g2 +
           {{(TILE_W + AJG_PITCH_W - ROW4_W - 5) {1'b0}}, hdr_j0_g2, 5'd0};
-      hdr_first_addr_g4 <= hdr_base_g1 + {{(AJG_ADDR_W - TILE_W - AJG_PITCH_W) {1'b0}},
-          hdr_first_off_g3};
+
+      // The first address takes two stages, the low bits and then the
+      // carry into the base's top bits, to meet the clock. The base holds
+      // still through the settle time, so both stages read the same value.
+      hdr_first_low_g4 <= {1'b0, hdr_base_g1[FIRST_LOW_W-1:0]} + {1'b0, hdr_first_off_g3};
+      hdr_first_addr_g5 <= {
+        hdr_base_g1[AJG_ADDR_W-1:FIRST_LOW_W] +
+            {{(AJG_ADDR_W - FIRST_LOW_W - 1) {1'b0}}, hdr_first_low_g4[FIRST_LOW_W]},
+        hdr_first_low_g4[FIRST_LOW_W-1:0]
+      };
+      hdr_next_low_g4 <= {2'b00, hdr_base_g1[FIRST_LOW_W-1:0]} + {2'b00, hdr_first_off_g3} +
+          {{(FIRST_LOW_W + 2 - AJG_PITCH_W) {1'b0}}, hdr_pitch_g1};
+      hdr_next_addr_g5 <= {
+        hdr_base_g1[AJG_ADDR_W-1:FIRST_LOW_W] +
+            {{(AJG_ADDR_W - FIRST_LOW_W - 2) {1'b0}}, hdr_next_low_g4[FIRST_LOW_W+1:FIRST_LOW_W]},
+        hdr_next_low_g4[FIRST_LOW_W-1:0]
+      };
     end
   end
 
   // HEADER READ ITERATOR
   // Each tile column of the layer gets one run of header beats, cut into
-  // bursts of at most 8 beats that end at 4 KB boundaries.
-  reg [AJG_ADDR_W-1:0] hdr_col_addr_q;  // first beat of the current column
+  // bursts of at most 8 beats that end at 4 KB boundaries. The first beat
+  // of the next column is kept a column ahead. A column step adds the pitch
+  // to its low bits only and registers the carry, which picks the top bits
+  // from a copy held incremented at the next read, so no carry chain and no
+  // wide select follow the add. The burst address keeps its next 4 KB page
+  // in the same way.
+  reg [FIRST_LOW_W-1:0] hdr_col_low_q;
+  reg [HIGH_W-1:0] hdr_col_high_q;
+  reg [HIGH_W-1:0] hdr_col_high_inc_q;  // hdr_col_high_q + 1
+  reg hdr_col_carry_q;  // the top bits are hdr_col_high_inc_q
   reg [AJG_ADDR_W-1:0] hdr_addr_q;
+  reg [PAGE_W-1:0] hdr_page_inc_q;  // 4 KB page of hdr_addr_q, plus one
   reg [TILE_W-1:0] hdr_col_q;
   reg [TILE_W-1:0] hdr_cols_m1_q;
   reg [ROW4_W-1:0] hdr_row_q;  // beat row of the next burst, from the first
@@ -313,10 +344,17 @@ module ajg_walk_hdr (
   wire [3:0] hdr_beats = {1'b0, hdr_len} + 4'd1;
   wire [12:0] hdr_low_next = {1'b0, hdr_addr_q[11:0]} + {4'd0, hdr_beats, 5'd0};
   wire [AJG_ADDR_W-1:0] hdr_addr_next = {
-    hdr_addr_q[AJG_ADDR_W-1:12] + {{(AJG_ADDR_W - 13) {1'b0}}, hdr_low_next[12]}, hdr_low_next[11:0]
+    hdr_low_next[12] ? hdr_page_inc_q : hdr_addr_q[AJG_ADDR_W-1:12], hdr_low_next[11:0]
   };
-  wire [AJG_ADDR_W-1:0] hdr_col_next = hdr_col_addr_q +
-      {{(AJG_ADDR_W - AJG_PITCH_W) {1'b0}}, hdr_pitch_g1};
+  wire [FIRST_LOW_W:0] hdr_col_low_step = {1'b0, hdr_col_low_q} +
+      {{(FIRST_LOW_W + 1 - AJG_PITCH_W) {1'b0}}, hdr_pitch_g1};
+  wire [HIGH_W-1:0] hdr_col_high = hdr_col_carry_q ? hdr_col_high_inc_q : hdr_col_high_q;
+  wire [HIGH_W-1:0] hdr_col_high_inc = hdr_col_carry_q ? hdr_col_high_inc_q + 1'b1 :
+      hdr_col_high_inc_q;
+  wire [11:0] hdr_col_page_low = hdr_col_low_q[FIRST_LOW_W-1:12];
+  wire [PAGE_W-1:0] hdr_col_page_inc = {
+    &hdr_col_page_low ? hdr_col_high_inc : hdr_col_high, hdr_col_page_low + 1'b1
+  };
   wire hdr_issue = hdr_state_q == HS_ISSUE && !hdr_stop_q;
   wire hdr_take = hdr_issue && walk_hdr_req_take;
   wire hdr_more_ovl = !hdr_layer_q && walk_ovl_comp && (OVERLAY != 0);
@@ -343,25 +381,29 @@ module ajg_walk_hdr (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      hdr_state_q      <= HS_IDLE;
-      hdr_settle_q     <= 3'd0;
-      hdr_next_q       <= {(AJG_BAND_W + 1) {1'b0}};
-      hdr_next_group_q <= {AJG_GROUP_W{1'b0}};
-      hdr_band_q       <= {AJG_BAND_W{1'b0}};
-      hdr_group_q      <= {AJG_GROUP_W{1'b0}};
-      hdr_layer_q      <= AJG_LAYER_BASE;
-      hdr_dx_q         <= {AJG_COORD_W{1'b0}};
-      hdr_dy_q         <= {AJG_COORD_W{1'b0}};
-      hdr_col_addr_q   <= {AJG_ADDR_W{1'b0}};
-      hdr_addr_q       <= {AJG_ADDR_W{1'b0}};
-      hdr_col_q        <= {TILE_W{1'b0}};
-      hdr_cols_m1_q    <= {TILE_W{1'b0}};
-      hdr_row_q        <= {ROW4_W{1'b0}};
-      hdr_left_q       <= {ROW4_W{1'b0}};
-      hdr_beats_m1_q   <= {ROW4_W{1'b0}};
-      hdr_phase_q      <= 2'd0;
-      hdr_rows_m1_q    <= {TILE_W{1'b0}};
-      hdr_planned_q    <= 2'b00;
+      hdr_state_q        <= HS_IDLE;
+      hdr_settle_q       <= 3'd0;
+      hdr_next_q         <= {(AJG_BAND_W + 1) {1'b0}};
+      hdr_next_group_q   <= {AJG_GROUP_W{1'b0}};
+      hdr_band_q         <= {AJG_BAND_W{1'b0}};
+      hdr_group_q        <= {AJG_GROUP_W{1'b0}};
+      hdr_layer_q        <= AJG_LAYER_BASE;
+      hdr_dx_q           <= {AJG_COORD_W{1'b0}};
+      hdr_dy_q           <= {AJG_COORD_W{1'b0}};
+      hdr_col_low_q      <= {FIRST_LOW_W{1'b0}};
+      hdr_col_high_q     <= {HIGH_W{1'b0}};
+      hdr_col_high_inc_q <= {HIGH_W{1'b0}};
+      hdr_col_carry_q    <= 1'b0;
+      hdr_addr_q         <= {AJG_ADDR_W{1'b0}};
+      hdr_page_inc_q     <= {PAGE_W{1'b0}};
+      hdr_col_q          <= {TILE_W{1'b0}};
+      hdr_cols_m1_q      <= {TILE_W{1'b0}};
+      hdr_row_q          <= {ROW4_W{1'b0}};
+      hdr_left_q         <= {ROW4_W{1'b0}};
+      hdr_beats_m1_q     <= {ROW4_W{1'b0}};
+      hdr_phase_q        <= 2'd0;
+      hdr_rows_m1_q      <= {TILE_W{1'b0}};
+      hdr_planned_q      <= 2'b00;
       for (i = 0; i < 2; i = i + 1) begin
         hdr_plan_band_q[i] <= {AJG_BAND_W{1'b0}};
         hdr_expect_q[i]    <= {BEATS_W{1'b0}};
@@ -414,8 +456,12 @@ module ajg_walk_hdr (
               hdr_planned_q[hdr_band_q[0]] <= 1'b1;
             end else begin
               hdr_state_q <= HS_ISSUE;
-              hdr_col_addr_q <= hdr_first_addr_g4;
-              hdr_addr_q <= hdr_first_addr_g4;
+              hdr_col_low_q <= hdr_next_addr_g5[FIRST_LOW_W-1:0];
+              hdr_col_high_q <= hdr_next_addr_g5[AJG_ADDR_W-1:FIRST_LOW_W];
+              hdr_col_high_inc_q <= hdr_next_addr_g5[AJG_ADDR_W-1:FIRST_LOW_W] + 1'b1;
+              hdr_col_carry_q <= 1'b0;
+              hdr_addr_q <= hdr_first_addr_g5;
+              hdr_page_inc_q <= hdr_first_addr_g5[AJG_ADDR_W-1:12] + 1'b1;
               hdr_col_q <= {TILE_W{1'b0}};
               hdr_cols_m1_q <= hdr_cols_m1_g2;
               hdr_row_q <= {ROW4_W{1'b0}};
@@ -439,14 +485,19 @@ module ajg_walk_hdr (
                 hdr_state_q <= HS_IDLE;
                 hdr_planned_q[hdr_band_q[0]] <= 1'b1;
               end else if (hdr_col_end) begin
-                hdr_col_q      <= hdr_col_q + 1'b1;
-                hdr_col_addr_q <= hdr_col_next;
-                hdr_addr_q     <= hdr_col_next;
-                hdr_row_q      <= {ROW4_W{1'b0}};
-                hdr_left_q     <= hdr_beats_m1_q;
+                hdr_col_q          <= hdr_col_q + 1'b1;
+                hdr_col_low_q      <= hdr_col_low_step[FIRST_LOW_W-1:0];
+                hdr_col_high_q     <= hdr_col_high;
+                hdr_col_high_inc_q <= hdr_col_high_inc;
+                hdr_col_carry_q    <= hdr_col_low_step[FIRST_LOW_W];
+                hdr_addr_q         <= {hdr_col_high, hdr_col_low_q};
+                hdr_page_inc_q     <= hdr_col_page_inc;
+                hdr_row_q          <= {ROW4_W{1'b0}};
+                hdr_left_q         <= hdr_beats_m1_q;
               end else begin
                 hdr_addr_q <= hdr_addr_next;
-                hdr_row_q  <= hdr_row_q + {{(ROW4_W - 4) {1'b0}}, hdr_beats};
+                hdr_page_inc_q <= hdr_page_inc_q + {{(PAGE_W - 1) {1'b0}}, hdr_low_next[12]};
+                hdr_row_q <= hdr_row_q + {{(ROW4_W - 4) {1'b0}}, hdr_beats};
                 hdr_left_q <= hdr_left_q - {{(ROW4_W - 4) {1'b0}}, hdr_beats};
               end
             end
@@ -490,10 +541,10 @@ module ajg_walk_hdr (
   // rows can come from two beats. Old beats belong to an earlier frame and
   // are dropped.
   //
-  // Error beats are counted, so a band never waits for them. mon fails the
-  // band a cycle before the count can complete it. Should that failure not
-  // come, the records are written as reserved codes, so every block of
-  // those tiles is read as 8 beats and the decoder reports it.
+  // Error beats are counted and written like any other, so a band never
+  // waits for them. Their records are never read, because mon fails the band
+  // in the cycle after the beat, two cycles before the count can start the
+  // band, and keeps it failed to the next frame start.
   reg hdr_wr_layer_q;
   reg [IDX_W-1:0] hdr_wr_idx_q;
   reg [LANES-1:0] hdr_wr_lanes_q;
@@ -508,7 +559,6 @@ module ajg_walk_hdr (
       {{(TILE_W - ROW4_W - 1) {1'b0}}, hdr_in_row, hdr_in_col[0]} :
       {1'b0, hdr_in_col[TILE_W-1:1]};
   wire hdr_in_take = axr_hdr_valid && !axr_hdr_old;
-  wire hdr_in_error = axr_hdr_resp[1];
   wire [LANES-1:0] hdr_in_lanes;
   wire [AJG_BEAT_W-1:0] hdr_in_data;
 
@@ -529,11 +579,10 @@ module ajg_walk_hdr (
       wire row_used = !ROW[0] || hdr_in_rows_m1 != {TILE_W{1'b0}};
       wire along = hdr_in_col[0] == COL[0] && row_used &&
           hdr_in_row == {{(ROW4_W - 1) {1'b0}}, row_at[2]};
-      wire [RECORD_W-1:0] record = cfg_transposed ? axr_hdr_data[gn*RECORD_W+:RECORD_W] :
-          axr_hdr_data[{row_at[1:0], 6'd0}+:RECORD_W];
 
       assign hdr_in_lanes[gn] = cfg_transposed ? across : along;
-      assign hdr_in_data[gn*RECORD_W+:RECORD_W] = hdr_in_error ? {RECORD_W{1'b1}} : record;
+      assign hdr_in_data[gn*RECORD_W+:RECORD_W] = cfg_transposed ?
+          axr_hdr_data[gn*RECORD_W+:RECORD_W] : axr_hdr_data[{row_at[1:0], 6'd0}+:RECORD_W];
     end
   endgenerate
 
@@ -650,7 +699,7 @@ module ajg_walk_hdr (
   // Bits that place nothing: the records need only the tile index, the
   // beat positions only the fields packed by the iterator.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire hdr_unused = ^{axr_hdr_resp[0], axr_hdr_x, axr_hdr_y, axr_hdr_group, axr_hdr_band,
+  wire hdr_unused = ^{axr_hdr_x, axr_hdr_y, axr_hdr_group, axr_hdr_band,
       walk_look_x[3:0], walk_look_y[1:0], hdr_xa_g1[4:0], hdr_xb_g1[4:0], hdr_ya_g1[4:0],
       hdr_yb_g1[4:0], hdr_in_idx_wide, hdr_look_idx_wide, hdr_look_ty0[1], hdr_wr_layer_q};
   /* verilator lint_on UNUSEDSIGNAL */
