@@ -1,3 +1,12 @@
+interface ajg_apb_if (
+    input logic        clk,
+    input longint      cycle,
+    input logic        pready,
+    input logic [31:0] prdata,
+    input logic        pslverr
+);
+endinterface
+
 package ajg_apb_pkg;
   import ajg_tb_pkg::*;
 
@@ -18,12 +27,27 @@ package ajg_apb_pkg;
 
   typedef mailbox #(pins_t) pins_box_t;
 
-  // Module tasks and functions are inlined by Verilator at every call site,
-  // and the driver's have thousands. Class methods stay out of line, so the
-  // requests and the error reports are made here.
-  class ajg_apb_calls;
-    static function void post(pins_box_t requests, phase_t phase, bit write = 0, logic [11:0] addr = 0,
-                              logic [31:0] data = 0, logic [3:0] strb = 0, logic [2:0] prot = 0);
+  // Module tasks are inlined by Verilator at every call site, and the
+  // driver's have thousands. A class method stays out of line, so the
+  // transfer itself is one.
+  class ajg_apb_port;
+    virtual ajg_apb_if bus;
+    pins_box_t requests;
+    bit busy;
+    longint last_access;
+    longint last_done;
+    logic [31:0] last_rdata;
+    bit last_slverr;
+    logic [11:0] last_addr;
+    bit last_write;
+
+    function new(virtual ajg_apb_if bus, pins_box_t requests);
+      this.bus = bus;
+      this.requests = requests;
+    endfunction
+
+    function void post(phase_t phase, bit write = 0, logic [11:0] addr = 0, logic [31:0] data = 0,
+                       logic [3:0] strb = 0, logic [2:0] prot = 0);
       pins_t request;
       request.phase = phase;
       request.write = write;
@@ -34,26 +58,70 @@ package ajg_apb_pkg;
       void'(requests.try_put(request));
     endfunction
 
-    static function void no_ready(bit write, logic [11:0] addr, int waited);
-      tb_error($sformatf("APB %s 0x%03h: no PREADY after %0d cycles", write ? "write" : "read", addr, waited));
-    endfunction
+    // The caller keeps the handshake's timing in its own process: it claims
+    // the bus, posts each phase at its edge and samples PREADY itself, so
+    // its code after a transfer runs where it did when the caller drove the
+    // pins. Setup follows in the next cycle and access in the one after.
+    // access_cycle is the first cycle of the access phase (A) and done_cycle
+    // the one with PREADY high.
+    task run(input bit write, input logic [11:0] addr, input logic [31:0] data, input logic [3:0] strb,
+             input int wait_limit, input bit check_err, input bit expect_err, output logic [31:0] rdata,
+             output bit slverr, output longint access_cycle, output longint done_cycle);
+      int waited = 0;
+      logic [31:0] wdata;
+      bit ready;
 
-    static function void finish(bit write, logic [11:0] addr, bit ready, logic pslverr, bit slverr, bit check_err,
-                                bit expect_err);
-      if (ready && pslverr !== 1'b0 && pslverr !== 1'b1)
-        tb_error($sformatf("APB %s 0x%03h: PSLVERR %b", write ? "write" : "read", addr, pslverr));
+      while (busy) @(posedge bus.clk);
+      busy = 1;
+      wdata = write ? data : $urandom;
+      post(PINS_SETUP, write, addr, wdata, write ? strb : 4'h0, 3'($urandom));
+      @(posedge bus.clk);
+      post(PINS_ACCESS);
+      @(posedge bus.clk);
+      access_cycle = bus.cycle;
+      last_access = bus.cycle;
+      while (bus.pready !== 1'b1) begin
+        waited++;
+        if (waited > wait_limit) begin
+          tb_error($sformatf("APB %s 0x%03h: no PREADY after %0d cycles", write ? "write" : "read", addr,
+                             waited));
+          break;
+        end
+        @(posedge bus.clk);
+      end
+
+      done_cycle = bus.cycle;
+      last_done = bus.cycle;
+      last_addr = addr;
+      last_write = write;
+      rdata = bus.prdata;
+      last_rdata = bus.prdata;
+      ready = bus.pready === 1'b1;
+      slverr = ready && bus.pslverr === 1'b1;
+      last_slverr = slverr;
+      if (ready && bus.pslverr !== 1'b0 && bus.pslverr !== 1'b1)
+        tb_error($sformatf("APB %s 0x%03h: PSLVERR %b", write ? "write" : "read", addr, bus.pslverr));
       if (check_err && ready && slverr !== expect_err)
         tb_error($sformatf("APB %s 0x%03h: PSLVERR %b, expected %b", write ? "write" : "read", addr, slverr,
                            expect_err));
-    endfunction
+      post(PINS_IDLE);
+      busy = 0;
+    endtask
 
-    static function void late(logic [11:0] addr, longint done_cycle, longint now);
-      tb_error($sformatf("APB write 0x%03h at cycle %0d asked too late (now %0d)", addr, done_cycle, now));
-    endfunction
-
-    static function void missed(logic [11:0] addr, longint done, longint wanted);
-      tb_error($sformatf("APB write 0x%03h completed in cycle %0d, wanted %0d", addr, done, wanted));
-    endfunction
+    // Write whose access cycle, and so its completion with no wait states,
+    // is exactly cycle done_cycle.
+    task write_at(input logic [11:0] addr, input logic [31:0] data, input longint done_cycle, input int wait_limit);
+      logic [31:0] rdata;
+      bit slverr;
+      longint access_cycle, done;
+      if (bus.cycle > done_cycle - 3)
+        tb_error($sformatf("APB write 0x%03h at cycle %0d asked too late (now %0d)", addr, done_cycle, bus.cycle));
+      while (bus.cycle < done_cycle - 3) @(posedge bus.clk);
+      @(posedge bus.clk);
+      run(1, addr, data, 4'hF, wait_limit, 1, 0, rdata, slverr, access_cycle, done);
+      if (last_done != done_cycle)
+        tb_error($sformatf("APB write 0x%03h completed in cycle %0d, wanted %0d", addr, last_done, done_cycle));
+    endtask
   endclass
 endpackage
 
@@ -71,7 +139,6 @@ module ajg_apb_driver (
     input  logic [31:0] prdata,
     input  logic        pslverr
 );
-  import ajg_tb_pkg::*;
   import ajg_apb_pkg::*;
 
   localparam int WAIT_LIMIT = 64;
@@ -82,15 +149,23 @@ module ajg_apb_driver (
   bit last_slverr;
   logic [11:0] last_addr;
   bit last_write;
-  bit busy = 0;
+
+  ajg_apb_if bus (
+      .clk    (clk),
+      .cycle  (cycle),
+      .pready (pready),
+      .prdata (prdata),
+      .pslverr(pslverr)
+  );
 
   pins_box_t requests = new();
+  ajg_apb_port port = new(bus, requests);
 
   // BUS PROCESS
-  // The pins are written here alone. A nonblocking assignment in the tasks
-  // below would be inlined by Verilator at every call site, each with a flag
-  // that is tested on every cycle.
-  initial begin : bus
+  // The pins are written here alone. A nonblocking assignment in a task
+  // that Verilator inlines at every call site costs a flag per site that is
+  // tested on every cycle.
+  initial begin : drive
     pins_t request;
 
     psel = 0;
@@ -120,60 +195,27 @@ module ajg_apb_driver (
           // the DUT sees the same pins at the next rising edge.
           penable <= 0;
           @(negedge clk);
-          if (!busy) psel <= 0;
+          if (!port.busy) psel <= 0;
         end
       endcase
     end
   end
 
   // TRANSFERS
-  // The caller keeps the handshake's timing in its own process: it claims
-  // the bus, posts each phase at its edge and samples PREADY itself, so its
-  // code after a transfer runs where it did when the caller drove the pins.
-  // Setup follows in the next cycle and access in the one after.
-  // access_cycle is the first cycle of the access phase (A) and done_cycle
-  // the one with PREADY high.
-  task automatic run(input bit write, input logic [11:0] addr, input logic [31:0] data, input logic [3:0] strb,
-                     input int wait_limit, input bit check_err, input bit expect_err, output logic [31:0] rdata,
-                     output bit slverr, output longint access_cycle, output longint done_cycle);
-    int waited = 0;
-    logic [31:0] wdata;
-
-    while (busy) @(posedge clk);
-    busy = 1;
-    wdata = write ? data : $urandom;
-    ajg_apb_calls::post(requests, PINS_SETUP, write, addr, wdata, write ? strb : 4'h0, 3'($urandom));
-    @(posedge clk);
-    ajg_apb_calls::post(requests, PINS_ACCESS);
-    @(posedge clk);
-    access_cycle = cycle;
-    last_access = cycle;
-    while (pready !== 1'b1) begin
-      waited++;
-      if (waited > wait_limit) begin
-        ajg_apb_calls::no_ready(write, addr, waited);
-        break;
-      end
-      @(posedge clk);
-    end
-
-    done_cycle = cycle;
-    last_done = cycle;
-    last_addr = addr;
-    last_write = write;
-    rdata = prdata;
-    last_rdata = prdata;
-    slverr = pready === 1'b1 && pslverr === 1'b1;
-    last_slverr = slverr;
-    ajg_apb_calls::finish(write, addr, pready === 1'b1, pslverr, slverr, check_err, expect_err);
-    ajg_apb_calls::post(requests, PINS_IDLE);
-    busy = 0;
-  endtask
+  function automatic void copy_last();
+    last_access = port.last_access;
+    last_done = port.last_done;
+    last_rdata = port.last_rdata;
+    last_slverr = port.last_slverr;
+    last_addr = port.last_addr;
+    last_write = port.last_write;
+  endfunction
 
   task automatic access(input bit write, input logic [11:0] addr, input logic [31:0] data, input logic [3:0] strb,
                         input int wait_limit, output logic [31:0] rdata, output bit slverr,
                         output longint access_cycle, output longint done_cycle);
-    run(write, addr, data, strb, wait_limit, 0, 0, rdata, slverr, access_cycle, done_cycle);
+    port.run(write, addr, data, strb, wait_limit, 0, 0, rdata, slverr, access_cycle, done_cycle);
+    copy_last();
   endtask
 
   task automatic transfer(input bit write, input logic [11:0] addr, input logic [31:0] data,
@@ -181,7 +223,8 @@ module ajg_apb_driver (
                           output logic [31:0] rdata);
     bit slverr;
     longint access_cycle, done_cycle;
-    run(write, addr, data, strb, wait_limit, 1, expect_err, rdata, slverr, access_cycle, done_cycle);
+    port.run(write, addr, data, strb, wait_limit, 1, expect_err, rdata, slverr, access_cycle, done_cycle);
+    copy_last();
   endtask
 
   task automatic write(input logic [11:0] addr, input logic [31:0] data, input bit expect_err = 0,
@@ -194,15 +237,9 @@ module ajg_apb_driver (
     transfer(0, addr, 0, 4'h0, expect_err, WAIT_LIMIT, data);
   endtask
 
-  // Write whose access cycle, and so its completion with no wait states, is
-  // exactly cycle done_cycle.
   task automatic write_at(input logic [11:0] addr, input logic [31:0] data, input longint done_cycle);
-    logic [31:0] unused;
-    if (cycle > done_cycle - 3) ajg_apb_calls::late(addr, done_cycle, cycle);
-    while (cycle < done_cycle - 3) @(posedge clk);
-    @(posedge clk);
-    transfer(1, addr, data, 4'hF, 0, WAIT_LIMIT, unused);
-    if (last_done != done_cycle) ajg_apb_calls::missed(addr, last_done, done_cycle);
+    port.write_at(addr, data, done_cycle, WAIT_LIMIT);
+    copy_last();
   endtask
 
   // Read that starts now and may wait through a reset
