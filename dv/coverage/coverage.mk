@@ -8,15 +8,11 @@ COV_SOURCES  := dv/coverage/coverpoints.sv
 COV_FLAGS    := --cc --exe --main --timing --assert --coverage-line --coverage-user \
 	-Wno-fatal -Wno-lint -Wno-style --top-module tb -GMAX_LINE=$(COV_MAX_LINE)
 
-# The RTL, the checkers and the model are compiled with -O1, which runs a
-# test as fast as -O2 (32 CPU seconds for rot90_small_linear, against 53
-# at -O0) and builds in half the time. The testbench's initial process,
-# with every test task in it, comes out as one C++ function in a file of
-# about 40 MB, which took over 18 CPU minutes at -O2 and 3 at -O0. Any
-# generated file over COV_BIG is therefore compiled first at -O0 and kept
-# (-o) by the optimized build. Code that runs once stays at -O0.
-COV_OPT := OPT_FAST=-O1 OPT_GLOBAL=-O1 OPT_SLOW=-O0
-COV_BIG := 8M
+# Every file of the model is compiled once, at COV_OPT. The testbench's
+# initial process, with every test task inlined into it, is one C++
+# function in a file of about 38 MB that takes most of the build, so the
+# largest file is started first.
+COV_OPT := -O1
 
 # One seed of each test, the first in the list that is not a known failure,
 # and the further seeds named here. When the regression has run, its longest
@@ -49,15 +45,13 @@ coverage: $(MODEL_SRCS)
 	@rm -rf $(COV_RUN) $(COV_OBJ)
 	@mkdir -p $(COV_RUN)
 	@start=$$SECONDS; \
-	verilator $(COV_FLAGS) $(foreach f,$(RTL_F) $(CHK_F) $(TB_F),-F $(f)) $(COV_SOURCES) $(MODEL_SRCS) \
-	  --Mdir $(COV_OBJ) -j $(JOBS) -o Vtb > $(COV_DIR)/build.log 2>&1 \
+	verilator $(COV_FLAGS) $(foreach f,$(RTL_F) $(CHK_F) $(TB_F),-F $(f)) $(COV_SOURCES) \
+	  $(MODEL_SRCS) --Mdir $(COV_OBJ) -j $(JOBS) -o Vtb > $(COV_DIR)/build.log 2>&1 \
 	  || { tail -n 40 $(COV_DIR)/build.log; exit 1; }; \
-	big=$$(cd $(COV_OBJ) && find . -maxdepth 1 -name 'Vtb*.cpp' -size +$(COV_BIG) | sed 's#^\./##; s#\.cpp$$#.o#'); \
-	keep=$$(for object in $$big; do printf -- '-o %s ' $$object; done); \
-	{ if [ -n "$$big" ]; then $(MAKE) -C $(COV_OBJ) -f Vtb.mk OPT_FAST=-O0 $$big && rm -f $(COV_OBJ)/*.gch; fi \
-	  && $(MAKE) -C $(COV_OBJ) -f Vtb.mk -j $(JOBS) $(COV_OPT) $$keep; } >> $(COV_DIR)/build.log 2>&1 \
-	  || { tail -n 40 $(COV_DIR)/build.log; exit 1; }; \
-	echo "coverage: testbench built in $$((SECONDS - start)) s ($${big:-no file} at -O0)"
+	largest=$$(cd $(COV_OBJ) && ls -S Vtb*.cpp | head -n 1 | sed 's/\.cpp$$/.o/'); \
+	$(MAKE) -C $(COV_OBJ) -f Vtb.mk -j $(JOBS) OPT_FAST=$(COV_OPT) OPT_SLOW=$(COV_OPT) OPT_GLOBAL=$(COV_OPT) \
+	  $$largest Vtb >> $(COV_DIR)/build.log 2>&1 || { tail -n 40 $(COV_DIR)/build.log; exit 1; }; \
+	echo "coverage: testbench built at $(COV_OPT) in $$((SECONDS - start)) s"
 	@$(COV_TESTS) > $(COV_RUN)/listed
 	@cat $(BUILD)/regress/*.result > $(COV_RUN)/regress_times 2> /dev/null; \
 	awk 'FILENAME == ARGV[1] {secs[$$2 " " $$3] = $$4 + 0; next} {print secs[$$1 " " $$2] + 0, $$0}' \
