@@ -14,6 +14,9 @@ COV_FLAGS    := --cc --exe --main --timing --assert --coverage-line --coverage-u
 # largest file is started first.
 COV_OPT := -O1
 
+# Line points are counted for the RTL alone (coverage.vlt).
+COV_CONTROL := dv/coverage/coverage.vlt
+
 # One seed of each test, the first in the list that is not a known failure,
 # and the further seeds named here. When the regression has run, its longest
 # tests start first. random_shift_small 701 draws single-plane formats only,
@@ -45,7 +48,7 @@ coverage: $(MODEL_SRCS)
 	@rm -rf $(COV_RUN) $(COV_OBJ)
 	@mkdir -p $(COV_RUN)
 	@start=$$SECONDS; \
-	verilator $(COV_FLAGS) $(foreach f,$(RTL_F) $(CHK_F) $(TB_F),-F $(f)) $(COV_SOURCES) \
+	verilator $(COV_FLAGS) $(COV_CONTROL) $(foreach f,$(RTL_F) $(CHK_F) $(TB_F),-F $(f)) $(COV_SOURCES) \
 	  $(MODEL_SRCS) --Mdir $(COV_OBJ) -j $(JOBS) -o Vtb > $(COV_DIR)/build.log 2>&1 \
 	  || { tail -n 40 $(COV_DIR)/build.log; exit 1; }; \
 	largest=$$(cd $(COV_OBJ) && ls -S Vtb*.cpp | head -n 1 | sed 's/\.cpp$$/.o/'); \
