@@ -10,8 +10,9 @@ COV_FLAGS    := --cc --exe --main --timing --assert --coverage-line --coverage-u
 
 # Every file of the model is compiled once, at COV_OPT. The testbench's
 # initial process, with every test task inlined into it, is one C++
-# function in a file of about 38 MB that takes most of the build, so the
-# largest file is started first.
+# coroutine in a file of about 38 MB, so the largest file is started
+# first. That file alone took over 44 CPU minutes at -O1 (242 s at -O0)
+# and sets the build time.
 COV_OPT := -O1
 
 # Line points are counted for the RTL alone (coverage.vlt).
