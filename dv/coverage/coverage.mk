@@ -8,12 +8,14 @@ COV_SOURCES  := dv/coverage/coverpoints.sv
 COV_FLAGS    := --cc --exe --main --timing --assert --coverage-line --coverage-user \
 	-Wno-fatal -Wno-lint -Wno-style --top-module tb -GMAX_LINE=$(COV_MAX_LINE)
 
-# Every file of the model is compiled once, at COV_OPT. The testbench's
-# initial process, with every test task inlined into it, is one C++
-# coroutine in a file of about 38 MB, so the largest file is started
-# first. That file alone took over 44 CPU minutes at -O1 (242 s at -O0)
-# and sets the build time.
+# The model is built by one make run. The RTL, the checkers and the C
+# model are compiled at COV_OPT. The testbench's initial process, with every
+# test task inlined into it, is one C++ coroutine of about 38 MB, which
+# took over 54 CPU minutes at -O1 and 242 s at -O0. It sequences the tests
+# and runs rarely, so any generated file over COV_BIG is compiled at -O0 by
+# a target-specific setting, and started first.
 COV_OPT := -O1
+COV_BIG := 8M
 
 # Line points are counted for the RTL alone (coverage.vlt).
 COV_CONTROL := dv/coverage/coverage.vlt
@@ -52,10 +54,11 @@ coverage: $(MODEL_SRCS)
 	verilator $(COV_FLAGS) $(COV_CONTROL) $(foreach f,$(RTL_F) $(CHK_F) $(TB_F),-F $(f)) $(COV_SOURCES) \
 	  $(MODEL_SRCS) --Mdir $(COV_OBJ) -j $(JOBS) -o Vtb > $(COV_DIR)/build.log 2>&1 \
 	  || { tail -n 40 $(COV_DIR)/build.log; exit 1; }; \
-	largest=$$(cd $(COV_OBJ) && ls -S Vtb*.cpp | head -n 1 | sed 's/\.cpp$$/.o/'); \
-	$(MAKE) -C $(COV_OBJ) -f Vtb.mk -j $(JOBS) OPT_FAST=$(COV_OPT) OPT_SLOW=$(COV_OPT) OPT_GLOBAL=$(COV_OPT) \
-	  $$largest Vtb >> $(COV_DIR)/build.log 2>&1 || { tail -n 40 $(COV_DIR)/build.log; exit 1; }; \
-	echo "coverage: testbench built at $(COV_OPT) in $$((SECONDS - start)) s"
+	big=$$(cd $(COV_OBJ) && find . -maxdepth 1 -name 'Vtb*.cpp' -size +$(COV_BIG) | sed 's#^\./##; s#\.cpp$$#.o#'); \
+	for object in $$big; do echo "$$object: override OPT_FAST := -O0"; done > $(COV_OBJ)/sequencing.mk; \
+	$(MAKE) -C $(COV_OBJ) -f Vtb.mk -f sequencing.mk -j $(JOBS) OPT_FAST=$(COV_OPT) OPT_SLOW=-O0 OPT_GLOBAL=$(COV_OPT) \
+	  $$big Vtb >> $(COV_DIR)/build.log 2>&1 || { tail -n 40 $(COV_DIR)/build.log; exit 1; }; \
+	echo "coverage: testbench built in $$((SECONDS - start)) s ($${big:-no file} at -O0)"
 	@$(COV_TESTS) > $(COV_RUN)/listed
 	@cat $(BUILD)/regress/*.result > $(COV_RUN)/regress_times 2> /dev/null; \
 	awk 'FILENAME == ARGV[1] {secs[$$2 " " $$3] = $$4 + 0; next} {print secs[$$1 " " $$2] + 0, $$0}' \

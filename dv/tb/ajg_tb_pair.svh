@@ -42,6 +42,18 @@ logic         irq_b;
 // partner stays in reset and dut sees no pulse.
 always @* frame_lock_in = pair_on & frame_lock_out_b;
 
+// PARTNER CLOCK
+// The partner's clock runs for its first two edges, which apply its reset
+// from a random start, and then only once a pair test has started it. An
+// idle instance would otherwise be evaluated on every edge, which costs the
+// Verilator model about a fifth of its run time. The enable changes at the
+// falling edge, so the gated clock has no partial pulse.
+logic pair_clk_en = 1;
+logic clk_b;
+
+always @(negedge clk) pair_clk_en <= pair_on || cycle < 2;
+always @* clk_b = clk & pair_clk_en;
+
 `ifdef AJG_GATES
 ajg_top dut_b (
 `else
@@ -50,7 +62,7 @@ ajg_top #(
     .OVERLAY (OVERLAY)
 ) dut_b (
 `endif
-    .clk            (clk),
+    .clk            (clk_b),
     .rst_n          (rst_b_n),
     .apb_psel       (apb_psel_b),
     .apb_penable    (apb_penable_b),
