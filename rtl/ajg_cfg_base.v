@@ -405,26 +405,14 @@ module ajg_cfg_base (
   reg cfg_staged_transposed_q;
   reg [AJG_COORD_W-1:0] cfg_staged_out_w_q;
   reg [AJG_COORD_W-1:0] cfg_staged_out_h_q;
-  reg [SKIP_W-1:0] cfg_staged_band_skip_q;
 
   wire [AJG_ADDR_W-1:0] cfg_base_d = cfg_shadow_buf_sel_d ?
       {cfg_shadow_src1_hi_d, cfg_shadow_src1_lo_d} : {cfg_shadow_src0_hi_d, cfg_shadow_src0_lo_d};
   wire [AJG_ADDR_W-1:0] cfg_hdr_base_d = cfg_shadow_buf_sel_d ?
       {cfg_shadow_hdr1_hi_d, cfg_shadow_hdr1_lo_d} : {cfg_shadow_hdr0_hi_d, cfg_shadow_hdr0_lo_d};
   wire cfg_transposed_d = (cfg_shadow_rot_d == AJG_ROT_90) || (cfg_shadow_rot_d == AJG_ROT_270);
-  wire cfg_band_rising_d = (cfg_shadow_rot_d == AJG_ROT_0)
-      || ((cfg_shadow_rot_d == AJG_ROT_90) && !cfg_shadow_mirror_d)
-      || ((cfg_shadow_rot_d == AJG_ROT_270) && cfg_shadow_mirror_d);
   wire [AJG_COORD_W-1:0] cfg_out_w_d = cfg_transposed_d ? cfg_shadow_src_h_d : cfg_shadow_src_w_d;
   wire [AJG_COORD_W-1:0] cfg_out_h_d = cfg_transposed_d ? cfg_shadow_src_w_d : cfg_shadow_src_h_d;
-
-  // Only the low four bits of the band coordinate of window line 0 set the skip.
-  wire [SKIP_W-1:0] cfg_band_origin_d = cfg_transposed_d ?
-      cfg_shadow_src_x_d[SKIP_W-1:0] : cfg_shadow_src_y_d[SKIP_W-1:0];
-  wire [SKIP_W-1:0] cfg_band_size_d = cfg_transposed_d ?
-      cfg_shadow_src_w_d[SKIP_W-1:0] : cfg_shadow_src_h_d[SKIP_W-1:0];
-  wire [SKIP_W-1:0] cfg_band_far_d = cfg_band_origin_d + cfg_band_size_d - 1'b1;
-  wire [SKIP_W-1:0] cfg_band_skip_d = cfg_band_rising_d ? cfg_band_origin_d : ~cfg_band_far_d;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -433,16 +421,29 @@ module ajg_cfg_base (
       cfg_staged_transposed_q <= 1'b0;
       cfg_staged_out_w_q      <= {AJG_COORD_W{1'b0}};
       cfg_staged_out_h_q      <= {AJG_COORD_W{1'b0}};
-      cfg_staged_band_skip_q  <= {SKIP_W{1'b0}};
     end else begin
       cfg_staged_base_q       <= cfg_base_d;
       cfg_staged_hdr_base_q   <= cfg_hdr_base_d;
       cfg_staged_transposed_q <= cfg_transposed_d;
       cfg_staged_out_w_q      <= cfg_out_w_d;
       cfg_staged_out_h_q      <= cfg_out_h_d;
-      cfg_staged_band_skip_q  <= cfg_band_skip_d;
     end
   end
+
+  // BAND SKIP
+  // The skip is formed from the shadow registers, which gives the same value
+  // as a staged copy of the next shadow state. Staging it put the write data
+  // path from the APB inputs through the rotation decode and the add.
+  wire cfg_band_rising = (cfg_shadow_rot_q == AJG_ROT_0)
+      || ((cfg_shadow_rot_q == AJG_ROT_90) && !cfg_shadow_mirror_q)
+      || ((cfg_shadow_rot_q == AJG_ROT_270) && cfg_shadow_mirror_q);
+
+  // Only the low four bits of the band coordinate of window line 0 set the skip.
+  wire [SKIP_W-1:0] cfg_band_origin = cfg_staged_transposed_q ?
+      cfg_shadow_src_x_q[SKIP_W-1:0] : cfg_shadow_src_y_q[SKIP_W-1:0];
+  wire [SKIP_W-1:0] cfg_band_size = cfg_staged_transposed_q ?
+      cfg_shadow_src_w_q[SKIP_W-1:0] : cfg_shadow_src_h_q[SKIP_W-1:0];
+  wire [SKIP_W-1:0] cfg_band_far = cfg_band_origin + cfg_band_size - 1'b1;
 
   // OUTPUTS
   assign cfg_enable = cfg_enable_q;
@@ -489,6 +490,6 @@ module ajg_cfg_base (
   assign cfg_staged_transposed = cfg_staged_transposed_q;
   assign cfg_staged_out_w = cfg_staged_out_w_q;
   assign cfg_staged_out_h = cfg_staged_out_h_q;
-  assign cfg_staged_band_skip = cfg_staged_band_skip_q;
+  assign cfg_staged_band_skip = cfg_band_rising ? cfg_band_origin : ~cfg_band_far;
 
 endmodule
