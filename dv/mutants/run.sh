@@ -8,10 +8,14 @@ table=dv/mutants/mutants.tsv
 list=dv/tests/regress.list
 out=build/mutants
 jobs=$(nproc)
-if [[ ${1:-} == -j ]]; then
-  jobs=$2
-  shift 2
-fi
+proofs=0
+while [[ ${1:-} == -* ]]; do
+  case $1 in
+    -j) jobs=$2; shift 2 ;;
+    --proofs) proofs=1; out=build/mutant-proofs; shift ;;
+    *) echo "mutants: unknown option $1"; exit 1 ;;
+  esac
+done
 only=("$@")
 
 for tool in slang eqy python3 make timeout; do
@@ -116,6 +120,7 @@ EOF
 run_row() {
   local id=$1 unit=$2 file=$3 line=$4 old=$5 new=$6 test=$7 note=$8
   local dir=$out/$id verdict tried=() name seed limit start=$SECONDS
+  local result=survived killer="" tests
   make_copy "$dir"
 
   local applied
@@ -130,18 +135,37 @@ run_row() {
     return
   fi
 
-  # A row proved equivalent goes straight to its proof, and a waived row
-  # runs nothing.
-  local tests
+  # A row marked equivalent is checked for its line and its proof file,
+  # and its proof runs only with --proofs. A waived row runs nothing.
+  local proof=dv/mutants/equiv/$id.eqy
+  if [[ $note == equivalent:* ]]; then
+    if [[ ! -f $proof ]]; then
+      result="no proof file"
+    elif [[ $proofs == 0 ]]; then
+      result="line found"
+    else
+      # The checker makes its work folder beside the configuration, so each
+      # proof runs in a folder of its own.
+      mkdir -p "$dir/equiv"
+      sed -e "s#@GOLD@#$root/$out/base/rtl#g" -e "s#@GATE@#$root/$dir/rtl#g" "$proof" > "$dir/equiv/proof.eqy"
+      if (cd "$dir/equiv" && timeout 3600 eqy -f -j 1 proof.eqy > eqy.log 2>&1); then
+        result=proved
+      else
+        result="proof failed"
+      fi
+    fi
+    printf '%s\t%s\t%s\t%s\n' "$id" "" "$result" "$((SECONDS - start))" > "$dir/result"
+    return
+  fi
+
   if [[ -n $test ]]; then
     tests=$test
-  elif [[ $note == equivalent:* || $note == waived:* ]]; then
+  elif [[ $note == waived:* ]]; then
     tests=""
   else
     tests=$(candidate_tests "$(basename "$file")" "$unit")
   fi
 
-  local result=survived killer=""
   while read -r name seed; do
     [[ -n $name ]] || continue
     if ! grep -qx "PASS $name $seed [0-9]*" "$out/base/results"; then
@@ -160,20 +184,6 @@ run_row() {
     fi
   done <<< "$tests"
 
-  # A survivor with a proof file is checked for equivalence with the
-  # unmutated copy. The proof runs in its own folder because the checker
-  # makes its work folder beside the configuration.
-  local proof=dv/mutants/equiv/$id.eqy
-  if [[ $result == survived && -f $proof ]]; then
-    mkdir -p "$dir/equiv"
-    sed -e "s#@GOLD@#$root/$out/base/rtl#g" -e "s#@GATE@#$root/$dir/rtl#g" "$proof" > "$dir/equiv/proof.eqy"
-    if (cd "$dir/equiv" && timeout 3600 eqy -f -j 2 proof.eqy > eqy.log 2>&1); then
-      result=proved
-    else
-      result="proof failed"
-    fi
-  fi
-
   printf '%s\n' "${tried[@]}" > "$dir/tried"
   printf '%s\t%s\t%s\t%s\n' "$id" "$killer" "$result" "$((SECONDS - start))" > "$dir/result"
 }
@@ -188,7 +198,7 @@ baseline_one() {
 }
 
 export -f make_copy run_test candidate_tests drawn_version apply_fault run_row baseline_one
-export root list out table
+export root list out table proofs
 
 # Only the tests that the table names run in the baseline, unless a row
 # still needs a search, which takes every small test. The eye frames are
@@ -217,47 +227,57 @@ EOF
 }
 
 start=$SECONDS
+rm -rf "$out"
 make_copy "$out/base"
-{
-  read -r mode
-  if [[ $mode == search ]]; then
-    grep -Ev '^\s*(#|$)' "$list" | awk '$3 == 512 || $1 ~ /^unit\// {print $1, $2}'
-  else
-    cat
-  fi
-} < <(base_tests) | xargs -r -P "$jobs" -L 1 bash -c 'baseline_one "$@"' _ > "$out/base/results"
-echo "mutants: baseline $(grep -c '^PASS' "$out/base/results") of $(wc -l < "$out/base/results") tests pass unmutated, $((SECONDS - start)) s"
-grep -v '^PASS' "$out/base/results" | sed 's/^/mutants: left out, /'
+if [[ $proofs == 0 ]]; then
+  {
+    read -r mode
+    if [[ $mode == search ]]; then
+      grep -Ev '^\s*(#|$)' "$list" | awk '$3 == 512 || $1 ~ /^unit\// {print $1, $2}'
+    else
+      cat
+    fi
+  } < <(base_tests) | xargs -r -P "$jobs" -L 1 bash -c 'baseline_one "$@"' _ > "$out/base/results"
+  echo "mutants: baseline $(grep -c '^PASS' "$out/base/results") of $(wc -l < "$out/base/results") tests pass unmutated, $((SECONDS - start)) s"
+  grep -v '^PASS' "$out/base/results" | sed 's/^/mutants: left out, /'
+fi
 
 # ROWS
 # Fields go through NUL separators because the old and new texts hold spaces.
-# Rows with an equivalence proof start first, because the proofs take
-# minutes where a test takes seconds.
-python3 - "$table" "${only[@]}" << 'EOF' | xargs -0 -P "$jobs" -n 8 bash -c 'run_row "$@"' _
+# With --proofs only the rows marked equivalent run. Otherwise the rows with
+# the longest tests start first.
+python3 - "$table" "$out" "$proofs" "${only[@]}" << 'EOF' | xargs -0 -r -P "$jobs" -n 8 bash -c 'run_row "$@"' _
 import os
 import sys
 
-only = sys.argv[2:]
+table, out, proofs, only = sys.argv[1], sys.argv[2], sys.argv[3] == "1", sys.argv[4:]
+seconds = {}
+if os.path.exists(os.path.join(out, "base", "results")):
+    for text in open(os.path.join(out, "base", "results")):
+        verdict, name, seed, taken = text.split()
+        seconds[name + " " + seed] = int(taken)
 rows = []
-for text in open(sys.argv[1]).read().splitlines():
+for text in open(table).read().splitlines():
     if text.startswith("#") or text.startswith("id\t") or not text.strip():
         continue
     fields = (text.split("\t") + [""] * 9)[:9]
     if only and fields[0] not in only:
         continue
+    if proofs and not fields[8].startswith("equivalent:"):
+        continue
     rows.append(fields)
-rows.sort(key=lambda fields: not os.path.exists("dv/mutants/equiv/%s.eqy" % fields[0]))
+rows.sort(key=lambda fields: -seconds.get(fields[7], 0))
 for fields in rows:
     for value in (fields[0], fields[1], fields[2], fields[3], fields[5], fields[6], fields[7], fields[8]):
         sys.stdout.write(value + "\0")
 EOF
 
 # TABLE UPDATE AND SUMMARY
-python3 - "$table" "$out" "${#only[@]}" << 'EOF'
+python3 - "$table" "$out" "$proofs" "${#only[@]}" << 'EOF'
 import os
 import sys
 
-table, out, subset = sys.argv[1], sys.argv[2], sys.argv[3] != "0"
+table, out, proofs, subset = sys.argv[1], sys.argv[2], sys.argv[3] == "1", sys.argv[4] != "0"
 lines = open(table).read().splitlines()
 status = 0
 waivers = 0
@@ -269,6 +289,8 @@ for index, text in enumerate(lines):
     note = fields[8] if fields[8].startswith(("waived:", "equivalent:")) else ""
     if note.startswith("waived"):
         waivers += 1
+    if proofs and not note.startswith("equivalent"):
+        continue
     outcome = "not run"
     seconds = ""
     path = os.path.join(out, fields[0], "result")
@@ -276,14 +298,12 @@ for index, text in enumerate(lines):
         _, killer, outcome, seconds = (open(path).read().rstrip("\n").split("\t") + ["", "", ""])[:4]
         if outcome == "killed":
             fields[7], fields[8] = killer, "killed"
-        elif note:
-            pass
-        elif outcome == "proved":
-            fields[8] = "equivalent"
-        else:
+        elif not note:
             fields[8] = outcome
         lines[index] = "\t".join(fields)
-    good = outcome in ("killed", "proved") or (outcome == "survived" and note.startswith("waived"))
+    good = outcome in ("killed", "proved")
+    good = good or (outcome == "line found" and note.startswith("equivalent"))
+    good = good or (outcome == "survived" and note.startswith("waived"))
     good = good or (outcome == "not run" and subset)
     if not good:
         status = 1
