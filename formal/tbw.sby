@@ -1,40 +1,45 @@
 [tasks]
-prove rgb
-cover rgb
-bmc rgb
-prove_planar planar_base
-prove_planar_overlay_rot0 planar_mixed_rot0
-prove_planar_overlay_rot90 planar_mixed_rot90
-cover_planar planar_mixed
-bmc_planar planar_mixed
+prove rgb induct ci
+cover rgb cover_mode ci
+bmc rgb bmc_mode
+prove_planar_rot0_180 planar_base_rot0 induct ci
+prove_planar_rot90_270 planar_base_rot90 induct ci
+prove_planar_overlay_rot0_nv12 planar_mixed_rot0_nv12 induct ci
+prove_planar_overlay_rot0_p010 planar_mixed_rot0_p010 induct ci
+prove_planar_overlay_rot90_nv12 planar_mixed_rot90_nv12 induct ci
+prove_planar_overlay_rot90_p010 planar_mixed_rot90_p010 induct ci
+prove_planar_overlay_rot180_nv12 planar_mixed_rot180_nv12 induct ci
+prove_planar_overlay_rot180_p010 planar_mixed_rot180_p010 induct ci
+prove_planar_overlay_rot270_nv12 planar_mixed_rot270_nv12 induct ci
+prove_planar_overlay_rot270_p010 planar_mixed_rot270_p010 induct ci
+cover_planar planar_mixed cover_mode ci
+bmc_planar planar_mixed bmc_mode
 
 [options]
-prove: mode prove
-prove: depth 1
-cover: mode cover
-cover: depth 8
-bmc: mode bmc
-bmc: depth 8
-prove_planar: mode prove
-prove_planar: depth 1
-prove_planar_overlay_rot0: mode prove
-prove_planar_overlay_rot0: depth 1
-prove_planar_overlay_rot90: mode prove
-prove_planar_overlay_rot90: depth 1
-cover_planar: mode cover
-cover_planar: depth 8
-bmc_planar: mode bmc
-bmc_planar: depth 8
-timeout 3600
+induct: mode prove
+induct: depth 1
+cover_mode: mode cover
+cover_mode: depth 8
+bmc_mode: mode bmc
+bmc_mode: depth 8
+ci: timeout 1200
+bmc_mode: timeout 3600
 
 [engines]
 smtbmc bitwuzla
 
 [script]
 rgb: read_slang -I . ajg_tbw.v ajg_tbw_formal.sv --top ajg_tbw_formal -G MAX_LINE=16
-planar_base: read_slang -I . ajg_tbw.v ajg_tbw_formal.sv --top ajg_tbw_formal -G MAX_LINE=72 -G PLANAR=1 -G OVERLAY_BEATS=0
-planar_mixed_rot0: read_slang -I . ajg_tbw.v ajg_tbw_formal.sv --top ajg_tbw_formal -G MAX_LINE=72 -G PLANAR=1 -G TRANSPOSED=0
-planar_mixed_rot90: read_slang -I . ajg_tbw.v ajg_tbw_formal.sv --top ajg_tbw_formal -G MAX_LINE=72 -G PLANAR=1 -G TRANSPOSED=1
+planar_base_rot0: read_slang -I . ajg_tbw.v ajg_tbw_formal.sv --top ajg_tbw_formal -G MAX_LINE=72 -G PLANAR=1 -G OVERLAY_BEATS=0 -G TRANSPOSED=0
+planar_base_rot90: read_slang -I . ajg_tbw.v ajg_tbw_formal.sv --top ajg_tbw_formal -G MAX_LINE=72 -G PLANAR=1 -G OVERLAY_BEATS=0 -G TRANSPOSED=1
+planar_mixed_rot0_nv12: read_slang -I . ajg_tbw.v ajg_tbw_formal.sv --top ajg_tbw_formal -G MAX_LINE=72 -G PLANAR=1 -G ROT=0 -G FMT=3
+planar_mixed_rot0_p010: read_slang -I . ajg_tbw.v ajg_tbw_formal.sv --top ajg_tbw_formal -G MAX_LINE=72 -G PLANAR=1 -G ROT=0 -G FMT=4
+planar_mixed_rot90_nv12: read_slang -I . ajg_tbw.v ajg_tbw_formal.sv --top ajg_tbw_formal -G MAX_LINE=72 -G PLANAR=1 -G ROT=1 -G FMT=3
+planar_mixed_rot90_p010: read_slang -I . ajg_tbw.v ajg_tbw_formal.sv --top ajg_tbw_formal -G MAX_LINE=72 -G PLANAR=1 -G ROT=1 -G FMT=4
+planar_mixed_rot180_nv12: read_slang -I . ajg_tbw.v ajg_tbw_formal.sv --top ajg_tbw_formal -G MAX_LINE=72 -G PLANAR=1 -G ROT=2 -G FMT=3
+planar_mixed_rot180_p010: read_slang -I . ajg_tbw.v ajg_tbw_formal.sv --top ajg_tbw_formal -G MAX_LINE=72 -G PLANAR=1 -G ROT=2 -G FMT=4
+planar_mixed_rot270_nv12: read_slang -I . ajg_tbw.v ajg_tbw_formal.sv --top ajg_tbw_formal -G MAX_LINE=72 -G PLANAR=1 -G ROT=3 -G FMT=3
+planar_mixed_rot270_p010: read_slang -I . ajg_tbw.v ajg_tbw_formal.sv --top ajg_tbw_formal -G MAX_LINE=72 -G PLANAR=1 -G ROT=3 -G FMT=4
 planar_mixed: read_slang -I . ajg_tbw.v ajg_tbw_formal.sv --top ajg_tbw_formal -G MAX_LINE=72 -G PLANAR=1
 prep -top ajg_tbw_formal
 memory_map
