@@ -35,9 +35,9 @@ LINT_BUILDS := 2160:1 512:1 512:0
 all: check
 
 # CI CHECKS
-# The proofs run on their own before the tests, longest first. Their
-# time-out counts wall time, and the longest takes over half an hour on a
-# core of its own, so sharing the cores with the tests could run it out.
+# The proofs run on their own before the tests, longest first, because their
+# time-out counts wall time and sharing the cores with the tests could run
+# one out.
 # Every check runs even after another has failed, and the target fails if
 # any did.
 CHECK_STAGES := lint elab model-check formal regress coverage mutants
@@ -52,6 +52,23 @@ check:
 	echo "check: every stage in $$((SECONDS - start)) s"; \
 	if [ -n "$$failed" ]; then echo "check: FAIL$$failed"; exit 1; fi; \
 	echo "check: PASS"
+
+# SIGN-OFF
+# Outside CI: the full-size frames, the larger proofs and the equivalence
+# proofs of the mutant rows. Every part runs even after another has failed.
+SIGNOFF_STAGES := eye formal-signoff mutant-proofs
+
+.PHONY: signoff
+signoff:
+	@start=$$SECONDS; failed=""; \
+	for stage in $(SIGNOFF_STAGES); do \
+	  begin=$$SECONDS; \
+	  $(MAKE) --no-print-directory $$stage || failed="$$failed $$stage"; \
+	  echo "signoff: $$stage in $$((SECONDS - begin)) s"; \
+	done; \
+	echo "signoff: every part in $$((SECONDS - start)) s"; \
+	if [ -n "$$failed" ]; then echo "signoff: FAIL$$failed"; exit 1; fi; \
+	echo "signoff: PASS"
 
 # TOOLS
 tool-check:
