@@ -107,6 +107,7 @@ and which one runs each step are listed in `tools/README.rst`.
 | `make coverage` | line and branch coverage of the RTL over the first seed of each small test and the further seeds named in `dv/coverage/coverage.mk`, and the test plan's cover points |
 | `make formal` | proofs of bank ownership with both layers and both readers, beat balance, the bank mapping, the scatter of both layers under every bank shift and over every base format, the tag rings and their descriptors, the decoder's 8 beats a block, the color table port and the color set in use |
 | `make mutants` | the table of deliberate test bugs in `dv/mutants/mutants.tsv`, each applied to a copy of the RTL and run against its test |
+| `make signoff` | `make eye`, the proofs at larger sizes (`make formal-signoff`) and the equivalence proofs of the mutant rows marked equivalent (`make mutant-proofs`), with the time of each part. It fails if any part fails and is not run by CI |
 | `make synth` | full-size synthesis (MAX_LINE 2160) and timing at the slow corner |
 | `make pnr` | layout at a 512-pixel maximum line through OpenROAD-flow-scripts, then equivalence of the routed netlist and of every unit |
 | `make gls` | the synthesized MAX_LINE 512 netlist from unknown state through one top-level test |
