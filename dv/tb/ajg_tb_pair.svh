@@ -46,7 +46,7 @@ always @* frame_lock_in = pair_on & frame_lock_out_b;
 // The partner's clock runs for its first two edges, which apply its reset
 // from a random start, and then only once a pair test has started it. An
 // idle instance would otherwise be evaluated on every edge, which costs the
-// Verilator model about a fifth of its run time. The enable changes at the
+// model built by Verilator about a fifth of its run time. The enable changes at the
 // falling edge, so the gated clock has no partial pulse.
 logic pair_clk_en = 1;
 logic clk_b;
