@@ -51,10 +51,14 @@ Decompression at fetch
 * The read master's proof ties ``walk_req_hdr`` low, so the header beat
   path is checked by the read master's unit test and the bound checkers
   only.
-* A header beat with an error response is counted, and its records are
-  written as reserved codes, so a band never waits for it. Every such beat
-  of the current frame fails the frame, so the reserved codes are never
-  used, and no test reaches that path.
+* A header beat with an error response is counted, so a band never waits
+  for it, and its records are written as they came. They are never read,
+  because mon fails the band, or an earlier one, in the next cycle, before
+  the count can start the band. The walker checker holds this as
+  ``a_hdr_error_unread``. mon does not count a current-frame error beat
+  that arrives in a frame-start cycle, which is harmless only because the
+  interface specification lets reads outlive their frame only after a
+  failure or a disable, when that frame's walker is already stopped.
 * The register proof leaves the commit checks free. The extended checks 5,
   6, 12 and 13 are checked by the testbench's own model of the checks and
   by the register checker (12 and 13), not proved.
@@ -80,10 +84,6 @@ Decompression at fetch
   names one, which a header read error followed by an underflow of the
   band before it needs. In the other layouts no failure can name an
   earlier band than the first, so nothing there changes.
-* ajg_cfg.v (1,183 lines) and ajg_walk.v (1,048 lines) are past the
-  600-line split that the team keeps to. Their header logic is in
-  ajg_cfg_check.v and ajg_walk_hdr.v, but the register block and the band
-  loop are not split further.
 
 Sign-off
 --------
@@ -167,6 +167,14 @@ Weaknesses found by reasoning
   its valid passes them: a copy with the base converter's plain delay one
   stage short passed ``rot90_small_linear``. The converter's unit test,
   the tests at one pair every cycle and the ``_bands6`` frames catch it.
+* Tests that change the AXI slave's settings right after an APB call
+  returns (``held_until``, ``arready_hold``) race with the slave at that
+  clock edge. The outcome depends on the simulator's process order and
+  moved the minimum or first-band slack by one line in nine ``comp_*``
+  tests when the APB driver was rewritten, with every frame CRC unchanged.
+  When two processes wait for the bus at once (a forked SHIFT writer and
+  the main test), which one goes first can also differ between the two
+  simulators.
 * The layout flow proves each unit at MAX_LINE (for the sized units) and
   at the parameters named in ``SYN_INSTANCE_PARAMS`` (today UNPREMULT of
   the two converters). A parameter that ``ajg_top`` moved off its default
@@ -178,7 +186,9 @@ Weaknesses found by reasoning
   candidate lines of that draw.
 * The mutant runner reports an equivalence proof that runs out of time
   and one that finds a difference both as a failed proof, so the proof's
-  own log tells the two apart. Either fails ``make mutants``.
+  own log tells the two apart. Either fails ``make mutant-proofs``, which
+  ``make signoff`` runs. CI checks only that each equivalent row still
+  finds its line, builds and has its proof file.
 * The ``sat`` strategy of the equivalence proofs is not sound for a fault
   in a reset value. It passed the proof of row m87 with the decoder's FIFO
   count left free, where PDR alone finds the difference, so no proof uses
@@ -199,22 +209,20 @@ Weaknesses found by reasoning
 * The reader's block windows and pair assembler (three 4 x 256-bit arrays)
   are still flops. They are read by two or three ports at once, which the
   platform's 1R1W register file cannot serve.
-* The setup margin is thin. ``make synth`` at full size gives +1.2 ps
-  with an ideal clock, on the header read address of the walker's header
-  unit (a 40-bit increment across a 4 KB boundary), and +9.8 ps by the
-  layout estimate. Synthesis trades spare time for area until its estimate
-  just meets the clock, so the worst estimated path stays within a few
-  tens of picoseconds of zero and moves between units with small changes
-  of the RTL. Before the decompression the figures were +77.6 ps and
-  +1.7 ps. ``make pnr`` gives +127.9 ps at WC.
-* The MAX_LINE 512 netlist that ``make pnr`` and ``make gls`` use gives
-  -39.3 ps with an ideal clock in synthesis, on the header unit's first
-  header address (a 40-bit add of the header base and the column offset).
-  Before the decompression the figure was -25.6 ps, in the timing
-  generator. The layout of the same netlist meets the clock with +127.9 ps
-  at WC, and the full-size synthesis of the walker has +1.2 ps, so this is
-  the synthesis figure of one build only. The add could take a second
-  stage within the header unit's settle time.
+* The setup margin is thin. ``make synth`` at full size gives +41.0 ps
+  with an ideal clock and +0.1 ps by the layout estimate, and the MAX_LINE
+  512 synthesis of ``make pnr`` +13.4 ps and +37.5 ps. Synthesis trades
+  spare time for area until its estimate just meets the clock, so the
+  worst path stays within a few tens of picoseconds of zero and moves
+  between units with small changes of the RTL: on the way to these
+  figures, trial builds of the same RTL family gave -202 ps to +86 ps with
+  an ideal clock, in the scatter, the color unit, the converters or the
+  walker. The failing paths of those trials ran through nets of 30 to 100
+  loads that synthesis leaves unbuffered, which the ideal view times as
+  they are and the layout estimate takes as buffered. The header unit's
+  first header address, which missed by 39.3 ps at MAX_LINE 512, now takes
+  two stages, and the walker's column and 4 KB page steps keep their upper
+  bits a step ahead.
 * BC hold is +2.3 ps in ``make pnr``, in spite of the 20 ps repair
   margin. No check of the flow counts slew violations.
 * After the latch line rebuild and the clock-edge reset of the color table

@@ -91,13 +91,14 @@ keep the run to minutes, and `make synth` synthesizes the full size.
 `make check` is what CI runs: lint, the synthesis read, the model checks,
 the formal proofs, the regression, coverage and the mutants, in that
 order, and each check prints its own time. The closure of each feature and
-a release also pass `make eye`, and a release passes `make synth`,
-`make pnr` and `make gls`. These take longer and run outside CI. The tools
+a release also pass `make signoff` (the full-size frames of `make eye`,
+the larger proofs and the mutant equivalence proofs), and a release passes
+`make synth`, `make pnr` and `make gls`. These take longer and run outside CI. The tools
 and which one runs each step are listed in `tools/README.rst`.
 
 | command | what it does |
 |---|---|
-| `make lint` | Verilator -Wall and slang on the MAX_LINE 2160 and 512 builds, and on the 512 build with OVERLAY = 0 |
+| `make lint` | Verilator -Wall and slang on the MAX_LINE 2160 and 512 builds, and on the 512 build with OVERLAY = 0, and Verible's format check of every file in `rtl/` and `rtl/include/` |
 | `make elab` | synthesis read of the whole design: no latch, loop, undriven or multiply driven net |
 | `make test TEST=rot90_small_linear SEED=1` | one test of `dv/tests/regress.list` or `dv/tests/eye.list` |
 | `make regress` | every test of `dv/tests/regress.list` in parallel, with the first six bands of each full-size frame (`_bands6`) |
@@ -105,8 +106,8 @@ and which one runs each step are listed in `tools/README.rst`.
 | `make model` | builds `model/ajg_ref` |
 | `make model-check` | the model's own checks (color matrix against double precision, ffmpeg rotation, CRC, the color stages against double precision and ffmpeg's lut3d, the per-band shift against moved crops, the overlay blend against double precision, the overlay placement against ffmpeg, and the TILE32C encoder and decoder round trips, decode errors and beat counts) |
 | `make coverage` | line and branch coverage of the RTL over the first seed of each small test and the further seeds named in `dv/coverage/coverage.mk`, and the test plan's cover points |
-| `make formal` | proofs of bank ownership with both layers and both readers, beat balance, the bank mapping, the scatter of both layers under every bank shift and over every base format, the tag rings and their descriptors, the decoder's 8 beats a block, the color table port and the color set in use |
-| `make mutants` | the table of deliberate test bugs in `dv/mutants/mutants.tsv`, each applied to a copy of the RTL and run against its test |
+| `make formal` | proofs, each at the smallest size that reaches every case it names, of bank ownership with both layers and both readers, beat balance, the bank mapping, the scatter of both layers under every bank shift and over every base format, the tag rings and their descriptors, the decoder's 8 beats a block, the color table port and the color set in use |
+| `make mutants` | the table of deliberate test bugs in `dv/mutants/mutants.tsv`, each applied to a copy of the RTL: a killed row's test must fail on its copy, and a row proved equivalent must still find its line, build and have its proof file |
 | `make signoff` | `make eye`, the proofs at larger sizes (`make formal-signoff`) and the equivalence proofs of the mutant rows marked equivalent (`make mutant-proofs`), with the time of each part. It fails if any part fails and is not run by CI |
 | `make synth` | full-size synthesis (MAX_LINE 2160) and timing at the slow corner |
 | `make pnr` | layout at a 512-pixel maximum line through OpenROAD-flow-scripts, then equivalence of the routed netlist and of every unit |
