@@ -43,8 +43,6 @@ module ajg_tbw_formal (
   parameter PLANAR = 0;  // NV12 and P010 instead of the RGB formats
   parameter OVERLAY_BEATS = 1;  // 0: base beats only
   parameter TRANSPOSED = -1;  // 0: ROT 0 and 180 only, 1: ROT 90 and 270 only, -1: any
-  parameter ROT = -1;  // 0 to 3: that ROT only, -1: any
-  parameter FMT = -1;  // a base format code: that format only, -1: any
 
   localparam SB_AW = $clog2(2 * MAX_LINE);
   localparam LANES = AJG_SUBBANKS;
@@ -171,8 +169,6 @@ module ajg_tbw_formal (
     // The orientation is static, so tasks that split it between them cover
     // every frame together.
     if (TRANSPOSED >= 0) assume (cfg_transposed == TRANSPOSED[0]);
-    if (ROT >= 0) assume (cfg_rot == ROT[1:0]);
-    if (FMT >= 0) assume (cfg_fmt == FMT[2:0]);
 
     assume (out_w != 0 && !out_w[0] && out_w <= MAX_LINE && out_h != 0);
     assume (W'(cfg_src_x) + W'(cfg_src_w) <= 8192 && W'(cfg_src_y) + W'(cfg_src_h) <= 8192);

@@ -2,13 +2,9 @@ FORMAL_DIR   := $(ROOT)/formal
 FORMAL_BUILD := $(BUILD)/formal
 # Each run of CI at the smallest size that reaches every case it names,
 # longest first, so that the scatter proofs never start last
-FORMAL_RUNS  := tbw:prove_planar_overlay_rot0_nv12 tbw:prove_planar_overlay_rot90_nv12 \
-	tbw:prove_planar_overlay_rot180_nv12 tbw:prove_planar_overlay_rot270_nv12 \
-	tbw:prove_planar_overlay_rot0_p010 tbw:prove_planar_overlay_rot90_p010 \
-	tbw:prove_planar_overlay_rot180_p010 tbw:prove_planar_overlay_rot270_p010 \
-	tbw:prove_planar_rot0_180 tbw:prove_planar_rot90_270 tbw:prove cfg:prove axr:prove \
-	tbw:cover_planar tbw:cover axr:cover cfg:cover tbuf:prove dec:prove dec:cover tbuf:cover \
-	clr:prove clr:cover map:ml16 map:ml72
+FORMAL_RUNS  := tbw:prove_planar_overlay_rot0 tbw:prove_planar_overlay_rot90 tbw:prove_planar \
+	tbw:prove cfg:prove axr:prove tbw:cover_planar tbw:cover axr:cover cfg:cover tbuf:prove dec:prove \
+	dec:cover tbuf:cover clr:prove clr:cover map:ml16 map:ml72
 # The same proofs at larger sizes, for sign-off
 FORMAL_SIGNOFF_RUNS := map:ml24 map:ml32 map:ml512 map:ml2160
 

@@ -2,16 +2,9 @@
 prove rgb induct ci
 cover rgb cover_mode ci
 bmc rgb bmc_mode
-prove_planar_rot0_180 planar_base_rot0 induct ci
-prove_planar_rot90_270 planar_base_rot90 induct ci
-prove_planar_overlay_rot0_nv12 planar_mixed_rot0_nv12 induct ci
-prove_planar_overlay_rot0_p010 planar_mixed_rot0_p010 induct ci
-prove_planar_overlay_rot90_nv12 planar_mixed_rot90_nv12 induct ci
-prove_planar_overlay_rot90_p010 planar_mixed_rot90_p010 induct ci
-prove_planar_overlay_rot180_nv12 planar_mixed_rot180_nv12 induct ci
-prove_planar_overlay_rot180_p010 planar_mixed_rot180_p010 induct ci
-prove_planar_overlay_rot270_nv12 planar_mixed_rot270_nv12 induct ci
-prove_planar_overlay_rot270_p010 planar_mixed_rot270_p010 induct ci
+prove_planar planar_base induct ci
+prove_planar_overlay_rot0 planar_mixed_rot0 induct ci
+prove_planar_overlay_rot90 planar_mixed_rot90 induct ci
 cover_planar planar_mixed cover_mode ci
 bmc_planar planar_mixed bmc_mode
 
@@ -30,16 +23,9 @@ smtbmc bitwuzla
 
 [script]
 rgb: read_slang -I . ajg_tbw.v ajg_tbw_formal.sv --top ajg_tbw_formal -G MAX_LINE=16
-planar_base_rot0: read_slang -I . ajg_tbw.v ajg_tbw_formal.sv --top ajg_tbw_formal -G MAX_LINE=72 -G PLANAR=1 -G OVERLAY_BEATS=0 -G TRANSPOSED=0
-planar_base_rot90: read_slang -I . ajg_tbw.v ajg_tbw_formal.sv --top ajg_tbw_formal -G MAX_LINE=72 -G PLANAR=1 -G OVERLAY_BEATS=0 -G TRANSPOSED=1
-planar_mixed_rot0_nv12: read_slang -I . ajg_tbw.v ajg_tbw_formal.sv --top ajg_tbw_formal -G MAX_LINE=72 -G PLANAR=1 -G ROT=0 -G FMT=3
-planar_mixed_rot0_p010: read_slang -I . ajg_tbw.v ajg_tbw_formal.sv --top ajg_tbw_formal -G MAX_LINE=72 -G PLANAR=1 -G ROT=0 -G FMT=4
-planar_mixed_rot90_nv12: read_slang -I . ajg_tbw.v ajg_tbw_formal.sv --top ajg_tbw_formal -G MAX_LINE=72 -G PLANAR=1 -G ROT=1 -G FMT=3
-planar_mixed_rot90_p010: read_slang -I . ajg_tbw.v ajg_tbw_formal.sv --top ajg_tbw_formal -G MAX_LINE=72 -G PLANAR=1 -G ROT=1 -G FMT=4
-planar_mixed_rot180_nv12: read_slang -I . ajg_tbw.v ajg_tbw_formal.sv --top ajg_tbw_formal -G MAX_LINE=72 -G PLANAR=1 -G ROT=2 -G FMT=3
-planar_mixed_rot180_p010: read_slang -I . ajg_tbw.v ajg_tbw_formal.sv --top ajg_tbw_formal -G MAX_LINE=72 -G PLANAR=1 -G ROT=2 -G FMT=4
-planar_mixed_rot270_nv12: read_slang -I . ajg_tbw.v ajg_tbw_formal.sv --top ajg_tbw_formal -G MAX_LINE=72 -G PLANAR=1 -G ROT=3 -G FMT=3
-planar_mixed_rot270_p010: read_slang -I . ajg_tbw.v ajg_tbw_formal.sv --top ajg_tbw_formal -G MAX_LINE=72 -G PLANAR=1 -G ROT=3 -G FMT=4
+planar_base: read_slang -I . ajg_tbw.v ajg_tbw_formal.sv --top ajg_tbw_formal -G MAX_LINE=72 -G PLANAR=1 -G OVERLAY_BEATS=0
+planar_mixed_rot0: read_slang -I . ajg_tbw.v ajg_tbw_formal.sv --top ajg_tbw_formal -G MAX_LINE=72 -G PLANAR=1 -G TRANSPOSED=0
+planar_mixed_rot90: read_slang -I . ajg_tbw.v ajg_tbw_formal.sv --top ajg_tbw_formal -G MAX_LINE=72 -G PLANAR=1 -G TRANSPOSED=1
 planar_mixed: read_slang -I . ajg_tbw.v ajg_tbw_formal.sv --top ajg_tbw_formal -G MAX_LINE=72 -G PLANAR=1
 prep -top ajg_tbw_formal
 memory_map

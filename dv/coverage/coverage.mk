@@ -13,7 +13,8 @@ COV_FLAGS    := --cc --exe --main --timing --assert --coverage-line --coverage-u
 # test task inlined into it, is one C++ coroutine of about 38 MB, which
 # took over 54 CPU minutes at -O1 and 242 s at -O0. It sequences the tests
 # and runs rarely, so any generated file over COV_BIG is compiled at -O0 by
-# a target-specific setting, and started first.
+# a target-specific setting, and started first. Such a file reads the
+# precompiled header's source, because the header is compiled at COV_OPT.
 COV_OPT := -O1
 COV_BIG := 8M
 
@@ -55,7 +56,8 @@ coverage: $(MODEL_SRCS)
 	  $(MODEL_SRCS) --Mdir $(COV_OBJ) -j $(JOBS) -o Vtb > $(COV_DIR)/build.log 2>&1 \
 	  || { tail -n 40 $(COV_DIR)/build.log; exit 1; }; \
 	big=$$(cd $(COV_OBJ) && find . -maxdepth 1 -name 'Vtb*.cpp' -size +$(COV_BIG) | sed 's#^\./##; s#\.cpp$$#.o#'); \
-	for object in $$big; do echo "$$object: override OPT_FAST := -O0"; done > $(COV_OBJ)/sequencing.mk; \
+	for object in $$big; do echo "$$object: private override OPT_FAST := -O0"; \
+	  echo "$$object: private override VK_PCH_I_FAST := -include Vtb__pch.h"; done > $(COV_OBJ)/sequencing.mk; \
 	$(MAKE) -C $(COV_OBJ) -f Vtb.mk -f sequencing.mk -j $(JOBS) OPT_FAST=$(COV_OPT) OPT_SLOW=-O0 OPT_GLOBAL=$(COV_OPT) \
 	  $$big Vtb >> $(COV_DIR)/build.log 2>&1 || { tail -n 40 $(COV_DIR)/build.log; exit 1; }; \
 	echo "coverage: testbench built in $$((SECONDS - start)) s ($${big:-no file} at -O0)"
