@@ -156,9 +156,18 @@ Weaknesses found by reasoning
   block's zero read-back of the overlay registers in the OVERLAY = 0 build
   (``ajg_cfg_ovl.v``, the ``!BUILT`` arm) counts as missed. That build runs
   in the regression but is not measured.
-* Under heavy load the coverage run comes close to its limit of 1,800 s of
-  wall time a test (``color_reset_phase`` 663 took 1,728 s at a load of
-  about 25 on eight cores), and a time-out fails the run.
+* A test still runs two to seven times slower in the Verilator model than
+  in the simulator (``color_reset_phase`` 663 54 s against 13 s in the regression, the frame
+  lock pair tests 50 to 90 s against 11 to 14 s, two small RGB tests 4 to 6
+  s against 3 to 5 s, all on two unloaded cores). A profile of
+  ``comp_orient`` 901, taken before the idle partner instance's clock was
+  stopped, put about a quarter of the run time in Verilator's assertion
+  control checks, which run at every evaluation of a bound assertion.
+* The coverage model's test sequencing file (the testbench's initial
+  process, one C++ coroutine of about 38 MB with every test task inlined)
+  is compiled at -O0 and the rest at -O1, in one make run. At -O1 that
+  file alone took over 54 CPU minutes. Splitting the tests out of the one
+  initial process would let it be optimized too.
 * The AXI slave model checks overlay beats against the overlay's whole
   source rectangle. The check that every overlay burst lies in the blocks
   of its own band runs in ``ovl_orientations`` only.
@@ -200,11 +209,16 @@ Weaknesses found by reasoning
   row with two jobs on a loaded machine. The slowest partition was the
   hold budget of row m57 (``tgen_hold_left_q``, up to 230 s). Rows m46,
   m81 and m87 never used ``sat`` and were not rerun.
-* The scatter proofs are the longest part of ``make formal``. On a shared
-  machine at a load of 5 to 19 they took 21 to 36 minutes each, against a
-  time-out of an hour. The proof of overlay beats over NV12 and P010 bases
-  is split by orientation, because as one task it did not end within that
-  time-out.
+* Three CI proof tasks miss the 10-minute budget of a task on one core:
+  the overlay scatter proofs over NV12 and P010 bases,
+  ``prove_planar_overlay_rot0`` (923 s) and ``prove_planar_overlay_rot90``
+  (601 s), and at the edge the RGB scatter proof ``prove`` (598 s), each
+  timed alone on one core. They already run at the smallest size the
+  interface specification allows for two-plane formats (MAX_LINE 72) and
+  at MAX_LINE 16 for RGB. A split into one task for each ROT and base
+  format took 321 s to 799 s a task and about three times the CPU time in
+  all, and the solvers yices and boolector were slower than bitwuzla, so
+  the orientation-pair split is kept (see the formal README).
 
 * The reader's block windows and pair assembler (three 4 x 256-bit arrays)
   are still flops. They are read by two or three ports at once, which the

@@ -146,6 +146,7 @@ timing, and checks the same targets over those bands.
 | same as the incompressible frame with SHIFT_EN and a new random shift within +-64 every band, prefetch 32 lines ahead, latency 200 to 700, 30% of R stolen | none, first band at least 4 lines | none; minimum slack 8 lines, first band 24 lines; 142,849 reads and 1,141,502 beats, 3,686 of them header beats | `make eye`: `eye_rot90_tile32c_argb_shift` seed 3; not run by CI |
 | beats saved by TILE32C on the project's test images, eye frame at ROT 90, ARGB8888 | reported | against 583,200 beats as TILE32 blocks: random content -0.4% (the 2,295 header beats), smooth gradients 61.4%, solid blocks 87.1%, blocks of every coded length 43.4%, the random mix 47.8%; every TILE32C frame of the regression and of the eye frames reads exactly the model's count at the AXI port | `make model-check` (`comp_check`); the counts at the port in `make regress` and `make eye` |
 | DE to pixel output | equal in every mode, at most 40 cycles | 37 cycles on every line of every test of the regression and of every full-size frame, with the color stages and the overlay on or off, and in the OVERLAY = 0 build (53 from the slot's cadence cycle) | `make regress`, `make eye` |
+| decode error capture, TILE32C | within 24 cycles of the R handshake of the failing block's last beat, when nothing is backed up | at most 12 cycles on both layers: 5 for reserved codes and one-beat malformed blocks, 12 for malformed blocks of 2 to 7 beats, with the block returned alone and no R cycle stolen | `make test TEST=comp_decode_bound SEED=962` (and 963, `comp_decode_bound_overlay` 964 and 965) |
 | color matrix of the model | within 1 LSB at 10 bits of double precision | within 1 LSB | `make model-check` |
 | overlay blend of the model, both modes | within 1 LSB at 16 bits of a double-precision blend over every alpha code and plane alpha (premultiplied against the double-precision un-premultiplied value), zero coverage giving the base and full alpha the overlay exactly | at most 0.9985 LSB in coverage mode and 0.9978 LSB in premultiplied mode over the 261 alpha codes of the three formats and 256 plane alphas; the weight and the un-premultiply exact for every input; both extremes exact | `make model-check` |
 | 3D LUT of the model, four .cube tables | within 1 LSB at 10 bits of double-precision tetrahedral interpolation and of ffmpeg's lut3d (tetrahedral) | at most 0.63 LSB from double precision and 0.65 LSB from ffmpeg, compared at the same grid positions | `make model-check` |
@@ -154,12 +155,12 @@ timing, and checks the same targets over those bands.
 | identity tables | output equal to the stages off | equal for every stage combination, in the model (every code) and at the top level (every pixel and the CRC) | `make model-check`, `make test TEST=color_identity SEED=611` |
 | color table access during the window | waits only for cycles in which the table's RAMs are read for a pixel | every access completed in the cycle the rule gives; longest wait 4 cycles at cadence 33/50 and 66 at one pair every cycle | `make test TEST=color_wait SEED=651` |
 | color tables through a reset | no entry changes but a write that takes the RAMs in the cycle in which `rst_n` falls, and no table RAM pin moves between clock edges | 36 resets at 1 ps after an edge, at the falling edge and 1 ps before the next edge, against taken and waiting writes and reads of every table kind: every entry read back as written, no pin change between edges | `make test TEST=color_reset_phase SEED=663` (and 664) |
-| line and branch coverage | 90% | 98.5% of lines (876 of 889), 99.4% of branches (1,248 of 1,255) over the first seed of each small test, `random_shift_small` 702 and `random_overlay_small` 812 and 814 (79 runs); 123 of 123 cover points hit (every color stage combination with each set, refused accesses, table waits, clamped and rounded shifts, SHIFT writes around a latch event, tile-crossing slabs, 4 KB splits, the overlay's blend modes at each pixel and plane alpha, orientations, rectangle edges, bands and short bands, NV12 and P010 bases, shift, commits at the latch, errors, underflow and disable, and for TILE32C every coded length, raw blocks, overlay blocks, both decode errors, a header read error, header reads of the next band during a band's blocks, blocks issued after a later band failed, interleaved IDs at the decoder and its stalls among them), none waived | `make coverage` |
+| line and branch coverage | 90% | 98.5% of lines (878 of 891), 99.3% of branches (1,250 of 1,259) over the first seed of each small test, `random_shift_small` 702 and `random_overlay_small` 812 and 814 (81 runs); 123 of 123 cover points hit (every color stage combination with each set, refused accesses, table waits, clamped and rounded shifts, SHIFT writes around a latch event, tile-crossing slabs, 4 KB splits, the overlay's blend modes at each pixel and plane alpha, orientations, rectangle edges, bands and short bands, NV12 and P010 bases, shift, commits at the latch, errors, underflow and disable, and for TILE32C every coded length, raw blocks, overlay blocks, both decode errors, a header read error, header reads of the next band during a band's blocks, blocks issued after a later band failed, interleaved IDs at the decoder and its stalls among them), none waived; 891 s on 2 cores (build 229 s) | `make coverage` |
 | formal proofs | bank ownership, nothing lost or duplicated, mapping, tags; a table write never meets a pixel read of the same RAM, and the set in use cannot change inside a frame; the scatter under every bank shift; the decoder yields exactly 8 beats a block in order for any payload and never stalls | all proved in full (no bounded proof), the mapping for every row of the RGB and two-plane tables, the scatter for any shift of each bank and for overlay beats of any footprint and offset over RGB, NV12 and P010 bases, and the decoder at 2 IDs by k-induction, with its field select and base add cut free (the data of expanded beats is checked by simulation), every compressed block 8 beats in index order with its first beat's descriptor and a presented beat taken within 16 cycles | `make formal` |
 | mutants | 30, at most two waived | 80 rows: 58 killed, 21 proved equivalent, 1 waived (a reset value that is loaded before use, whose proof is too slow for CI); the decompression's 12 rows on the decoder and the header unit 10 killed and 2 proved; 1,226 s on 2 cores | `make mutants` |
-| clock, full size (MAX_LINE 2160) | 450 MHz at the slow corner | met: worst setup slack +1.2 ps with an ideal clock and +9.8 ps by the synthesizer's layout estimate (see the known issues); 196,860 cells, 166 RAM macros (112 fakeram7_2048x39, 32 fakeram7_128x64, 12 fakeram7_256x32, 10 fakeregfile_32x46); the decoder 25,379 cells and 3,678 um2, the walker with its header unit 15,622 cells and 5,329 um2 (8 of the fakeram7_128x64 macros); the base layer's reader 19,666 cells | `make synth` |
-| layout at a 512-pixel maximum line | routed, no DRC, no negative slack at WC and BC, equivalent to the RTL | every net routed, no router DRC violation; setup +127.9 ps and hold +34.6 ps at WC, setup +748.3 ps and hold +2.3 ps at BC, every arc timed; 304,764 cells with 94 macros; each of the twelve units' synthesized netlists (the decoder included), and the second netlists that synthesis writes for the overlay's reader and converter, proved equal to its RTL (at most 87 s, the color unit), and the routed netlist to the synthesized one | `make pnr` |
-| gate-level test | every control output known after reset from X, one top-level test passes | all nine control outputs known from the first reset on; rot90_small_linear seed 1 passes on the synthesized MAX_LINE 512 netlist, with a delay of 37 cycles on every line of its three frames, and so does comp_orient seed 901 (TILE32C in every orientation with both formats, 32 frames, beats equal to the model's count) | `make gls` (and `make gls GLS_TEST=comp_orient GLS_SEED=901`) |
+| clock, full size (MAX_LINE 2160) | 450 MHz at the slow corner | met: worst setup slack +63.7 ps with an ideal clock and +19.1 ps by the synthesizer's layout estimate (see the known issues); 192,935 cells, 166 RAM macros (112 fakeram7_2048x39, 32 fakeram7_128x64, 12 fakeram7_256x32, 10 fakeregfile_32x46); the decoder 25,627 cells and 3,668 um2, the walker with its header unit 16,217 cells and 5,418 um2 (8 of the fakeram7_128x64 macros); the base layer's reader 19,617 cells; the base layer's converter, built without the un-premultiply, 5,236 cells and 828 um2 against the overlay's 10,075 cells and 1,488 um2 | `make synth` |
+| layout at a 512-pixel maximum line | routed, no DRC, no negative slack at WC and BC, equivalent to the RTL | every net routed, no router DRC violation; setup +53.8 ps and hold +39.7 ps at WC, setup +659.1 ps and hold +6.5 ps at BC, every arc timed; 288,398 cells with 94 macros; each of the twelve units' synthesized netlists (the decoder included), the second netlist of the overlay's reader, and both converters, each against the RTL at its own UNPREMULT, proved equal to its RTL (at most 62 s, the color unit), and the routed netlist to the synthesized one; the MAX_LINE 512 synthesis itself misses the clock with an ideal clock (-177.4 ps, +6.9 ps by its estimate, see the known issues) | `make pnr` |
+| gate-level test | every control output known after reset from X, one top-level test passes | all nine control outputs known from the first reset on; rot90_small_linear seed 1 passes on the synthesized MAX_LINE 512 netlist, with a delay of 37 cycles on every line of its three frames (comp_orient seed 901 passed on the netlist before the walker and register block splits and was not rerun) | `make gls` (and `make gls GLS_TEST=comp_orient GLS_SEED=901`) |
 | CI run time | under 90 minutes on 2 cores, about half an hour | 8 cores, clean clone, empty HOME, other jobs on the machine: 3,831 s (64 min) with the decompression, of which packages 1 s, lint, synthesis read and model checks 32 s, proofs 781 s, regression 384 s, coverage 2,301 s (build 621 s), mutants 331 s, before the mutant proofs moved to PDR alone; 2 cores: 4,519 s (75 min) before the second layer, not measured since (see the known issues) | `.ci/run` (`make check`) |
 
 ## Known issues
