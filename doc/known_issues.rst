@@ -223,21 +223,36 @@ Weaknesses found by reasoning
 * The reader's block windows and pair assembler (three 4 x 256-bit arrays)
   are still flops. They are read by two or three ports at once, which the
   platform's 1R1W register file cannot serve.
-* The setup margin is thin. ``make synth`` at full size gives +41.0 ps
-  with an ideal clock and +0.1 ps by the layout estimate, and the MAX_LINE
-  512 synthesis of ``make pnr`` +13.4 ps and +37.5 ps. Synthesis trades
-  spare time for area until its estimate just meets the clock, so the
-  worst path stays within a few tens of picoseconds of zero and moves
-  between units with small changes of the RTL: on the way to these
-  figures, trial builds of the same RTL family gave -202 ps to +86 ps with
-  an ideal clock, in the scatter, the color unit, the converters or the
-  walker. The failing paths of those trials ran through nets of 30 to 100
-  loads that synthesis leaves unbuffered, which the ideal view times as
-  they are and the layout estimate takes as buffered. The header unit's
-  first header address, which missed by 39.3 ps at MAX_LINE 512, now takes
-  two stages, and the walker's column and 4 KB page steps keep their upper
-  bits a step ahead.
-* BC hold is +2.3 ps in ``make pnr``, in spite of the 20 ps repair
+* The MAX_LINE 512 synthesis of ``make pnr`` and ``make gls`` misses the
+  clock with an ideal clock: -177.4 ps, from the decoder's FIFO count
+  through its output select into the scatter's first stage
+  (``tbw_x_s1``), and -114.0 ps on the overlay blend multiply in ajg_clr.
+  Its layout estimate is +6.9 ps, and the layout of the same netlist meets
+  the clock (+53.8 ps at WC). The header unit's first header address, the
+  earlier miss at this size (-39.3 ps), now takes two stages, and the
+  walker's column and 4 KB page steps keep their upper bits a step ahead.
+  With those changes both sizes met in synthesis (+41.0 ps at full size,
+  +13.4 ps at MAX_LINE 512), but that netlist's layout missed WC setup by
+  9.8 ps, on the path from ``apb_pstrb`` to the staged band skip. The band
+  skip is now formed from the shadow registers (proved equal to the staged
+  form at every output of ajg_cfg_base after reset), which cleared the
+  layout and moved the 512 synthesis to the figure above. This is the
+  second attempt at this clock target, and the miss is listed with its
+  figures.
+* The setup margin at full size is thin: ``make synth`` gives +63.7 ps
+  with an ideal clock and +19.1 ps by the layout estimate. Synthesis
+  trades spare time for area until its estimate just meets the clock, so
+  the worst path stays within a few tens of picoseconds of zero and moves
+  between units with small changes of the RTL. Trial builds of the same
+  RTL family gave -202 ps to +86 ps with an ideal clock, in the scatter,
+  the color unit, the converters or the walker. The failing paths of those
+  trials ran through nets of 30 to 100 loads that synthesis leaves
+  unbuffered, which the ideal view times as they are and the layout
+  estimate takes as buffered. A fan-out limit of 32 in the constraints
+  made the MAX_LINE 512 figure -154.0 ps with more units missing, and a
+  copy of the blend weight for each component was merged back by
+  synthesis, so neither was kept.
+* BC hold is +6.5 ps in ``make pnr``, in spite of the 20 ps repair
   margin. No check of the flow counts slew violations.
 * After the latch line rebuild and the clock-edge reset of the color table
   port, full-size synthesis gave -49.9 ps with an ideal clock, from the
