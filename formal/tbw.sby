@@ -15,7 +15,7 @@ cover_mode: mode cover
 cover_mode: depth 8
 bmc_mode: mode bmc
 bmc_mode: depth 8
-ci: timeout 1200
+ci: timeout 1800
 bmc_mode: timeout 3600
 
 [engines]
