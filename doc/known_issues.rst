@@ -133,25 +133,16 @@ Weaknesses found by reasoning
 * The testbench checks that no read of a band reaches AR before its event
   by address, so an early read of blocks that another latched band also
   needs would not be seen.
-* The CI run misses the half-hour aim. With the decompression a
-  clean-clone ``.ci/run`` took 64 minutes on eight cores shared with other
-  jobs, 38 of them coverage. Before the second layer it took 28 minutes on
-  eight cores and 75 on two, under the 90-minute limit. Coverage is half of
-  it, because the Verilator build
-  runs a test five to ten times slower than the simulator: the APB
-  driver's tasks are inlined at about 1,900 call sites, and every cycle
-  tests a nonblocking-assignment flag for each of them. The mutant rows'
-  equivalence proofs and the scatter proofs take most of the rest. These
-  times are of the commit before the second layer. The second layer's
-  closure grew every stage (the regression from 137 to 221 entries,
-  coverage from 47 to 66 runs, two scatter proofs of about half an hour
-  each, 11 more mutant rows), and ``.ci/run`` has not been timed on two
-  cores since. An estimate from the stage times measured on eight shared
-  cores puts it near 140 minutes on two, past the 90-minute limit, with
-  the two new proofs alone taking an hour of one core. The decompression
-  added 27 regression entries (248 in all), 13 coverage runs (79), the
-  decoder proof (under a minute) and 12 mutant rows (80), most of which
-  end in seconds.
+* The CI run misses its 60-minute aim on two cores and the half-hour aim.
+  A clean-clone ``.ci/run`` with an empty HOME under ``taskset -c 0,1``
+  took 3,808 s (63.5 minutes), under the 90-minute limit, while make
+  signoff and another CI run used the other six cores. Of that, the proofs
+  took 1,791 s, the regression 879 s, coverage 914 s (build 242 s) and the
+  mutants 119 s. The proofs are bound by the two scatter tasks over NV12
+  and P010 bases (1,145 s and 885 s in that run), which are already at
+  their smallest size. The run was of the tree before the scatter proofs'
+  time-out went from 20 to 30 minutes and before the last documents,
+  which change nothing it runs.
 * The coverage build is made with OVERLAY = 1 only, so the register
   block's zero read-back of the overlay registers in the OVERLAY = 0 build
   (``ajg_cfg_ovl.v``, the ``!BUILT`` arm) counts as missed. That build runs
