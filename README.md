@@ -162,7 +162,7 @@ timing, and checks the same targets over those bands.
 | clock, full size (MAX_LINE 2160) | 450 MHz at the slow corner | met: worst setup slack +63.7 ps with an ideal clock and +19.1 ps by the synthesizer's layout estimate (see the known issues); 192,935 cells, 166 RAM macros (112 fakeram7_2048x39, 32 fakeram7_128x64, 12 fakeram7_256x32, 10 fakeregfile_32x46); the decoder 25,627 cells and 3,668 um2, the walker with its header unit 16,217 cells and 5,418 um2 (8 of the fakeram7_128x64 macros); the base layer's reader 19,617 cells; the base layer's converter, built without the un-premultiply, 5,236 cells and 828 um2 against the overlay's 10,075 cells and 1,488 um2 | `make synth` |
 | layout at a 512-pixel maximum line | routed, no DRC, no negative slack at WC and BC, equivalent to the RTL | every net routed, no router DRC violation; setup +53.8 ps and hold +39.7 ps at WC, setup +659.1 ps and hold +6.5 ps at BC, every arc timed; 288,398 cells with 94 macros; each of the twelve units' synthesized netlists (the decoder included), the second netlist of the overlay's reader, and both converters, each against the RTL at its own UNPREMULT, proved equal to its RTL (at most 62 s, the color unit), and the routed netlist to the synthesized one; the MAX_LINE 512 synthesis itself misses the clock with an ideal clock (-177.4 ps, +6.9 ps by its estimate, see the known issues) | `make pnr` |
 | gate-level test | every control output known after reset from X, one top-level test passes | all nine control outputs known from the first reset on; rot90_small_linear seed 1 passes on the synthesized MAX_LINE 512 netlist, with a delay of 37 cycles on every line of its three frames, and so does comp_orient seed 901 (TILE32C in every orientation with both formats, 32 frames, beats equal to the model's count) | `make gls` (and `make gls GLS_TEST=comp_orient GLS_SEED=901`) |
-| CI run time | under 90 minutes on 2 cores, about half an hour | 8 cores, clean clone, empty HOME, other jobs on the machine: 3,831 s (64 min) with the decompression, of which packages 1 s, lint, synthesis read and model checks 32 s, proofs 781 s, regression 384 s, coverage 2,301 s (build 621 s), mutants 331 s, before the mutant proofs moved to PDR alone; 2 cores: 4,519 s (75 min) before the second layer, not measured since (see the known issues) | `.ci/run` (`make check`) |
+| CI run time | at most 60 minutes on 2 cores (the work order's aim for now), under 90 minutes on 2 cores, about half an hour | 2 cores (`taskset -c 0,1`, clean clone, empty HOME, make signoff and another run on the other cores): 3,808 s (63.5 min), of which packages 6 s, lint, synthesis read and model checks 99 s, proofs 1,791 s (47%), regression 879 s (23%), coverage 914 s (24%), mutants 119 s (3%); 8 cores (JOBS=8, clean clone, empty HOME, on 6 cores for its first 12 minutes while the 2-core run finished, then on all 8): 1,731 s (29 min), of which lint, synthesis read and model checks 47 s, proofs 964 s (56%), regression 253 s (15%), coverage 435 s (25%), mutants 29 s (2%); see the known issues | `.ci/run` (`make check`) |
 
 ## Known issues
 
