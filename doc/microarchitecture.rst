@@ -1364,11 +1364,13 @@ consumed, for a dropped line). The plan then marks the slot complete.
 A line takes at most ``max(W_in, DST_W) / 2 + AJG_SCL_LINE_GAP`` cycles
 while its pairs arrive without a wait.
 
-From ``tgen_frame_start`` to trd's restart ``AJG_L + AJG_TRD_LAT`` cycles
-later, ``scl_stop`` is high: the horizontal pass requests no pop, and at
-its fall it clears its skid buffer, its line state and its credits, and the
-plan starts the frame's line sequence. Every pair popped before the stop has
-left cvt by then.
+The active copy can change at the latch, after the frame has started, so
+the plan starts a frame at ``tgen_prefetch``, which comes after the latch
+and before any deadline of the frame. From ``tgen_frame_start`` to the
+cycle after ``tgen_prefetch``, ``scl_stop`` is high: the horizontal pass
+requests no pop, and at its fall it clears its skid buffer, its line state
+and its credits, and the plan starts the frame's line sequence. Every pair
+popped before the stop has left cvt by then, and trd has restarted.
 
 Display side
 ~~~~~~~~~~~~
@@ -1381,9 +1383,10 @@ complete. It computes the next line's values during the line and swaps
 them in when ajg_scl_v pulses ``scl_v_line_done``, which it does in the
 cycle in which it issues the read of the line's last pair, so a line can
 follow the previous one with no gap. The slots that the next line no
-longer taps are released in the cycle after the swap. The display side
-starts its frame ``AJG_L`` cycles after ``tgen_frame_start``, when the DE
-timeline starts the frame.
+longer taps are released in the cycle after the swap. The display planner
+starts its frame at ``tgen_prefetch`` with window line 0, before the
+frame's first window slot. ajg_scl_v clears its own frame state ``AJG_L``
+cycles after ``tgen_frame_start``, when the DE timeline starts the frame.
 
 ajg_scl_v reads pair word ``j`` of every tap slot for the ``j``-th window
 pair of the line, one read of each RAM in use, and returns the filtered
@@ -1400,12 +1403,14 @@ Base band deadlines
 ~~~~~~~~~~~~~~~~~~~
 
 A second accumulator in ajg_scl_plan steps ``y_n`` one window line a cycle
-from the frame's start and finds ``n_b``, ``k_b`` and ``m_b`` of each base
+from ``tgen_prefetch`` and finds ``n_b``, ``k_b`` and ``m_b`` of each base
 band in order, up to ``AJG_SCL_AHEAD`` bands ahead of the last band whose
 deadline has passed. ``scl_dead_lines`` holds ``m_b`` of band ``b`` at slot
 ``b % AJG_SCL_AHEAD``, for mon's slack and QoS. ``scl_band_due`` pulses with
 ``scl_band_due_band`` in the cycle of ``tgen_col_due`` on the frame line of
-``m_b``, and a second band due on the same line follows in the next cycle.
+``m_b``, a second band due on the same line follows in the next cycle, and
+a band whose deadline has already passed when its entry is found (only
+after a commit that moved the lines) is due at once.
 ``scl_de_band`` gives, with each ``tgen_de_win``, the band of the last tap
 of the pair's window line, which is the largest band ``b`` with
 ``n_b <= n``, so mon's fill compares it with the failing band as it
