@@ -30,9 +30,6 @@ Parameters
    * - OVERLAY
      - 1
      - 1 builds the second layer (see `Second layer`_), 0 leaves it out
-   * - SCALER
-     - 1
-     - 1 builds the scaler (see `Scaler`_), 0 leaves it out
 
 Ports
 -----
@@ -194,7 +191,7 @@ zero unless given.
    * - 0x004
      - CAPS
      - RO
-     - 15:0 MAX_LINE, 16 OVERLAY, 17 SCALER
+     - 15:0 MAX_LINE, 16 OVERLAY
    * - 0x008
      - CTRL
      - RW
@@ -253,10 +250,6 @@ zero unless given.
      - FRAME_COUNT
      - RO
      - frames ended since reset, wrapping
-   * - 0x03C
-     - REJECT_CAUSE2
-     - RO
-     - 3:0 causes 16 to 19 of the last rejected commit
    * - 0x040
      - SRC0_BASE_LO
      - RW
@@ -341,19 +334,17 @@ zero unless given.
    * - 0x0C4
      - COLOR_TABLE
      - RW, live
-     - 3:0 table: 0 to 2 degamma R, G, B, 3 to 5 regamma R, G, B,
-       6 3D LUT, 8 scaler horizontal, 9 scaler vertical, others
-       reserved; 8 SET
+     - 2:0 table: 0 to 2 degamma R, G, B, 3 to 5 regamma R, G, B,
+       6 3D LUT, 7 reserved; 8 SET
    * - 0x0C8
      - COLOR_INDEX
      - RW, live
-     - curves: 7:0 point; 3D LUT: 4:0 R node, 12:8 G node, 20:16 B node;
-       scaler: 7:2 phase, 1:0 tap
+     - curves: 7:0 point; 3D LUT: 4:0 R node, 12:8 G node, 20:16 B node
    * - 0x0CC
      - COLOR_DATA
      - RW, port
      - curves: 16:0 (degamma) or 12:0 (regamma) point; 3D LUT: 12:0 R,
-       28:16 G of the entry; scaler: 9:0 signed coefficient
+       28:16 G of the entry
    * - 0x0D0
      - COLOR_DATA_B
      - RW, live
@@ -435,22 +426,6 @@ zero unless given.
      - OVL_HDR_PITCH
      - RW
      - 15:0 bytes per tile column of the overlay header surface
-   * - 0x130
-     - SCL_CTRL
-     - RW
-     - 0 SCL_EN, 4 SET (0 set A, 1 set B)
-   * - 0x134, 0x138
-     - DST_W, DST_H
-     - RW
-     - 12:0 scaled window size
-   * - 0x13C, 0x140
-     - H_STEP, V_STEP
-     - RW
-     - 17:0 unsigned step, 16 fraction bits
-   * - 0x144, 0x148
-     - H_INIT, V_INIT
-     - RW
-     - 19:0 signed first position, 16 fraction bits
 
 Bits not named read as zero and ignore writes.
 
@@ -555,27 +530,6 @@ check sets its bit of REJECT_CAUSE.
 
 A reserved LAYOUT or OVL_LAYOUT code is held to the LINEAR rule in checks 6
 and 13, beside its own rejection.
-
-With SCL_EN set, check 2 takes DST_W and DST_H in place of OUT_W and
-OUT_H, and four more checks apply. Their causes are bits 0 to 3 of
-REJECT_CAUSE2, which a rejected commit sets and an accepted one clears
-with REJECT_CAUSE.
-
-.. list-table::
-   :header-rows: 1
-
-   * - cause
-     - check, with SCL_EN set
-   * - 16
-     - the block is built with SCALER = 1, and H_STEP and V_STEP are each
-       0x4000 to 0x20000
-   * - 17
-     - DST_W is even, nonzero and at most MAX_LINE, and DST_H is nonzero
-   * - 18
-     - ``PREFETCH_LINE + k_0 < V_ACTIVE_START + WIN_Y``, with ``k_0`` of
-       `Scaler deadlines`_
-   * - 19
-     - OVL_EN is clear
 
 The minimum H_TOTAL of 128 pixels makes every line at least 64 cycles long,
 longer than the 53 cycles from a slot to its output (``L + D``), so
@@ -1112,138 +1066,6 @@ also with cause 11 (the rectangle is empty) and any other overlay check
 that fails with the other overlay registers at zero. ``D`` and every other
 timing are those of a block built with OVERLAY = 1.
 
-Scaler
-------
-
-With SCL_EN set in the active copy the base layer is scaled in output
-space, after orientation and conversion, so the scaler is the same for every
-orientation, format and layout. The image that the crop and the rotation
-give becomes the pre-scale image of ``W_in = OUT_W`` by ``H_in = OUT_H``
-pixels, and the window at (WIN_X, WIN_Y) is DST_W x DST_H. The fetch, the
-bands and the conversion work on the pre-scale image exactly as without
-the scaler. The window, the color stages, the output and the CRC work on
-the DST_W x DST_H window. With SCL_EN clear DST_W, DST_H and the other
-scaler registers are not used, and every pixel, CRC, register and output
-time is that of a block without the scaler.
-
-Scaler positions
-~~~~~~~~~~~~~~~~
-
-Positions are fixed-point values with 16 fraction bits. Output pixel ``j``
-of a window line (``0 <= j < DST_W``) samples the pre-scale line at
-``x_j = H_INIT + j * H_STEP``, and window line ``n`` (``0 <= n < DST_H``)
-samples the pre-scale lines at ``y_n = V_INIT + n * V_STEP``. The steps are
-unsigned, from 0x4000 (a 4x upscale) to 0x20000 (a 2:1 downscale). The
-inits are signed 20-bit values, from -8 to just under 8. Positions are
-exact. For a position ``p`` the integer part is ``i = floor(p)``, and the
-phase is ``ph = (p >> 10) % 64``, bits 15:10 of ``p`` in two's complement.
-The four taps of ``p`` are the pixels (or lines) ``i - 1``, ``i``,
-``i + 1`` and ``i + 2``, each clamped to ``0`` to ``W_in - 1`` (or to
-``H_in - 1``).
-
-Scaler filter
-~~~~~~~~~~~~~
-
-Each axis has a coefficient table of 64 phases by 4 taps, ``CH[ph][t]``
-and ``CV[ph][t]``, of signed 10-bit values with 8 fraction bits. A phase
-need not sum to 256. The passes work on each of R, G and B alone, with
-arithmetic right shifts (rounding toward minus infinity):
-
-* horizontal, from the converted 10-bit components ``P`` of one pre-scale
-  line: ``S = sum over t of CH[ph_j][t] * P[tap t of x_j]`` and
-  ``h = clamp((S + 32) >> 6, 0, 4095)``, a 12-bit value with two fraction
-  bits
-* vertical, from the ``h`` values of the four tap lines at the same ``j``:
-  ``S = sum over t of CV[ph_n][t] * h[tap t of y_n][j]`` and
-  ``out = clamp((S + 512) >> 10, 0, 1023)``
-
-The result replaces the converted pixel at the input of the color stages.
-With steps of 0x10000, inits of 0 and phase 0 of both tables holding 0, 256,
-0, 0, every window pixel equals the unscaled pixel exactly.
-
-The coefficient tables exist in set A and set B. SCL_CTRL.SET of the active
-copy selects the set of both tables, so a frame uses one set from its first
-pixel to its last. They are written and read back through the table port
-(see `Table port`_).
-
-Scaler line buffer
-~~~~~~~~~~~~~~~~~~
-
-The pre-scale lines are made in order, each into one line of a six-line
-buffer, by a producer that runs ahead of the display and the vertical pass
-reads four of them at the fixed delay from DE, so ``D`` is the same scaled
-or not. The producer walks every pre-scale line from the first line of band
-0 to the last line of the last band fetched. A line is tapped when some
-window line uses it, which holds for the lines from ``clamp(floor(y_0) -
-1)`` to ``clamp(floor(y_last) + 2)`` with ``y_last`` the position of window
-line ``DST_H - 1``. Untapped lines are read from the buffer and dropped.
-Only the bands up to the band of the last tapped line are fetched.
-
-The producer makes up to one pre-scale line in a time of
-``P = max(W_in, DST_W) / 2 + 32`` cycles, and at most six lines can be held.
-Window line ``n`` needs the lines up to its last tap before its first
-window slot. In each line time the producer must therefore make every new
-line that the next window line needs, up to ``ceil(V_STEP / 65536)`` lines,
-which holds when ``ceil(V_STEP / 65536) * P + 64`` cycles fit in a line of
-the timing (see `Programming notes`_). A frame that breaks this rule fails
-cleanly as described below.
-
-Scaler deadlines
-~~~~~~~~~~~~~~~~
-
-The bands of the base layer stay on the source grid, so a band is up to 16
-pre-scale lines, and its window lines are no longer 16 output lines. With
-``first_b`` the pre-scale line where band ``b`` starts (0 for band 0,
-``16 * b - skip`` after it) and ``last_n`` the last tap of window line
-``n``, ``n_b`` is the first window line with ``last_n >= first_b``, the
-first line that needs band ``b``, and ``k_b = last_n_b - first_b + 1`` is
-the number of pre-scale lines from the band's first line through that tap.
-The deadline of band ``b`` is the slot cycle of slot ``(H_ACTIVE_START +
-WIN_X) / 2`` of frame line ``V_ACTIVE_START + WIN_Y + m_b``, with
-``m_b = n_b - k_b``. That is the window slot at ``u = 0`` of window line
-``m_b``, or the slot above it when ``m_b`` is negative. Each pre-scale line of the band up to window line
-``n_b`` is so given a whole line of the timing. Band 0 has ``n_0 = 0`` and
-``k_0 = last_0 + 1``, 1 to 10 lines. A band with no ``n_b`` lies below the
-last tapped line and is not fetched. Without the scaler ``n_b`` is the
-band's first window line and ``k_b`` is 0, which gives the deadline of
-`Bands`_.
-
-A band's slack is the frame line of ``m_b`` minus the frame line in which
-its data became complete, and QoS takes ``left`` from the same line (see
-`Band slack`_ and `Quality of service`_). The per-band shift latches band
-``b >= 2`` at the deadline of band ``b - 1`` as defined here.
-
-Scaler failures
-~~~~~~~~~~~~~~~
-
-A frame fails at band ``b`` as in `Failures and recovery`_, on a missed
-deadline, an error beat or a decode error, and the fill starts at the first
-window slot of window line ``n_b``. The line buffer adds one cause. When
-the first window slot of a window line is due to leave and one of the
-line's tap lines is not yet complete in the buffer, the pair shows
-FILL_COLOR and counts as an underflow, and the fill runs from it to the end
-of the frame, as for a pair whose data is not ready. A producer that finds
-its band incomplete waits for it, which is not a failure.
-
-Scaler settings
-~~~~~~~~~~~~~~~
-
-SCL_CTRL, DST_W, DST_H, H_STEP, V_STEP, H_INIT and V_INIT are shadow
-registers taken at the latch with the rest of the active copy, so a change
-of size, position or coefficient set is one COMMIT. Checks 0, 1 and 8 of
-`Commit checks`_ still apply to the pre-scale image, check 2 applies to the
-scaled window, and causes 16 to 19 add the scaler's own rules. The overlay
-cannot be enabled together with the scaler (cause 19).
-
-Builds without the scaler
-~~~~~~~~~~~~~~~~~~~~~~~~~
-
-A block built with SCALER = 0 has no scaler. CAPS.SCALER reads 0, the
-scaler registers read zero and ignore writes, except that SCL_CTRL.SCL_EN
-is kept, unseen, for the commit checks, and a COMMIT with SCL_EN set is
-rejected with cause 16. A table port access to a scaler table is refused.
-``D`` and every other timing are those of a block built with SCALER = 1.
-
 Conversion
 ----------
 
@@ -1522,20 +1344,10 @@ PSLVERR then steps COLOR_INDEX: a curve point counts up and wraps from M to
 to 0 with a carry into the next, the order of a .cube file. COLOR_TABLE,
 COLOR_INDEX and COLOR_DATA_B are ordinary registers with no wait states.
 
-The scaler tables (8 and 9) hold 64 phases of 4 taps, entry ``4 * phase +
-tap`` at COLOR_INDEX bits 7:0, M = 255, and an entry is a signed 10-bit
-coefficient in COLOR_DATA bits 9:0 (a read returns zero above). SET picks
-set A or B of the table, and the set is the scaler's (SCL_CTRL.SET), not
-the color stages'. The scaler tables are registers that are never
-busy, so an access to them never waits: a write completes in ``A + 1``,
-and a read in ``A + 2``.
-
 A COLOR_DATA access is refused, with PSLVERR and no change to any table or
-register, when COLOR_TABLE selects table 7 or 10 to 15, a scaler table in
-a block built with SCALER = 0, when COLOR_INDEX is outside the
+register, when COLOR_TABLE selects table 7, when COLOR_INDEX is outside the
 table (a point above M, or a node component above 16), or when its set is
-the active SET and its stage is enabled in the active copy (for a scaler
-table, SCL_CTRL.SET with SCL_EN). Tables of a
+the active SET and its stage is enabled in the active copy. Tables of a
 stage that is off in the active copy, and the set not in use, can be
 written and read at any time.
 
@@ -1594,9 +1406,8 @@ frame's values when it rises.
 Band slack
 ----------
 
-The slack of band ``b`` is the frame line of its first window line (of
-window line ``m_b`` with the scaler, see `Scaler deadlines`_) minus the
-frame line in which its data became complete. A band that misses its
+The slack of band ``b`` is the frame line of its first window line minus
+the frame line in which its data became complete. A band that misses its
 deadline has slack -1. MIN_SLACK is the smallest slack of the bands of the
 last frame and FIRST_SLACK the slack of its band 0. Bands that complete
 after the frame has failed are not counted, and a frame with no band
@@ -1607,8 +1418,7 @@ Quality of service
 
 ``axi_arqos`` is LEVEL0 while no band is being filled. While one is, with
 ``left`` the frame line of the first window line of the earliest band not
-yet complete (of window line ``m_b`` with the scaler) minus the current
-frame line, it is LEVEL2 when
+yet complete minus the current frame line, it is LEVEL2 when
 ``left < WM2``, LEVEL1 when ``left < WM1``, and LEVEL0 otherwise. The level is taken a few cycles before the request
 appears on AR and is held with it.
 
@@ -1798,18 +1608,3 @@ Programming notes
   two blocks a slab, about 1,085 reads and 8,640 beats.
 * With SHIFT_EN the header reads of a band wait for its latch event, which
   adds about one read latency to the fetch of every band.
-* With the scaler the producer must make, in every line of the timing,
-  each new pre-scale line that the next window line needs: with
-  ``P = max(W_in, DST_W) / 2 + 32`` cycles a line, ``ceil(V_STEP / 65536)
-  * P + 64`` cycles must fit in the shortest line,
-  ``floor(H_TOTAL / 2 * CADENCE_DEN / CADENCE_NUM)`` cycles. The eye
-  upscale from 1,620 x 1,620 to 2,160 x 2,160 makes one line of 1,112
-  cycles a line, 1,176 of 1,667 cycles. The cast downscale from 2,160 x
-  2,160 to 1,080 x 1,080 makes two, 2,288 of 6,667 cycles. A full-width
-  2:1 downscale does not fit the eye timing. A frame that breaks the rule
-  fails with fill at the first window line whose taps are late.
-* With the scaler, band 0 is due ``k_0`` lines (1 to 10, from V_INIT)
-  before the first window line, and the prefetch lead counts from there
-  (cause 18). A band of 16 pre-scale lines is on display for ``16 / V_STEP``
-  window lines, so an upscale leaves the fetch more time a band and a
-  downscale less.

@@ -1,10 +1,20 @@
 Known issues
 ============
 
-Every missed figure, failing check and weakness we know of is listed here
-with its reason. A test named in ``dv/tests/known_fail.list`` still runs in
-the regression and is reported there, but does not fail it. No known issue
-corrupts data or hangs the block.
+Every missed figure, failing check, feature not built and weakness we know
+of is listed here with its reason. A test named in
+``dv/tests/known_fail.list`` still runs in the regression and is reported
+there, but does not fail it. No known issue corrupts data or hangs the
+block.
+
+Features not built
+------------------
+
+* The polyphase scaler is not built. It is later hardware work in the
+  requirements, so the block has no SCALER parameter, scaler registers or
+  coefficient tables.
+* The visually lossless line compressor toward the panel link is not built,
+  for the same reason. The output is the uncompressed 30-bit stream.
 
 Limits of the fetch
 -------------------

@@ -1300,128 +1300,3 @@ a cycle later fails the frame as a missed deadline of band 0. This sets the
 underflow, arms the fill from band 0 and records band 0's slack as -1, all
 before the first window slot of the line reaches the display and long
 before the prefetch, so the walker never starts the frame.
-
-Scaler
-------
-
-The scaler (``ajg_scl``, built when SCALER = 1) sits beside the base
-reader and converter. With ``cfg_scl_en`` low it is idle and every other
-unit behaves cycle for cycle as without it.
-
-.. code-block:: text
-
-   trd ──► cvt ──► ajg_scl_h ──► ajg_scl_lb (6 line RAMs) ──► ajg_scl_v ──► clr
-    ▲ scl_pop      (producer, runs ahead)           (display, DE + 12)
-    └──────────── ajg_scl_plan (lines, slots, phases, base band deadlines)
-                  ajg_scl_tbl (coefficient registers, table port)
-
-.. list-table::
-   :header-rows: 1
-
-   * - module
-     - contents
-   * - ajg_scl
-     - the scaler's wrapper, and its tie-offs when SCALER = 0
-   * - ajg_scl_tbl
-     - both coefficient tables in sets A and B, as registers, the table
-       port and three read ports (two horizontal lanes, one vertical)
-   * - ajg_scl_h
-     - the horizontal pass: pops the base reader under a credit count,
-       holds the converter's pairs in a skid buffer of ``AJG_SCL_SKID``
-       pairs, filters and writes pair words into the line buffer
-   * - ajg_scl_lb
-     - six RAMs of ``MAX_LINE / 2`` pair words of ``2 * AJG_SCL_PIX_W``
-       bits, one a slot, behind the RAM wrapper
-   * - ajg_scl_v
-     - the vertical pass at the fixed delay from DE
-   * - ajg_scl_plan
-     - the producer's line sequence and slot state, the display's taps and
-       phase, and the base band deadlines
-
-Producer side
-~~~~~~~~~~~~~
-
-In scaled mode trd's pop pipeline is fed by ``scl_pop`` instead of
-``tgen_de_win``, and the pair comes out of cvt 12 cycles after the pop
-request, as a DE's pair does. trd drives ``trd_pop_ready`` high when a pop
-requested in that cycle is sure to find an entry, counting the pops already
-on their way. The horizontal pass requests a pop only with
-``trd_pop_ready`` high and a credit free, and a credit covers a pair from
-its request until it leaves the skid buffer, so the converter, which never
-stalls, never overruns it.
-
-ajg_scl_plan walks the pre-scale lines in order, from line 0 to the last
-line of band ``scl_band_last``. For each it raises ``plan_line_valid`` with
-``plan_line_keep`` (the line is tapped) and ``plan_line_slot`` once the line
-may start: at once for a dropped line, and for a kept line once its slot
-is free, which is when fewer than six kept lines are held from the first
-tap of the window line on display. The slot of a kept line is its index
-among the kept lines modulo 6. ajg_scl_h takes the line with
-``scl_h_line_start``, consumes its ``W_in / 2`` pairs, writes its
-``DST_W / 2`` pair words to the slot when it is kept, and pulses
-``scl_h_line_done`` in the cycle after its last write (or its last pair
-consumed, for a dropped line). The plan then marks the slot complete.
-A line takes at most ``max(W_in, DST_W) / 2 + AJG_SCL_LINE_GAP`` cycles
-while its pairs arrive without a wait.
-
-The active copy can change at the latch, after the frame has started, so
-the plan starts a frame at ``tgen_prefetch``, which comes after the latch
-and before any deadline of the frame. From ``tgen_frame_start`` to the
-cycle after ``tgen_prefetch``, ``scl_stop`` is high: the horizontal pass
-requests no pop, and at its fall it clears its skid buffer, its line state
-and its credits, and the plan starts the frame's line sequence. Every pair
-popped before the stop has left cvt by then, and trd has restarted.
-
-Display side
-~~~~~~~~~~~~
-
-The display planner steps ``y_n`` once a window line. It presents the tap
-slots of the line on display (``plan_v_slots``, four 3-bit slots, tap 0 in
-the low bits; a tap repeated by clamping names the same slot), its phase
-(``plan_v_phase``) and ``plan_v_ready``, high when every tap line is
-complete. It computes the next line's values during the line and swaps
-them in when ajg_scl_v pulses ``scl_v_line_done``, which it does in the
-cycle in which it issues the read of the line's last pair, so a line can
-follow the previous one with no gap. The slots that the next line no
-longer taps are released in the cycle after the swap. The display planner
-starts its frame at ``tgen_prefetch`` with window line 0, before the
-frame's first window slot. ajg_scl_v clears its own frame state ``AJG_L``
-cycles after ``tgen_frame_start``, when the DE timeline starts the frame.
-
-ajg_scl_v reads pair word ``j`` of every tap slot for the ``j``-th window
-pair of the line, one read of each RAM in use, and returns the filtered
-pair on ``scl_pix_*`` ``AJG_TRD_LAT + AJG_CVT_LAT`` cycles after the DE, in
-place of cvt's pair at clr's input. When a line starts with
-``plan_v_ready`` low, its first pair is marked empty on ``scl_pix_empty``,
-and ``scl_pop_valid`` with ``scl_pop_empty`` tell mon ``AJG_TRD_LAT``
-cycles after the DE, as an empty pop does. From then to the end of the
-frame the vertical pass reads no RAM. A slot that ajg_scl_h writes is
-never one that ajg_scl_v reads in the same cycle, and a bound checker holds
-ajg_scl_lb to that.
-
-Base band deadlines
-~~~~~~~~~~~~~~~~~~~
-
-A second accumulator in ajg_scl_plan steps ``y_n`` one window line a cycle
-from ``tgen_prefetch`` and finds ``n_b``, ``k_b`` and ``m_b`` of each base
-band in order, up to ``AJG_SCL_AHEAD`` bands ahead of the last band whose
-deadline has passed. ``scl_dead_lines`` holds ``m_b`` of band ``b`` at slot
-``b % AJG_SCL_AHEAD``, for mon's slack and QoS. ``scl_band_due`` pulses with
-``scl_band_due_band`` in the cycle of ``tgen_col_due`` on the frame line of
-``m_b``, a second band due on the same line follows in the next cycle, and
-a band whose deadline has already passed when its entry is found (only
-after a commit that moved the lines) is due at once.
-``scl_de_band`` gives, with each ``tgen_de_win``, the band of the last tap
-of the pair's window line, which is the largest band ``b`` with
-``n_b <= n``, so mon's fill compares it with the failing band as it
-compares ``tgen_de_band`` without the scaler. ``scl_band_last`` is the band
-of the last tapped line, from ``V_INIT + (DST_H - 1) * V_STEP``, valid
-within 8 cycles of a change of the active copy. In scaled mode the walker,
-trd and mon take it in place of ``cfg_band_last``, trd reads no line past
-that band, and tgen's own band events are not used.
-
-tgen drives ``tgen_col_due`` in the early-timeline cycle of slot
-``(H_ACTIVE_START + WIN_X) / 2`` of every line. With ``cfg_scl_en`` high it
-takes the shift latch of band ``b >= 2`` from ``scl_band_due`` of band
-``b - 1`` instead of its own band deadline, and it places the window with
-``cfg_win_w`` and ``cfg_win_h`` (DST_W and DST_H) as it always does.

@@ -119,26 +119,6 @@ localparam [2:0] AJG_TBL_RG_G = 3'd4;
 localparam [2:0] AJG_TBL_RG_B = 3'd5;
 localparam [2:0] AJG_TBL_LUT = 3'd6;
 
-// SCALER
-localparam AJG_FRAC_W = 16;  // fraction bits of steps, inits and positions
-localparam AJG_STEP_W = 18;  // unsigned step
-localparam AJG_INIT_W = 20;  // signed init
-localparam AJG_POS_W = 32;  // signed sample position
-localparam [AJG_STEP_W-1:0] AJG_STEP_MIN = 18'h04000;
-localparam [AJG_STEP_W-1:0] AJG_STEP_MAX = 18'h20000;
-localparam AJG_PHASE_W = 6;
-localparam AJG_SCL_TAPS = 4;
-localparam AJG_COEF_W = 10;  // signed, 8 fraction bits
-localparam AJG_COEFS_W = AJG_SCL_TAPS * AJG_COEF_W;  // one phase, tap 0 in the low bits
-localparam AJG_SCL_COMP_W = 12;  // horizontal pass output, 2 fraction bits
-localparam AJG_SCL_PIX_W = 3 * AJG_SCL_COMP_W;  // line buffer pixel
-localparam AJG_SCL_SLOTS = 6;  // line buffer lines
-localparam AJG_SCL_SLOT_W = 3;
-localparam AJG_SCL_AHEAD = 4;  // base band deadlines known ahead of the display
-localparam AJG_SCL_DEAD_W = AJG_COORD_W + 1;  // window line of a deadline, signed
-localparam AJG_SCL_LINE_GAP = 32;  // producer cycles a line beyond max(W_in, DST_W) / 2
-localparam AJG_SCL_SKID = 16;  // converted pairs held ahead of the horizontal pass
-
 // FRAME LOCK MODES
 localparam [1:0] AJG_LOCK_OFF = 2'd0;
 localparam [1:0] AJG_LOCK_MASTER = 2'd1;

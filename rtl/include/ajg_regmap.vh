@@ -19,7 +19,6 @@ localparam [11:0] AJG_REG_UNDERFLOW_COUNT = 12'h02C;
 localparam [11:0] AJG_REG_MIN_SLACK = 12'h030;
 localparam [11:0] AJG_REG_FIRST_SLACK = 12'h034;
 localparam [11:0] AJG_REG_FRAME_COUNT = 12'h038;
-localparam [11:0] AJG_REG_REJECT_CAUSE2 = 12'h03C;
 localparam [11:0] AJG_REG_SRC0_BASE_LO = 12'h040;
 localparam [11:0] AJG_REG_SRC0_BASE_HI = 12'h044;
 localparam [11:0] AJG_REG_SRC1_BASE_LO = 12'h048;
@@ -78,13 +77,6 @@ localparam [11:0] AJG_REG_HDR_PITCH = 12'h120;
 localparam [11:0] AJG_REG_OVL_HDR_BASE_LO = 12'h124;
 localparam [11:0] AJG_REG_OVL_HDR_BASE_HI = 12'h128;
 localparam [11:0] AJG_REG_OVL_HDR_PITCH = 12'h12C;
-localparam [11:0] AJG_REG_SCL_CTRL = 12'h130;
-localparam [11:0] AJG_REG_DST_W = 12'h134;
-localparam [11:0] AJG_REG_DST_H = 12'h138;
-localparam [11:0] AJG_REG_H_STEP = 12'h13C;
-localparam [11:0] AJG_REG_V_STEP = 12'h140;
-localparam [11:0] AJG_REG_H_INIT = 12'h144;
-localparam [11:0] AJG_REG_V_INIT = 12'h148;
 
 // ID AND VERSION
 localparam [15:0] AJG_ID_MAGIC = 16'h414A;
@@ -124,10 +116,6 @@ localparam AJG_CHECK_OVL_FMT = 12;
 localparam AJG_CHECK_OVL_ALIGN = 13;
 localparam AJG_CHECK_OVL_SRC = 14;
 localparam AJG_CHECK_OVL_LEAD = 15;
-localparam AJG_CHECK_SCL_STEP = 16;  // causes 16 and up are in REJECT_CAUSE2
-localparam AJG_CHECK_SCL_DST = 17;
-localparam AJG_CHECK_SCL_LEAD = 18;
-localparam AJG_CHECK_SCL_OVL = 19;
 localparam AJG_CHECKS = 16;
 
 // INTERRUPT BITS
@@ -189,13 +177,8 @@ localparam AJG_SHIFT_CTRL_MAX_LSB = 16;
 localparam AJG_SHIFT_CTRL_MAX_MSB = 28;
 // CAPS AND OVL_CTRL FIELDS
 localparam AJG_CAPS_OVERLAY = 16;
-localparam AJG_CAPS_SCALER = 17;
 localparam AJG_OVL_CTRL_EN = 0;
 localparam AJG_OVL_CTRL_PREMULT = 1;
 localparam AJG_OVL_CTRL_ALPHA_LSB = 8;
 localparam AJG_OVL_CTRL_ALPHA_MSB = 15;
-
-// SCL_CTRL FIELDS
-localparam AJG_SCL_CTRL_EN = 0;
-localparam AJG_SCL_CTRL_SET = 4;
 /* verilator lint_on UNUSEDPARAM */

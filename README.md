@@ -83,6 +83,9 @@ the decompression at fetch. Working and tested at the top level:
   for the transpose buffer and the color tables, a 1R1W register file for
   the FIFO)
 
+The polyphase scaler and the line compressor toward the panel link are not
+built (see the known issues).
+
 `make pnr` runs the layout at a 512-pixel maximum line (MAX_LINE 512) to
 keep the run to minutes, and `make synth` synthesizes the full size.
 
