@@ -151,7 +151,8 @@ Ports
    * - pix_frame_start
      - out
      - 1
-     - with the first pair of each frame
+     - with the first active pair that leaves in each frame, whichever
+       copy judges its line
    * - frame_lock_in
      - in
      - 1
@@ -563,8 +564,9 @@ later, and the pair leaves on ``pix_valid`` exactly ``D = 37`` cycles after
 its DE, in every format, orientation, color setting and state of the block.
 A pair therefore leaves 53 cycles after its slot cycle. The lead ``L`` lets the
 band deadline fall before the DE of the slot that needs the band. ``pix_line_start`` marks the first
-active pair of each line and ``pix_frame_start`` the first active pair of
-the frame. An active slot always produces a pair, and no other cycle does.
+active pair of each line and ``pix_frame_start`` the first active pair that
+leaves in the frame. An active slot always produces a pair, and no other
+cycle does.
 
 The frame ends in the cycle after its last slot, call it ``E``. In LOCK_MODE
 off and master, ``frame_lock_out`` is high for the one cycle ``E``, and the
@@ -585,14 +587,15 @@ Latch and prefetch
 
 The latch is the first cycle of line LATCH_LINE. Prefetch is the first
 cycle of the first line at or after PREFETCH_LINE that follows the latch,
-once a frame. The fetch of the frame's first band starts at prefetch, when
-the reads of a previous frame have drained.
+once a frame. The fetch of the frame's first band starts at prefetch, once
+the block reads of older frames have drained. Their header reads are not
+waited for, and their beats are dropped.
 
 The line that starts at the latch is judged wholly by the new copy. Its
 number of slots, which of its slots are active, lie in the window or lie
-inside the overlay rectangle, the ``pix_line_start`` and
-``pix_frame_start`` of its pairs and its position in the window all follow
-the new values, and only the cadence is the old one until ``T + 2``. A slot
+inside the overlay rectangle, the ``pix_line_start`` of its pairs and its
+position in the window all follow the new values, and only the cadence is
+the old one until ``T + 2``. A slot
 in ``T`` itself is judged by the new copy too, although the new values are
 active only from ``T + 1``. This is slot 0 of the line, which falls in
 ``T`` when the cadence makes ``T`` a slot. The lines before the latch keep
@@ -856,9 +859,12 @@ then. A band's data is complete 10 cycles after the R handshake of its last
 beat (11 when that beat is RGB565 or NV12, whose beats take two scatter
 cycles), when neither the R path nor the scatter behind it is backed up, and
 a band that completes in its deadline cycle is on time. A compressed
-TILE32C block is expanded to 8 beats, one a cycle, so its last beat reaches
-the scatter later, by at most 16 cycles when nothing is backed up. Raw
-TILE32C blocks and every other layout keep the times above.
+TILE32C block is complete with the beat that holds its last data bit (bit
+``48 + 64 S - 1``; its first beat when it is not well formed), and its later
+beats do not hold the band. The block is expanded to 8 beats, one a cycle,
+so its last expanded beat reaches the scatter up to 16 cycles later than
+that beat would, when nothing is backed up. Raw TILE32C blocks and every
+other layout keep the times above.
 
 Per-band shift
 --------------
@@ -1449,18 +1455,20 @@ A frame fails at band ``b`` when:
 * a pair is due to leave and its data, of either layer, is not ready
   (also an underflow, a safety net that the deadline check makes rare)
 
-From a failure at band ``f`` on, no new read is issued for band ``f`` or a
-later band, outstanding reads complete, and the buffer is released. Only
-header reads run ahead of the band being fetched, so in every other layout
-no read of the frame is issued after the failure. In TILE32C an earlier
-band can still be issuing its blocks when a header read of band ``f`` fails.
-That band finishes issuing and completes or fails on its own, and the fill
-starts at band ``f`` unless the earlier band fails too. A disable stops
-every new read at once. From the first window slot of a line
-of band ``b`` or later (the next window slot when that point has passed),
-every active pixel to the end of the frame shows FILL_COLOR. A pair whose
-data was not ready also shows FILL_COLOR. The next frame starts cleanly at
-its prefetch line, waiting for the drain if it has not finished.
+From a failure at band ``f`` on, no read is formed for band ``f`` or a later
+band, and from a disable none for any band. Requests already queued for AR
+when a frame fails or is disabled, at most five, are still presented.
+Outstanding reads complete, and the buffer is released. Only header reads
+run ahead of the band being fetched, so in every other layout no read of
+the frame is formed after the failure. In TILE32C an earlier band can still
+be issuing its blocks when a header read of band ``f`` fails. That band
+finishes issuing and completes or fails on its own, and the fill starts at
+band ``f`` unless the earlier band fails too. From the first window slot of
+a line of band ``b`` or later (the next window slot when that point has
+passed), every active pixel to the end of the frame shows FILL_COLOR. A
+pair whose data was not ready also shows FILL_COLOR. The next frame starts cleanly, and
+its fetch starts at its prefetch line once the block reads of older frames
+have drained.
 
 An underflow sets INT_STATUS.UNDERFLOW and counts once a frame in
 UNDERFLOW_COUNT. Every error beat sets INT_STATUS.AXI_ERROR, and every
@@ -1491,9 +1499,9 @@ when nothing is backed up. An error beat whose R handshake is in cycle ``R`` is 
 cycle ``R + 3``. When a write that clears VALID completes in that cycle,
 the error is captured and VALID stays set.
 
-Every read belongs to the frame whose fetch issued it. A read that is
-waiting on AR or has beats still to return in the first cycle ``F`` of a
-frame belongs to an older frame, which happens only after a failure or a
+Every read belongs to the frame whose fetch issued it. A read queued for
+AR, waiting on AR or with beats still to return in the first cycle ``F`` of
+a frame belongs to an older frame, which happens only after a failure or a
 disable. Its beats whose R handshake is in cycle ``F`` or later are old
 beats. Its beats are still
 consumed, and an error on an old beat (or a decode error on a block
@@ -1503,12 +1511,13 @@ the older frame. It never fails, fills or counts in the current frame. STATUS.FR
 frame failed for any reason. A frame during which ENABLE is cleared counts
 as failed, even when none of its pixels was filled.
 
-Clearing CTRL.ENABLE in a write that completes in cycle ``W`` stops new
-reads, lets the outstanding ones complete, and shows FILL_COLOR on every
-active pair whose DE is in cycle ``W + 2`` or later, that is every pair on
-``pix_valid`` from cycle ``W + 39`` to the end of the frame. A disable in
-the four cycles between two frames applies to the frame that follows. The
-generator stops at the end of that frame, and STATUS.RUNNING falls 53
+Clearing CTRL.ENABLE in a write that completes in cycle ``W`` stops the
+fetch, lets the queued and outstanding reads complete, and shows FILL_COLOR
+on every active pair whose DE is in cycle ``W + 2`` or later, that is every
+pair on ``pix_valid`` from cycle ``W + 39`` to the end of the frame. A
+disable that completes in the last slot cycle of a frame (``E - 1``) or in
+the four cycles after it applies to the frame that follows. The generator
+stops at the end of that frame, and STATUS.RUNNING falls 53
 cycles (``L + D``) after the frame end, when the frame's last pair has
 left. Setting
 ENABLE again, during that frame or later, starts the next frame from line
