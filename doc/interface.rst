@@ -465,6 +465,9 @@ cycle after RUNNING falls. The first frame after ENABLE therefore
 runs with the committed settings throughout. The generator starts only once
 a commit has been applied since reset.
 
+INT_STATUS.LATCHED is set in the cycle after a commit is applied, at the
+latch or while stopped, and not at a latch with nothing pending.
+
 Commit checks
 -------------
 
@@ -576,7 +579,11 @@ a generator that stops at ``E`` sends none. A frame is therefore
 (2,200 x 2,250 total, cadence 33/50) gives 3,750,004 cycles, 120.0 Hz at
 450 MHz. When the generator starts from the stopped state, cycle ``E`` is
 the second cycle after the ENABLE write completes, or the second cycle
-after the first commit is applied, whichever is later.
+after the first commit is applied, whichever is later. When a write that
+sets ENABLE again completes in cycle ``W`` after the generator has stopped
+at ``E`` but before RUNNING falls, the generator starts once RUNNING has
+fallen, with ``E`` the later of ``W + 2`` and the cycle after RUNNING falls.
+STATUS.IDLE and INT_STATUS.IDLE may rise in that cycle.
 
 A testbench finds the slot cycle, and so the DE, of any slot from the
 ``frame_lock_out`` pulse and the cadence, and so measures the delay on
@@ -624,19 +631,22 @@ stays low, and a pulse is a cycle with ``frame_lock_in`` high.
   next frame at ``E + 4`` all the same.
 * An unlocked slave that has seen a pulse during the frame that just ended
   holds at its cycle ``E`` until the next pulse ``P`` and starts its frame
-  at ``P + 4``, locked. A pulse in its cycle ``E`` itself locks it at
-  once. The hold lasts at most the length of the frame that just ended.
-  Then the slave starts its next frame unlocked and forgets the pulse.
+  at ``P + 4``, locked. With ``H = E + 4 - F`` of the frame that just
+  ended, a pulse up to cycle ``E + H - 1`` locks the slave. Otherwise its
+  next frame starts unlocked at ``E + H + 4``, and a pulse in ``E + H`` to
+  ``E + H + 3`` counts for that frame.
 * An unlocked slave that has seen no pulse runs free, starting each frame
   at ``E + 4``.
 * When a slave starts from the stopped state it is unlocked and behaves as
   above.
 
-A pulse in the four cycles between ``E`` and the next ``F`` counts for the
-frame that starts at ``F``, and pulses seen while the generator is stopped
-are not counted. When a hold runs out, the next frame starts four cycles
-after its end, and LOCK_LOST is not set. A slave that is disabled ends
-unlocked without setting LOCK_LOST.
+A pulse in the slave's cycle ``E`` locks any unlocked slave at once,
+whether or not it has seen one during the frame. A pulse in the four cycles
+between ``E`` and the next ``F`` counts for the frame that starts at ``F``,
+and pulses seen while the generator is stopped are not counted. When a hold
+runs out, LOCK_LOST is not set. A slave that is disabled ends unlocked
+without setting LOCK_LOST. A disable while a slave holds stops the
+generator at once, and RUNNING falls 53 cycles later.
 
 A master and a slave with the same registers therefore put their first
 active pixels on the same cycle once locked, and a slave locks within two
@@ -1336,8 +1346,9 @@ COLOR_DATA and COLOR_DATA_B. Each of the seven tables exists in set A and
 set B. COLOR_TABLE picks the table and the set, and COLOR_INDEX the entry:
 a curve point (0 to M), or a 3D LUT node with R in 4:0, G in 12:8 and B in
 20:16 (each 0 to 16). A curve uses bits 7:0 alone and the 3D LUT its three
-node fields alone. The other bits of COLOR_INDEX are kept but ignored, and
-a step changes only the fields in use. The table contents are not reset.
+node fields alone. COLOR_INDEX keeps bits 7:0, 12:8 and 20:16 whatever the
+table, and a table ignores the fields it does not use. A step changes only
+the fields in use. The table contents are not reset.
 
 A write of COLOR_DATA writes the entry, taking every bit of PWDATA
 whatever PSTRB is. A curve point comes from the low bits. A 3D LUT entry
@@ -1355,7 +1366,7 @@ register, when COLOR_TABLE selects table 7, when COLOR_INDEX is outside the
 table (a point above M, or a node component above 16), or when its set is
 the active SET and its stage is enabled in the active copy. Tables of a
 stage that is off in the active copy, and the set not in use, can be
-written and read at any time.
+written and read while the block runs.
 
 Every COLOR_DATA access takes at least one wait state. With ``A`` the first
 cycle of its access phase (PSEL and PENABLE high), the access is decided in
@@ -1374,7 +1385,9 @@ DE, the regamma RAMs in ``DE + 21`` and the 3D LUT RAMs in ``DE + 26``,
 when that stage is enabled in the active copy, in a failed frame too. Seen
 from the output, these are the cycles 24, 16 and 11 before the pair's
 ``pix_valid``. The overlay's degamma copy is read in the same cycle as the
-base layer's, and a degamma write writes both. A wait therefore ends at the next cycle without a window
+base layer's, and a degamma write writes both. Both sets of a table share
+its RAMs, so an access to either set waits on the pixel reads of the
+enabled stage. A wait therefore ends at the next cycle without a window
 pair. A window that fills whole lines at one pair every cycle has no such
 cycle until the window ends, so the wait can then last the whole window.
 The lines before the window (at least three, by the commit checks) always
@@ -1415,9 +1428,10 @@ Band slack
 The slack of band ``b`` is the frame line of its first window line minus
 the frame line in which its data became complete. A band that misses its
 deadline has slack -1. MIN_SLACK is the smallest slack of the bands of the
-last frame and FIRST_SLACK the slack of its band 0. Bands that complete
-after the frame has failed are not counted, and a frame with no band
-counted reads 0x7FFF.
+last frame and FIRST_SLACK the slack of its band 0. A band that completes
+in the cycle in which the frame fails or earlier is counted, and one that
+completes later is not. MIN_SLACK reads 0x7FFF when no band is counted, and
+FIRST_SLACK reads 0x7FFF when band 0 is not counted.
 
 Quality of service
 ------------------
@@ -1470,7 +1484,9 @@ pair whose data was not ready also shows FILL_COLOR. The next frame starts clean
 its fetch starts at its prefetch line once the block reads of older frames
 have drained.
 
-An underflow sets INT_STATUS.UNDERFLOW and counts once a frame in
+Only the failure that fails a frame first can be an underflow. A band whose
+fetch an earlier failure stopped does not underflow, and its slack is not
+counted. An underflow sets INT_STATUS.UNDERFLOW and counts once a frame in
 UNDERFLOW_COUNT. Every error beat sets INT_STATUS.AXI_ERROR, and every
 decode error sets INT_STATUS.DECODE_ERROR. The first error beat or decode
 error while ERR_INFO.VALID is clear is captured in ERR_INFO and ERR_ADDR
@@ -1495,9 +1511,12 @@ A decode error captures RESP as OKAY. A block with a decode error is still
 written to the buffer as 8 beats, whatever they hold, and nothing a block
 holds can stop the block or make it write outside its band. A decode error
 is captured within 24 cycles of the R handshake of the block's last beat
-when nothing is backed up. An error beat whose R handshake is in cycle ``R`` is taken into ERR_INFO in
-cycle ``R + 3``. When a write that clears VALID completes in that cycle,
-the error is captured and VALID stays set.
+when nothing is backed up. An error beat whose R handshake is in cycle
+``R`` is taken into ERR_INFO at the end of cycle ``R + 3``, so a read shows
+it from ``R + 4``. When a write that clears VALID completes in ``R + 3``,
+the error is captured and VALID stays set. An error beat or a decode error
+fails the frame in the cycle in which it is taken into ERR_INFO (or would
+be, with VALID set), ``R + 3`` for an error beat.
 
 Every read belongs to the frame whose fetch issued it. A read queued for
 AR, waiting on AR or with beats still to return in the first cycle ``F`` of
@@ -1543,7 +1562,8 @@ rises. Until then ``apb_pready``, ``axi_arvalid``, ``axi_rready``,
 their reset values and the generator is stopped until a commit and ENABLE.
 
 An APB transfer in progress waits with PREADY low and completes in the
-first cycle after the internal reset ends, with reset values. A COLOR_DATA
+first cycle after the internal reset ends. A held write takes effect when
+it completes, and a held read returns the reset value. A COLOR_DATA
 transfer in progress is refused instead: that cycle counts as its first
 access cycle ``A``, and it completes in ``A + 1`` with PSLVERR and changes
 nothing, because the table, index and data registers it was meant for
