@@ -16,6 +16,25 @@ foreach corner $::env(CORNERS) {
   }
 }
 
+# OUTPUT HOLD BY CORNER
+# Each output port is listed with its own worst hold path. None is written
+# when no output is timed for hold, and the reader then fails.
+foreach corner $::env(CORNERS) {
+  set ends [find_timing_paths -path_delay min -corner $corner -to [all_outputs] \
+    -group_path_count 1000 -sort_by_slack]
+  if { [llength $ends] == 0 } {
+    continue
+  }
+  puts $summary [format "output_hold_slack %s %.1f" $corner \
+    [get_property [lindex $ends 0] slack]]
+  foreach end $ends {
+    puts $summary [format "path output_hold %s %.1f %s %s" $corner \
+      [get_property $end slack] \
+      [get_full_name [get_property $end startpoint]] \
+      [get_full_name [get_property $end endpoint]]]
+  }
+}
+
 # CELLS AND AREA
 # Fill, tap and other physical-only cells are left out of the count.
 set physical_only [find_physical_only_masters]

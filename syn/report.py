@@ -5,6 +5,7 @@ from collections import defaultdict
 from pathlib import Path
 
 PATHS_PER_UNIT = 3
+OUTPUT_PATHS = 5
 NEAR_SLACK = 100.0
 USAGE = "usage: report.py synth BUILD_DIR [INSTANCE..] | report.py pnr REPORTS_DIR [INSTANCE..]"
 UNITS = []
@@ -79,6 +80,17 @@ def print_paths(paths, check, corner):
         for path in sorted(by_unit[unit], key=lambda p: p[2])[:PATHS_PER_UNIT]:
             _, _, slack, start, end = path
             print(f"  {unit:<{width()}} {unit_of(start):<{width()}} {slack:8.1f}  {start} -> {end}")
+
+
+def print_output_paths(paths, corner):
+    ports = sorted((p for p in paths if p[0] == "output_hold" and p[1] == corner),
+                   key=lambda p: p[2])
+    if not ports:
+        raise ReportError(f"no output hold paths at {corner}")
+    print(f"\nWorst output hold paths at {corner} ({len(ports)} ports timed)")
+    print(f"  {'slack':>8}  start -> port")
+    for _, _, slack, start, end in ports[:OUTPUT_PATHS]:
+        print(f"  {slack:8.1f}  {start} -> {end}")
 
 
 def count_drc(path, log):
@@ -162,7 +174,7 @@ def report_pnr(reports):
     if not corners:
         raise ReportError(f"{summary}: no corners")
     keys = ["cells", "macros", "area", "routed"]
-    keys += [(check + "_slack", c) for c in corners for check in ("setup", "hold")]
+    keys += [(check + "_slack", c) for c in corners for check in ("setup", "hold", "output_hold")]
     require(values, keys, summary)
     logs = Path(str(reports).replace("/reports/", "/logs/"))
     drc = count_drc(reports / "5_route_drc.rpt", logs / "5_2_route.log")
@@ -172,13 +184,15 @@ def report_pnr(reports):
     print(f"  area           {values['area']:.1f} um2")
     print(f"  all nets routed {'yes' if values['routed'] else 'no'}")
     print(f"  router DRC     {drc}")
-    print(f"  {'corner':<8} {'setup':>8} {'hold':>8}  (ps)")
+    print(f"  {'corner':<8} {'setup':>8} {'hold':>8} {'out hold':>8}  (ps)")
     for corner in corners:
         print(f"  {corner:<8} {values[('setup_slack', corner)]:8.1f} "
-              f"{values[('hold_slack', corner)]:8.1f}")
+              f"{values[('hold_slack', corner)]:8.1f} "
+              f"{values[('output_hold_slack', corner)]:8.1f}")
     for corner in corners:
         for check in ("setup", "hold"):
             print_paths(paths, check, corner)
+        print_output_paths(paths, corner)
 
     slacks = [values[key] for key in values if isinstance(key, tuple)]
     return values["routed"] == 1 and drc == 0 and min(slacks) >= 0
