@@ -1250,9 +1250,19 @@ row, and a band at ROT 0 or 180 stores the records of its one or two tile
 rows by tile column, so both need about the same depth: 72 words at full
 size, and flops in the 512-pixel build. Writes of band ``b + 1``'s records
 go to the other parity from band ``b``'s lookups, so a RAM is never read
-and written in one cycle, which a bound checker asserts. The lookup reads
-the record of each lane, picks the block's code from each, and merges the
-eight results.
+and written in one cycle, which a bound checker asserts.
+
+A block piece reads its record as it enters the walker's lookup stage. In
+the next cycle the lookup picks the block's code from the record of each
+lane and merges the eight results, and the request register can take the
+code in that cycle. A RAM's read data is valid only in that cycle, because
+the platform's models of its one-port macros give an unknown output after
+an edge without a read, and nothing states that the header RAM's macro
+holds it. The code is therefore also loaded into a register in that cycle,
+and while the piece waits in the lookup stage the register stands in for
+the RAMs in the merge. A piece waits there when AR is stalled, when every
+ID ring is full, or when a header read takes the request register, and its
+burst length comes from the record it read however long it waits.
 
 Every header beat of the frame is counted and its records are written,
 error beats included, so a band never waits for a beat that does not come.

@@ -608,8 +608,9 @@ module ajg_walk_hdr (
 
   // CODE LOOKUP
   // A block's record is read as its piece enters the walker's lookup stage,
-  // and the code is picked from it in the next cycle. The selects change
-  // only with a read, so the code holds while the piece waits.
+  // and the code is picked from it in the next cycle. A RAM's read data is
+  // valid only in that cycle, so the code is kept in a register then and
+  // replaces the RAMs while the piece waits.
   wire [TILE_W-1:0] hdr_look_tx = walk_look_x[AJG_COORD_W-1:TILE_LOG2];
   wire [TILE_W-1:0] hdr_look_ty = walk_look_y[AJG_COORD_W-1:TILE_LOG2];
   wire [1:0] hdr_look_slot = (OVERLAY != 0) ? {walk_look_parity, walk_look_layer} :
@@ -623,18 +624,29 @@ module ajg_walk_hdr (
   wire [IDX_W-1:0] hdr_look_idx = hdr_look_idx_wide[IDX_W-1:0];
   wire [1:0] hdr_look_lane = cfg_transposed ? hdr_look_ty[1:0] :
       {hdr_look_col[0], hdr_look_ty[0] ^ hdr_look_ty0[0]};
-  reg [RAMS-1:0] hdr_look_sel_q;  // RAM read for the piece in the lookup stage
+  reg [RAMS-1:0] hdr_look_sel_q;  // RAM read in the last cycle
   reg [3:0] hdr_look_block_q;  // block within the tile
+  reg hdr_look_held_q;  // no read in the last cycle
+  reg [AJG_CODE_W-1:0] hdr_look_code_q;  // code of the piece in the lookup stage
   wire [RAMS-1:0] hdr_ram_wr;
   wire [RAMS-1:0] hdr_ram_rd;
+  reg [AJG_CODE_W-1:0] hdr_look_code;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       hdr_look_sel_q   <= {RAMS{1'b0}};
       hdr_look_block_q <= 4'd0;
-    end else if (walk_look_en) begin
-      hdr_look_sel_q   <= hdr_ram_rd;
-      hdr_look_block_q <= {walk_look_y[4:2], walk_look_x[4]};
+      hdr_look_held_q  <= 1'b1;
+      hdr_look_code_q  <= {AJG_CODE_W{1'b0}};
+    end else begin
+      hdr_look_sel_q  <= hdr_ram_rd;
+      hdr_look_held_q <= !walk_look_en;
+      if (walk_look_en) begin
+        hdr_look_block_q <= {walk_look_y[4:2], walk_look_x[4]};
+      end
+      if (!hdr_look_held_q) begin
+        hdr_look_code_q <= hdr_look_code;
+      end
     end
   end
 
@@ -681,11 +693,9 @@ module ajg_walk_hdr (
 
   // CODE SELECT
   // Each RAM's code is picked before the RAMs meet, so only four bits a
-  // RAM reach the one-hot merge.
-  reg [AJG_CODE_W-1:0] hdr_look_code;
-
+  // RAM reach the one-hot merge, in which the kept code is one more input.
   always @(*) begin
-    hdr_look_code = {AJG_CODE_W{1'b0}};
+    hdr_look_code = {AJG_CODE_W{hdr_look_held_q}} & hdr_look_code_q;
     for (k = 0; k < RAMS; k = k + 1) begin
       hdr_look_code = hdr_look_code |
           ({AJG_CODE_W{hdr_look_sel_q[k]}} & hdr_rdata[k][{hdr_look_block_q, 2'b00}+:AJG_CODE_W]);
