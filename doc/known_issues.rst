@@ -271,6 +271,19 @@ Weaknesses found by reasoning
 * The ASAP7 fakeram LEF and Liberty files state no polarity for the chip
   and write enables. The RAM wrapper and the simulation model take them as
   active high, as the platform's own behavioural models do.
+* The platform gives fakeram7_128x64, the header RAM's macro at full size,
+  as a black box, and no document states whether its output holds after an
+  edge without a read. The macro models, and the RAM wrapper's array in
+  simulation, make the read data unknown after every edge that is not a
+  read, write edges included. The platform's models of fakeram7_2048x39,
+  fakeram7_256x32 and fakeregfile_32x46 do so after an edge without an
+  enable and give the old word on a write. The RTL uses read data only in
+  the cycle after its read. Synthesis of an array that stays in flops
+  keeps the last read.
+  The top-level and unit tests run the block in two states, where that
+  unknown value is a constant drawn from the seed, so a use of stale data
+  shows only where the constant differs from the data the RAM held. The
+  netlist test has not been run with these models.
 * The reset checks of the testbench and of the read master's checker start
   one clock edge into reset. A simulator that draws random start values
   after time 0 cannot apply an asynchronous reset that is already low

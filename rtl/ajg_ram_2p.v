@@ -123,10 +123,22 @@ module ajg_ram_2p (
         if (wr_en) begin
           mem[wr_addr] <= wr_data;
         end
+      end
+
+      // READ DATA
+      // Simulation makes rd_data unknown after an edge without a read, as
+      // the register files give it. Synthesis keeps the last read.
+`ifdef SYNTHESIS
+      always @(posedge clk) begin
         if (rd_en) begin
           rd_data_q <= mem[rd_addr];
         end
       end
+`else
+      always @(posedge clk) begin
+        rd_data_q <= rd_en ? mem[rd_addr] : {WIDTH{1'bx}};
+      end
+`endif
 
       assign rd_data = rd_data_q;
     end

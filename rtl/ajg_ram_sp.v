@@ -131,8 +131,9 @@ module ajg_ram_sp (
       end
 
       // READ ROW SELECT
-      // The select follows reads only, so rdata holds across write cycles
-      // as the inferred array does.
+      // The select follows reads only. rdata is valid only in the cycle
+      // after a read, because a macro's output is unknown after an edge
+      // without one.
       always @(posedge clk) begin
         if (ce && !we) begin
           row_q <= row;
@@ -149,14 +150,26 @@ module ajg_ram_sp (
       reg [WIDTH-1:0] rdata_q;
 
       always @(posedge clk) begin
-        if (ce) begin
-          if (we) begin
-            mem[addr] <= wdata;
-          end else begin
-            rdata_q <= mem[addr];
-          end
+        if (ce && we) begin
+          mem[addr] <= wdata;
         end
       end
+
+      // READ DATA
+      // Simulation makes rdata unknown after an edge without a read, as the
+      // macros give it, so that a test shows any use of stale read data.
+      // Synthesis keeps the last read.
+`ifdef SYNTHESIS
+      always @(posedge clk) begin
+        if (ce && !we) begin
+          rdata_q <= mem[addr];
+        end
+      end
+`else
+      always @(posedge clk) begin
+        rdata_q <= (ce && !we) ? mem[addr] : {WIDTH{1'bx}};
+      end
+`endif
 
       assign rdata = rdata_q;
     end

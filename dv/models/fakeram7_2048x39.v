@@ -22,15 +22,18 @@ module fakeram7_2048x39 (
   reg [WIDTH-1:0] mem[0:DEPTH-1];
   reg [WIDTH-1:0] rd_out_q;
 
-  // Enables are active high, as in the platform's own model. The output
-  // holds on write and idle cycles.
+  // Enables are active high, as in the platform's own model. The output is
+  // unknown after every edge that is not a read, so that a test shows any
+  // use of read data later than the cycle after its read. The platform's
+  // models of this family do so after an edge without ce_in.
   always @(posedge clk) begin
-    if (ce_in) begin
-      if (we_in) begin
-        mem[addr_in] <= wd_in;
-      end else begin
-        rd_out_q <= mem[addr_in];
-      end
+    if (ce_in && we_in) begin
+      mem[addr_in] <= wd_in;
+    end
+    if (ce_in && !we_in) begin
+      rd_out_q <= mem[addr_in];
+    end else begin
+      rd_out_q <= {WIDTH{1'bx}};
     end
   end
 

@@ -38,8 +38,10 @@ module fakeregfile_32x46 (
 
   // READ PORT
   // Enables are taken as active high. A bit read at the edge that writes
-  // it returns X. The collision is judged from the write port's inputs at
-  // the read edge, which is exact only while both clocks share one edge.
+  // it returns X, and the output is unknown after an edge without a read,
+  // as in the platform's model. The collision is judged from the write
+  // port's inputs at the read edge, which is exact only while both clocks
+  // share one edge.
   always @(posedge rclk) begin
     if (ren_in) begin
       for (i = 0; i < WIDTH; i = i + 1) begin
@@ -49,6 +51,8 @@ module fakeregfile_32x46 (
           rdata_out_q[i] <= mem[raddr_in][i];
         end
       end
+    end else begin
+      rdata_out_q <= {WIDTH{1'bx}};
     end
   end
 
