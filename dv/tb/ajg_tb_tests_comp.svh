@@ -722,6 +722,111 @@ task automatic test_comp_regs(int seed);
   comp_beats_summary("comp_regs");
 endtask
 
+// LOOKUP STALLS
+// While lookup_holds is set, ARREADY is held low for stretches of 1 to
+// LOOKUP_HOLD_MAX cycles, so that the block pieces behind a waiting read sit
+// in the walker's lookup stage for many cycles after their header RAM read.
+// Counted at the falling edge: cycles in which a read waits on AR, the
+// longest such wait, and the most reads outstanding. A header read accepted
+// within LOOKUP_NEAR cycles after a block read has taken the request
+// register from the block pieces behind it.
+localparam int LOOKUP_HOLD_PCT = 4;  // chance that a cycle starts a stretch
+localparam int LOOKUP_HOLD_MAX = 48;
+localparam int LOOKUP_NEAR = 16;
+
+bit lookup_holds = 0;
+int lookup_hold_left = 0;
+ajg_rng lookup_rng = new(64'h4C00_4B55);
+longint lookup_ar_waits;
+int lookup_wait_run;
+int lookup_wait_longest;
+longint lookup_hdr_among;  // header reads accepted among block reads
+longint lookup_last_block = -1;  // AR handshake of the last block read
+int lookup_peak;
+
+always @(negedge clk) begin
+  if (lookup_holds) begin
+    if (lookup_hold_left > 0) lookup_hold_left--;
+    else if (lookup_rng.chance(LOOKUP_HOLD_PCT)) lookup_hold_left = lookup_rng.range(1, LOOKUP_HOLD_MAX);
+    mem.arready_hold = lookup_hold_left > 0;
+    if (axi_arvalid === 1'b1 && axi_arready !== 1'b1) begin
+      lookup_ar_waits++;
+      lookup_wait_run++;
+      if (lookup_wait_run > lookup_wait_longest) lookup_wait_longest = lookup_wait_run;
+    end else lookup_wait_run = 0;
+    if (mem.total_outstanding > lookup_peak) lookup_peak = mem.total_outstanding;
+  end
+end
+
+always @(posedge clk)
+  if (lookup_holds && axi_arvalid === 1'b1 && axi_arready === 1'b1) begin
+    if (!mem.is_header_beat(active_regs, LAYER_BASE, axi_araddr) &&
+        !mem.is_header_beat(active_regs, LAYER_OVERLAY, axi_araddr))
+      lookup_last_block = cycle;
+    else if (lookup_last_block >= 0 && cycle - lookup_last_block <= LOOKUP_NEAR) lookup_hdr_among++;
+  end
+
+// TILE32C frames under AR stretches, first at ROT 90 with a window of full
+// width and a latency that fills every ID ring, then at every orientation
+// with and without a TILE32C overlay. Every pixel is checked against the
+// model and every frame's beats are counted. A setting without the overlay
+// shows its second frame from buffer 1.
+task automatic test_comp_lookup_wait(int seed);
+  int full_rings = 0;
+  for (int index = 0; index < 6; index++) begin
+    regfile_t regs;
+    int rot = index == 0 ? 1 : index % 4;
+    bit mirror = (index + seed) % 2;
+    int fmt = (index + seed) % 2 ? FMT_ARGB2101010 : FMT_ARGB8888;
+    int pattern = index == 0 ? PATTERN_LENGTHS : (seed + index) % PATTERNS;
+    bit overlay = overlay_built && index >= 3;
+    string what = $sformatf("comp_lookup_wait %0d", index);
+    comp_bench(seed * 100 + index, 1_500_000);
+    if (index == 0) begin
+      mem.lat_min = 300;
+      mem.lat_max = 700;
+      mem.steal_pct = 30;
+      mem.arready_pct = 100;
+      regs = comp_config(fmt, rot, mirror, 0, 0, MAX_LINE, 64, 0, 0, COMP_LEAD);
+    end else begin
+      mem.arready_pct = test_rng.range(40, 90);
+      regs = comp_config(fmt, rot, mirror, comp_origin(index + seed, 0), comp_origin(index + seed + 1, 0),
+                         2 * test_rng.range(16, 60), test_rng.range(36, 60), 0, 0, overlay ? OVL_LEAD : COMP_LEAD);
+    end
+    if (overlay) begin
+      regs = random_overlay(regs, fmt, 1, 0, 255, index % 2 == 0, OVL_BUF0);
+      comp_overlay_layout(regs, 0);
+    end
+    $display("comp_lookup_wait: setting %0d, %s, pattern %s%s, memory latency %0d to %0d, ARREADY %0d%%", index,
+             comp_setting(regs), comp_pattern_name(pattern), overlay ? {", ", comp_overlay_setting(regs)} : "",
+             mem.lat_min, mem.lat_max, mem.arready_pct);
+    comp_fill(regs, LAYER_BASE, 0, seed * 1000 + index, pattern);
+    if (overlay) comp_fill(regs, LAYER_OVERLAY, 0, seed * 1000 + index + 500, PATTERN_MIX);
+    else comp_fill(regs, LAYER_BASE, 1, seed * 1000 + index + 100, (pattern + 1) % PATTERNS);
+    lookup_ar_waits = 0;
+    lookup_wait_run = 0;
+    lookup_wait_longest = 0;
+    lookup_hdr_among = 0;
+    lookup_last_block = -1;
+    lookup_peak = 0;
+    lookup_hold_left = 0;
+    lookup_holds = 1;
+    comp_start(regs);
+    comp_run_frames(what, !overlay);
+    lookup_holds = 0;
+    mem.arready_hold = 0;
+    $display("%s: a read waited on AR in %0d cycles, at most %0d in a row, %0d header reads among block reads, peak %0d reads outstanding",
+             what, lookup_ar_waits, lookup_wait_longest, lookup_hdr_among, lookup_peak);
+    if (lookup_ar_waits == 0) tb_error($sformatf("%s: no read waited on AR", what));
+    if (lookup_hdr_among == 0) tb_error($sformatf("%s: no header read came among the block reads", what));
+    if (lookup_peak == 64) full_rings++;
+    if (index == 0 && lookup_peak < 64)
+      tb_error($sformatf("%s: at most %0d reads outstanding, the ID rings never filled", what, lookup_peak));
+  end
+  $display("comp_lookup_wait: %0d settings filled every ID ring", full_rings);
+  comp_beats_summary("comp_lookup_wait");
+endtask
+
 // DISPATCH
 task automatic run_comp_test(string name, int seed, output bit found);
   found = 1;
@@ -731,6 +836,7 @@ task automatic run_comp_test(string name, int seed, output bit found);
     "comp_overlay": test_comp_overlay(seed);
     "comp_shift": test_comp_shift(seed);
     "comp_regs": test_comp_regs(seed);
+    "comp_lookup_wait": test_comp_lookup_wait(seed);
     default: found = 0;
   endcase
 endtask
