@@ -4,6 +4,7 @@ module ajg_out (
     rst_n,
     cfg_bg_color,
     cfg_fill_color,
+    tgen_latch,
     tgen_de,
     tgen_de_win,
     tgen_de_line_first,
@@ -29,6 +30,8 @@ module ajg_out (
 
   localparam ALIGN = AJG_TRD_LAT + AJG_CVT_LAT + AJG_CLR_LAT;  // DE to clr output
   localparam PAIR_W = 2 * AJG_COLOR_W;
+  localparam HOLD = AJG_L + ALIGN - 2;  // color loads skipped after a latch
+  localparam HOLD_W = $clog2(HOLD + 1);
 
   // SLOT FLAGS
   localparam FLAG_DE = 0;
@@ -43,6 +46,7 @@ module ajg_out (
   input rst_n;
   input [AJG_COLOR_W-1:0] cfg_bg_color;
   input [AJG_COLOR_W-1:0] cfg_fill_color;
+  input tgen_latch;
   input tgen_de;
   input tgen_de_win;
   input tgen_de_line_first;
@@ -88,17 +92,43 @@ module ajg_out (
     end
   end
 
-  wire [ FLAGS-1:0] out_flags_s0 = out_flags_q[ALIGN-1];
+  wire [FLAGS-1:0] out_flags_s0 = out_flags_q[ALIGN-1];
+
+  // COPY COLORS
+  // A copy applied at the latch T is active from T + 1, while pairs of the
+  // slots before T reach the select until T + AJG_L + ALIGN - 1. The color
+  // registers skip their loads for HOLD cycles after each latch, so those
+  // pairs keep the old colors and the pair of slot T gets the new ones.
+  reg [HOLD_W-1:0] out_hold_q;
+  reg [AJG_COLOR_W-1:0] out_bg_color_q;
+  reg [AJG_COLOR_W-1:0] out_fill_color_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_hold_q <= {HOLD_W{1'b0}};
+    end else if (tgen_latch) begin
+      out_hold_q <= HOLD[HOLD_W-1:0];
+    end else if (out_hold_q != {HOLD_W{1'b0}}) begin
+      out_hold_q <= out_hold_q - {{(HOLD_W - 1) {1'b0}}, 1'b1};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (out_hold_q == {HOLD_W{1'b0}}) begin
+      out_bg_color_q   <= cfg_bg_color;
+      out_fill_color_q <= cfg_fill_color;
+    end
+  end
 
   // PIXEL SELECT
-  reg  [PAIR_W-1:0] out_pair_next;
+  reg [PAIR_W-1:0] out_pair_next;
   always @(*) begin
     if (out_flags_s0[FLAG_FILL]) begin
-      out_pair_next = {cfg_fill_color, cfg_fill_color};
+      out_pair_next = {out_fill_color_q, out_fill_color_q};
     end else if (!out_flags_s0[FLAG_WIN]) begin
-      out_pair_next = {cfg_bg_color, cfg_bg_color};
+      out_pair_next = {out_bg_color_q, out_bg_color_q};
     end else if (clr_pix_empty) begin
-      out_pair_next = {cfg_fill_color, cfg_fill_color};
+      out_pair_next = {out_fill_color_q, out_fill_color_q};
     end else begin
       out_pair_next = {clr_pix1, clr_pix0};
     end

@@ -1012,6 +1012,7 @@ module ajg_top #(
       .rst_n              (rst_sync_n),
       .cfg_bg_color       (cfg_bg_color),
       .cfg_fill_color     (cfg_fill_color),
+      .tgen_latch         (tgen_latch),
       .tgen_de            (tgen_de),
       .tgen_de_win        (tgen_de_win),
       .tgen_de_line_first (tgen_de_line_first),
