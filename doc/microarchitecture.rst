@@ -77,7 +77,8 @@ ajg_cfg drives the active copy on ``cfg_*`` from registers. The copy changes
 only in the cycle after ``tgen_latch`` when a commit is pending, or in the
 cycle after an accepted COMMIT while ``tgen_running`` is low. Units may
 therefore treat every ``cfg_*`` signal as static within a frame, except
-``cfg_enable``, which is live. Derived values are registered with the copy:
+``cfg_enable``, which is live, and the colors at the latch (see below).
+Derived values are registered with the copy:
 
 .. list-table::
    :header-rows: 1
@@ -96,6 +97,16 @@ therefore treat every ``cfg_*`` signal as static within a frame, except
      - index of the last band, ``(cfg_out_h - 1 + cfg_band_skip) >> 4``
    * - cfg_valid
      - an accepted commit has been applied since reset
+
+The pairs of the slots before the latch ``T`` are still in the pipeline
+after the new copy becomes active in ``T + 1``, and they must keep the old
+copy. None of them lies in the window, because the commit checks put the
+first window line at least two lines after the latch line, and the window
+pairs of the previous frame have left before the latch line starts. The
+reader, the converter and the color stages see the copy only for window
+pairs, so they read it directly. Pairs outside the window and fill pairs can
+be in flight, so out keeps its own BG_COLOR and FILL_COLOR
+(see `Reader and pixel path`_).
 
 The register block is split into these modules:
 
@@ -629,6 +640,11 @@ words as stored, already clamped to the crop: ``C(i0, jn)`` in bits 31:0,
 sample to 10 bits, weights the four elements 3, 1, 3 and 1, and applies
 the color matrix within its fixed depth. clr applies the color stages, and
 out picks the window pixel, BG_COLOR or FILL_COLOR and computes the CRC.
+The two colors come from registers in out that load ``cfg_bg_color`` and
+``cfg_fill_color`` in every cycle except the 47 cycles
+(``AJG_L + AJG_D - AJG_OUT_LAT - 2``) after ``tgen_latch``. A pair picked in
+cycle ``t`` thus shows the colors active in ``t - 48``, the cycle after its
+slot, which is the copy that judged the slot.
 
 Color stages
 ------------
