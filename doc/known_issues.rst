@@ -115,17 +115,15 @@ Weaknesses found by reasoning
   the suite, with the latch moved to such a line, showed the event missing,
   with the fill, slack and reads of the frame as specified. No test in the
   suite places a band's first window slot in ``T`` or ``T + 1``.
-* The testbench's reference timing takes a new cadence from ``T + 1``,
-  where the specification and the timing generator take it from
-  ``T + 2``. No test changes the cadence at a latch while the generator
-  runs.
 * The model renders a frame with one copy, so its frame CRC is that of the
-  new copy. A commit that changes H_ACTIVE, V_ACTIVE_START or V_ACTIVE at
-  the latch of a frame whose earlier lines are active therefore cannot be
-  checked by CRC, and ``latch_line_move`` keeps them. The reference timing
-  also judges a pair by the model of the copy active when the pair leaves,
-  so the tests that commit at an active latch line leave at least 53
-  cycles of blank before it.
+  new copy. Where that differs in a frame whose latch changed the copy,
+  the monitor checks the output CRC against the pixels it expected pair by
+  pair, which adds nothing to the pixel checks. A pair whose slot came
+  before the latch but which leaves after it is held to the BG_COLOR or
+  FILL_COLOR of its own copy. Such a pair cannot hold a window pixel,
+  because the commit checks put the window after the prefetch line, so the
+  color stages, the overlay and the shift of an older copy are never needed
+  for it.
 * A band's pending shift copy is overwritten by the event of band
   ``b + 2``. That event comes after band ``b``'s deadline, so it can only
   meet a copy not yet taken in a frame that has already failed, and the

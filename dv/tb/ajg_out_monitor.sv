@@ -32,6 +32,10 @@ module ajg_out_monitor #(
     bit     frame_start;
     bit     last;
     bit     must_fill;
+    int     copy;  // active copy of the slot, by apply count
+    bit     window;
+    bit [29:0] bg;
+    bit [29:0] fill;
   } pair_t;
 
   typedef struct {
@@ -66,6 +70,8 @@ module ajg_out_monitor #(
   int latch_count;
   longint last_latch_cycle;
   longint last_apply_cycle;
+  int copy_serial;  // copies applied since time 0
+  longint copy_change_first;  // first cycle of the last frame whose latch applied a commit
 
   // REFERENCE TIMING
   bit running;  // a frame is scheduled or in progress
@@ -78,6 +84,10 @@ module ajg_out_monitor #(
   longint fill_from_de;
   longint line_starts[$];
   int frames_started;
+  bit frame_start_due;
+  longint cadence_held_until;  // last cycle on the cadence before the latch
+  longint held_num;
+  longint held_den;
 
   // PER-BAND SHIFT
   localparam int SHIFT_LOG_DEPTH = 4096;
@@ -113,6 +123,7 @@ module ajg_out_monitor #(
   frame_t frames[$];
   int frames_closed;
   bit [31:0] crc_state;
+  bit [31:0] crc_expected_state;
   bit frame_open;
   event frame_closed;
 
@@ -127,6 +138,7 @@ module ajg_out_monitor #(
     ajg_model_set(AJG_REG_SHIFT_CTRL, regs[AJG_REG_SHIFT_CTRL/4]);
     for (int offset = AJG_REG_OVL_CTRL; offset <= AJG_REG_OVL_H; offset += 4) ajg_model_set(offset, regs[offset/4]);
     last_apply_cycle = cycle;
+    copy_serial++;
   endfunction
 
   function automatic void reset_state();
@@ -149,6 +161,9 @@ module ajg_out_monitor #(
     frame_first = NEVER;
     frame_end = NEVER;
     fill_from_de = NEVER;
+    frame_start_due = 0;
+    cadence_held_until = -1;
+    copy_change_first = NEVER;
     expected.delete();
     frame_open = 0;
     line_begins = 0;
@@ -175,6 +190,7 @@ module ajg_out_monitor #(
     frames_started = 0;
     latch_count = 0;
     last_latch_cycle = -1;
+    copy_serial = 0;
     fill_allowed = 0;
   end
 
@@ -197,6 +213,7 @@ module ajg_out_monitor #(
     line = 0;
     line_begins = 1;
     fill_from_de = NEVER;
+    frame_start_due = 1;
     line_starts.delete();
     frame_end = NEVER;
     frame_latched = 0;
@@ -271,9 +288,14 @@ module ajg_out_monitor #(
     int half, h_start, h_active, v_start, v_active, v_total;
     bit latch_now = 0;
 
+    if (c <= cadence_held_until) begin
+      num = held_num;
+      den = held_den;
+    end
+
     if (line_begins) begin
       line_starts.push_back(c);
-      latch_now = line == active_regs[AJG_REG_LATCH_LINE/4];
+      latch_now = !frame_latched && line == active_regs[AJG_REG_LATCH_LINE/4];
 
       // prefetch event of bands 0 and 1
       if (frame_latched && !frame_prefetched && line >= active_regs[AJG_REG_PREFETCH_LINE/4]) begin
@@ -285,10 +307,11 @@ module ajg_out_monitor #(
     end
     line_begins = 0;
 
-    // Latch: the shadow values standing in this cycle, active from the next.
-    // The latch line is judged by them as a whole, a slot in this cycle
-    // included, while the cadence of this cycle is the old one.
+    // Latch, once a frame: the shadow values standing in this cycle, active
+    // from the next. The latch line is judged by them as a whole, a slot in
+    // this cycle included, while the cadence stays the old one to T + 1.
     if (latch_now) begin
+      longint anchor_acc = acc, anchor_slot;
       latch_count++;
       last_latch_cycle = c;
       frame_latched = 1;
@@ -297,9 +320,24 @@ module ajg_out_monitor #(
       if (pending) begin
         pending = 0;
         apply_copy(shadow);
+        held_num = num;
+        held_den = den;
+        cadence_held_until = c + 1;
+        copy_change_first = frame_first;
         if (verbose) $display("[%0d] latch applies commit, BUF_SEL %0d", c, shadow[AJG_REG_CTRL/4][1]);
       end
-      shift_event_cycles(active_regs, frame_first, frame_latch_line, shift_plan);
+
+      // event plan timed from T + 2, where the new cadence starts
+      anchor_slot = longint'(line) * (active_regs[AJG_REG_H_TOTAL/4] / 2);
+      for (int i = 0; i < 2; i++)
+        if (anchor_acc + num >= den) begin
+          anchor_acc = anchor_acc + num - den;
+          anchor_slot++;
+        end else begin
+          anchor_acc = anchor_acc + num;
+        end
+      shift_event_cycles_from(active_regs, frame_first, frame_latch_line, c + 2, anchor_slot, anchor_acc,
+                              shift_plan);
     end
 
     half = active_regs[AJG_REG_H_TOTAL/4] / 2;
@@ -316,9 +354,14 @@ module ajg_out_monitor #(
         pair.x = x;
         pair.y = line - v_start;
         pair.line_start = x == 0;
-        pair.frame_start = x == 0 && line == v_start;
+        pair.frame_start = frame_start_due;
+        frame_start_due = 0;
         pair.last = line == v_start + v_active - 1 && 2 * slot + 2 >= h_start + h_active;
         pair.must_fill = pair.de >= fill_from_de;
+        pair.copy = copy_serial;
+        pair.window = in_window(pair.x, pair.y);
+        pair.bg = active_regs[AJG_REG_BG_COLOR/4][29:0];
+        pair.fill = active_regs[AJG_REG_FILL_COLOR/4][29:0];
         expected.push_back(pair);
         if (record_window && in_window(pair.x, pair.y))
           window_pairs.push_back('{pair.de, active_regs[AJG_REG_COLOR_CTRL/4]});
@@ -427,6 +470,7 @@ module ajg_out_monitor #(
     bit [29:0] want[2];
     bit [29:0] fill_color = active_regs[AJG_REG_FILL_COLOR/4][29:0];
     bit is_fill;
+    bit older;
 
     if (expected.size() == 0) begin
       tb_error($sformatf("pix_valid in cycle %0d with no active slot due", c));
@@ -434,9 +478,22 @@ module ajg_out_monitor #(
     end
     pair = expected.pop_front();
     delay = int'(c - pair.de);
+
+    // A pair of a line before the latch that leaves after it keeps the
+    // colors of its own copy. Such a line lies before that copy's prefetch
+    // line, so it never holds window pixels, which the model alone knows.
+    older = pair.copy != copy_serial;
+    if (older) begin
+      fill_color = pair.fill;
+      if (pair.window)
+        tb_error($sformatf("pair (%0d, %0d) leaves in cycle %0d after a latch, inside the window of its own copy, which the testbench cannot judge",
+                           pair.x, pair.y, c));
+    end
+
     if (!frame_open) begin
       frame_open = 1;
       crc_state = 32'hFFFF_FFFF;
+      crc_expected_state = 32'hFFFF_FFFF;
       current.index = frames_closed;
       current.first_cycle = frame_first;
       current.fill = 0;
@@ -464,7 +521,8 @@ module ajg_out_monitor #(
     seen[1] = pix_data[59:30];
     for (int i = 0; i < 2; i++) begin
       crc_state = ajg_crc_pixel(crc_state, int'(seen[i]));
-      want[i] = 30'(ajg_model_pixel(pair.x + i, pair.y));
+      want[i] = older ? pair.bg : 30'(ajg_model_pixel(pair.x + i, pair.y));
+      crc_expected_state = ajg_crc_pixel(crc_expected_state, int'(want[i]));
       if (current.index == capture_index) captured.push_back(seen[i]);
     end
     is_fill = seen[0] == fill_color && seen[1] == fill_color;
@@ -508,7 +566,18 @@ module ajg_out_monitor #(
       $display("frame %0d: %0d wrong pairs in all", current.index, current.bad_pixels);
     current.crc_seen = ~crc_state;
     current.crc_model = 32'(ajg_model_frame_crc());
-    if (!current.fill && current.crc_seen != current.crc_model)
+
+    // The model renders a frame with one copy. When the frame's latch
+    // changed the copy and the model's frame differs from the pairs
+    // expected of each copy, the output is held to those pairs instead.
+    if (current.first_cycle == copy_change_first && ~crc_expected_state != current.crc_model) begin
+      if (verbose)
+        $display("frame %0d spans two copies: CRC 0x%08h of the pairs expected of each, model 0x%08h of the new one",
+                 current.index, ~crc_expected_state, current.crc_model);
+      if (!current.fill && current.crc_seen != ~crc_expected_state)
+        tb_error($sformatf("frame %0d: CRC of output 0x%08h, expected pairs 0x%08h", current.index,
+                           current.crc_seen, ~crc_expected_state));
+    end else if (!current.fill && current.crc_seen != current.crc_model)
       tb_error($sformatf("frame %0d: CRC of output 0x%08h, model 0x%08h", current.index, current.crc_seen,
                          current.crc_model));
     if (verbose)

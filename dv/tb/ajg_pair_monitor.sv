@@ -71,6 +71,11 @@ module ajg_pair_monitor #(
   int line;
   bit line_begins;
   longint fill_from_de;
+  bit frame_latched;
+  bit frame_start_due;
+  longint cadence_held_until;  // last cycle on the cadence before the latch
+  longint held_num;
+  longint held_den;
 
   // FRAME LOCK
   bit locked;
@@ -124,6 +129,9 @@ module ajg_pair_monitor #(
     frame_first = NEVER;
     frame_end = NEVER;
     fill_from_de = NEVER;
+    frame_latched = 0;
+    frame_start_due = 0;
+    cadence_held_until = -1;
     expected.delete();
     frame_open = 0;
     line_begins = 0;
@@ -159,6 +167,8 @@ module ajg_pair_monitor #(
     line = 0;
     line_begins = 1;
     fill_from_de = NEVER;
+    frame_latched = 0;
+    frame_start_due = 1;
     frame_end = NEVER;
     record.first = first;
     record.previous_end = last_end;
@@ -178,12 +188,23 @@ module ajg_pair_monitor #(
     longint den = current_regs[AJG_REG_CADENCE_DEN/4];
     int half, h_start, h_active, v_start, v_active, v_total;
 
-    // The latch line is judged by the new copy, a slot in the latch cycle
-    // included, while the cadence of this cycle is the old one.
-    if (line_begins && line == current_regs[AJG_REG_LATCH_LINE/4] && pending) begin
-      pending = 0;
-      apply_copy(shadow);
-      if (verbose) $display("[%0d] partner latch applies commit", c);
+    if (c <= cadence_held_until) begin
+      num = held_num;
+      den = held_den;
+    end
+
+    // One latch a frame. The latch line is judged by the new copy, a slot in
+    // the latch cycle included, while the cadence stays the old one to T + 1.
+    if (line_begins && !frame_latched && line == current_regs[AJG_REG_LATCH_LINE/4]) begin
+      frame_latched = 1;
+      if (pending) begin
+        pending = 0;
+        apply_copy(shadow);
+        held_num = num;
+        held_den = den;
+        cadence_held_until = c + 1;
+        if (verbose) $display("[%0d] partner latch applies commit", c);
+      end
     end
     line_begins = 0;
 
@@ -200,7 +221,8 @@ module ajg_pair_monitor #(
         pair.x = 2 * slot - h_start;
         pair.y = line - v_start;
         pair.line_start = pair.x == 0;
-        pair.frame_start = pair.x == 0 && line == v_start;
+        pair.frame_start = frame_start_due;
+        frame_start_due = 0;
         pair.last = line == v_start + v_active - 1 && 2 * slot + 2 >= h_start + h_active;
         pair.must_fill = pair.de >= fill_from_de;
         expected.push_back(pair);

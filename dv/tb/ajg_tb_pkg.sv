@@ -596,12 +596,26 @@ package ajg_tb_pkg;
     return n;
   endfunction
 
-  // DE of window pixel (u, v) relative to the frame's first cycle
-  function automatic longint window_de_offset(const ref regfile_t regs, input int u, input int v);
+  // Slot of window pixel (u, v), counted from the frame's first slot
+  function automatic longint window_slot(const ref regfile_t regs, input int u, input int v);
     longint half = regs[AJG_REG_H_TOTAL/4] / 2;
     longint line = regs[AJG_REG_V_ACTIVE_START/4] + regs[AJG_REG_WIN_Y/4] + v;
     longint slot = (regs[AJG_REG_H_ACTIVE_START/4] + regs[AJG_REG_WIN_X/4] + u) / 2;
-    return slot_offset(regs, line * half + slot) + L_DEADLINE;
+    return line * half + slot;
+  endfunction
+
+  // DE of window pixel (u, v) relative to the frame's first cycle
+  function automatic longint window_de_offset(const ref regfile_t regs, input int u, input int v);
+    return slot_offset(regs, window_slot(regs, u, v)) + L_DEADLINE;
+  endfunction
+
+  // Cycle of slot k on the cadence of regs, timed from an anchor cycle in
+  // which the accumulator holds anchor_acc and slot anchor_slot is the next
+  // one due. The frame's first cycle is the anchor of slot 0 with acc 0.
+  function automatic longint slot_cycle_from(const ref regfile_t regs, input longint k, input longint anchor_cycle,
+                                             input longint anchor_slot, input longint anchor_acc);
+    longint num = regs[AJG_REG_CADENCE_NUM/4], den = regs[AJG_REG_CADENCE_DEN/4];
+    return anchor_cycle + ((k - anchor_slot + 1) * den - anchor_acc + num - 1) / num - 1;
   endfunction
 
   function automatic longint frame_cycles(const ref regfile_t regs);
@@ -617,13 +631,26 @@ package ajg_tb_pkg;
   // has no event, and its band gets -1.
   function automatic void shift_event_cycles(const ref regfile_t regs, input longint first, input int latch_line,
                                              ref longint events[$]);
+    shift_event_cycles_from(regs, first, latch_line, first, 0, 0, events);
+  endfunction
+
+  // The same with the slots from anchor_slot on timed from an anchor (see
+  // slot_cycle_from), for a frame whose cadence changes at its latch. A
+  // deadline before the anchor has passed and keeps its place on the
+  // copy's own cadence.
+  function automatic void shift_event_cycles_from(const ref regfile_t regs, input longint first, input int latch_line,
+                                                  input longint anchor_cycle, input longint anchor_slot,
+                                                  input longint anchor_acc, ref longint events[$]);
+    longint half = regs[AJG_REG_H_TOTAL/4] / 2;
     int prefetch_line = regs[AJG_REG_PREFETCH_LINE/4];
-    longint prefetch, deadline;
+    longint prefetch, deadline, slot;
     if (prefetch_line <= latch_line) prefetch_line = latch_line + 1;
-    prefetch = first + line_offset(regs, prefetch_line);
+    prefetch = slot_cycle_from(regs, prefetch_line * half - 1, anchor_cycle, anchor_slot, anchor_acc) + 1;
     events.delete();
     for (int band = 0; band < band_count(regs); band++) begin
-      deadline = first + window_de_offset(regs, 0, first_line_of_band(regs, band - 1)) - L_DEADLINE;
+      slot = window_slot(regs, 0, first_line_of_band(regs, band - 1));
+      deadline = slot < anchor_slot ? first + slot_offset(regs, slot) :
+                                      slot_cycle_from(regs, slot, anchor_cycle, anchor_slot, anchor_acc);
       if (band < 2) events.push_back(prefetch);
       else events.push_back(deadline == prefetch ? -1 : deadline);
     end
