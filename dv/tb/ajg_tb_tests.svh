@@ -1479,6 +1479,7 @@ task automatic run_test(string name, int seed);
       if (!found) run_comp_test(name, seed, found);
       if (!found) run_comp_fail_test(name, seed, found);
       if (!found) run_comp_bound_test(name, seed, found);
+      if (!found) run_latch_test(name, seed, found);
       if (!found) tb_error($sformatf("no test named %s", name));
     end
   endcase
