@@ -63,6 +63,8 @@ module ajg_out_monitor #(
   cause_t last_cause;
   bit last_commit_rejected;
   longint last_commit_cycle;
+  bit last_apply_rejected;  // the last pending commit failed its checks when applied
+  longint last_reject_cycle;  // cycle of that apply
   int latch_count;
   longint last_latch_cycle;
   longint last_apply_cycle;
@@ -129,6 +131,23 @@ module ajg_out_monitor #(
     last_apply_cycle = cycle;
   endfunction
 
+  // A pending commit is checked again on the shadow values it would apply.
+  // A copy that fails is dropped whole and reported like a rejected COMMIT.
+  function automatic bit apply_pending(longint c);
+    cause_t cause = reject_cause(shadow, MAX_LINE);
+    pending = 0;
+    last_apply_rejected = cause != 0;
+    if (cause != 0) begin
+      last_cause = cause;
+      last_commit_rejected = 1;
+      last_reject_cycle = c;
+      if (verbose) $display("[%0d] commit rejected at the apply, cause 0x%04h", c, cause);
+      return 0;
+    end
+    apply_copy(shadow);
+    return 1;
+  endfunction
+
   function automatic void reset_state();
     for (int i = 0; i < REG_WORDS; i++) begin
       shadow[i] = 0;
@@ -145,6 +164,8 @@ module ajg_out_monitor #(
     last_cause = 0;
     last_commit_rejected = 0;
     last_commit_cycle = -1;
+    last_apply_rejected = 0;
+    last_reject_cycle = -1;
     running = 0;
     frame_first = NEVER;
     frame_end = NEVER;
@@ -294,11 +315,8 @@ module ajg_out_monitor #(
       frame_latched = 1;
       frame_latch_cycle = c;
       frame_latch_line = active_regs[AJG_REG_LATCH_LINE/4];
-      if (pending) begin
-        pending = 0;
-        apply_copy(shadow);
+      if (pending && apply_pending(c))
         if (verbose) $display("[%0d] latch applies commit, BUF_SEL %0d", c, shadow[AJG_REG_CTRL/4][1]);
-      end
       shift_event_cycles(active_regs, frame_first, frame_latch_line, shift_plan);
     end
 
@@ -533,9 +551,7 @@ module ajg_out_monitor #(
       // commit applied while stopped
       if (c == apply_at) begin
         apply_at = NEVER;
-        if (pending && !running) begin
-          pending = 0;
-          apply_copy(shadow);
+        if (pending && !running && apply_pending(c)) begin
           if (!applied_since_reset) first_apply_cycle = c;
           applied_since_reset = 1;
           if (verbose) $display("[%0d] commit applied while stopped", c);

@@ -108,6 +108,17 @@ module ajg_pair_monitor #(
     current_regs = regs;
   endfunction
 
+  // A pending commit whose shadow values fail the checks is dropped whole
+  function automatic bit apply_pending(longint c);
+    pending = 0;
+    if (reject_cause(shadow, MAX_LINE) != 0) begin
+      if (verbose) $display("[%0d] partner commit rejected at the apply", c);
+      return 0;
+    end
+    apply_copy(shadow);
+    return 1;
+  endfunction
+
   function automatic void reset_state();
     for (int i = 0; i < REG_WORDS; i++) begin
       shadow[i] = 0;
@@ -180,11 +191,8 @@ module ajg_pair_monitor #(
 
     // The latch line is judged by the new copy, a slot in the latch cycle
     // included, while the cadence of this cycle is the old one.
-    if (line_begins && line == current_regs[AJG_REG_LATCH_LINE/4] && pending) begin
-      pending = 0;
-      apply_copy(shadow);
+    if (line_begins && line == current_regs[AJG_REG_LATCH_LINE/4] && pending && apply_pending(c))
       if (verbose) $display("[%0d] partner latch applies commit", c);
-    end
     line_begins = 0;
 
     half = current_regs[AJG_REG_H_TOTAL/4] / 2;
@@ -423,9 +431,7 @@ module ajg_pair_monitor #(
       // commit applied while stopped
       if (c == apply_at) begin
         apply_at = NEVER;
-        if (pending && !running) begin
-          pending = 0;
-          apply_copy(shadow);
+        if (pending && !running && apply_pending(c)) begin
           if (!applied_since_reset) first_apply_cycle = c;
           applied_since_reset = 1;
           if (verbose) $display("[%0d] partner commit applied while stopped", c);
