@@ -109,8 +109,10 @@ package ajg_apb_pkg;
     endtask
 
     // Write whose access cycle, and so its completion with no wait states,
-    // is exactly cycle done_cycle.
-    task write_at(input logic [11:0] addr, input logic [31:0] data, input longint done_cycle, input int wait_limit);
+    // is exactly cycle done_cycle. Without `exact` the block may add wait
+    // states, and last_done tells where the write completed.
+    task write_at(input logic [11:0] addr, input logic [31:0] data, input longint done_cycle, input int wait_limit,
+                  input bit exact = 1);
       logic [31:0] rdata;
       bit slverr;
       longint access_cycle, done;
@@ -119,7 +121,7 @@ package ajg_apb_pkg;
       while (bus.cycle < done_cycle - 3) @(posedge bus.clk);
       @(posedge bus.clk);
       run(1, addr, data, 4'hF, wait_limit, 1, 0, rdata, slverr, access_cycle, done);
-      if (last_done != done_cycle)
+      if (exact ? last_done != done_cycle : last_done < done_cycle)
         tb_error($sformatf("APB write 0x%03h completed in cycle %0d, wanted %0d", addr, last_done, done_cycle));
     endtask
   endclass
@@ -237,8 +239,9 @@ module ajg_apb_driver (
     transfer(0, addr, 0, 4'h0, expect_err, WAIT_LIMIT, data);
   endtask
 
-  task automatic write_at(input logic [11:0] addr, input logic [31:0] data, input longint done_cycle);
-    port.write_at(addr, data, done_cycle, WAIT_LIMIT);
+  task automatic write_at(input logic [11:0] addr, input logic [31:0] data, input longint done_cycle,
+                          input bit exact = 1);
+    port.write_at(addr, data, done_cycle, WAIT_LIMIT, exact);
     copy_last();
   endtask
 

@@ -175,13 +175,21 @@ task automatic start_block(input regfile_t regs, input bit [31:0] int_enable = 0
   reg_write(AJG_REG_CTRL, (regs[AJG_REG_CTRL/4] & 32'h32) | 1);
 endtask
 
-// Waits for the next frame to leave, then reads the per-frame registers
-task automatic next_frame(output frame_report_t report, input bit expect_fail = 0);
+// Waits for the next frame to leave, then reads the per-frame registers.
+// With a limit, a frame that has not left within that many cycles is an
+// error, and the task returns with mon.frames_closed unchanged.
+task automatic next_frame(output frame_report_t report, input bit expect_fail = 0, input longint limit = 0);
   bit [31:0] int_status = 0;
   int target = mon.frames_closed + 1;
-  longint give_up;
+  longint give_up = cycle + limit;
 
-  while (mon.frames_closed < target) @(posedge clk);
+  while (mon.frames_closed < target) begin
+    if (limit > 0 && cycle >= give_up) begin
+      tb_error($sformatf("frame %0d: not ended within %0d cycles", target - 1, limit));
+      return;
+    end
+    @(posedge clk);
+  end
   report.out = mon.frames[target - 1];
 
   // FRAME_END follows the frame end, which can be up to a frame after the
