@@ -1487,6 +1487,7 @@ task automatic run_test(string name, int seed);
       if (!found) run_comp_test(name, seed, found);
       if (!found) run_comp_fail_test(name, seed, found);
       if (!found) run_comp_bound_test(name, seed, found);
+      if (!found) run_commit_test(name, seed, found);
       if (!found) tb_error($sformatf("no test named %s", name));
     end
   endcase

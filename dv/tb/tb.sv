@@ -204,6 +204,7 @@ module tb #(
   `include "ajg_tb_tests_comp.svh"
   `include "ajg_tb_tests_comp_fail.svh"
   `include "ajg_tb_tests_comp_bound.svh"
+  `include "ajg_tb_tests_commit.svh"
 
   initial begin
     int seed;
