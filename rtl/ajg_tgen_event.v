@@ -142,7 +142,8 @@ module ajg_tgen_event (
     end else begin
       tgen_frame_start_q <= tgen_begin;
       tgen_frame_end_q <= tgen_frame_last;
-      tgen_latch_q <= tgen_load_line && tgen_n_latch_q;
+      // Once a frame, because the copy applied at the latch can move LATCH_LINE to a later line.
+      tgen_latch_q <= tgen_load_line && tgen_n_latch_q && (tgen_begin || !tgen_latched_q);
       tgen_apply_q <= tgen_latch_q;
       tgen_apply_late_q <= {tgen_apply_late_q[TGEN_LATE_W-2:0], tgen_apply_q};
       tgen_prefetch_q <= tgen_prefetch_fire;

@@ -145,6 +145,30 @@ module ajg_tgen_chk (
   a_win_is_active :
   assert property (@(posedge clk) disable iff (!rst_n) tgen_de_win |-> tgen_de);
 
+  // ONE LATCH AND ONE PREFETCH A FRAME
+  logic latch_seen_q;
+  logic prefetch_seen_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      latch_seen_q <= 1'b0;
+      prefetch_seen_q <= 1'b0;
+    end else if (tgen_frame_start) begin
+      latch_seen_q <= tgen_latch;
+      prefetch_seen_q <= tgen_prefetch;
+    end else begin
+      latch_seen_q <= latch_seen_q || tgen_latch;
+      prefetch_seen_q <= prefetch_seen_q || tgen_prefetch;
+    end
+  end
+
+  a_latch_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tgen_latch && !tgen_frame_start |-> !latch_seen_q);
+
+  a_prefetch_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tgen_prefetch && !tgen_frame_start |-> !prefetch_seen_q);
+
   // SLOT FLAGS
   // A slot is judged by the copy active in the cycle after it. That is the
   // copy of its own cycle, except for a slot in the latch cycle, which the
