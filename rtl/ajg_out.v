@@ -153,7 +153,7 @@ module ajg_out (
       out_frame_first_s2 <= out_frame_first_s1;
       out_frame_first_s3 <= out_frame_first_s2;
       out_frame_first_s4 <= out_frame_first_s3;
-      out_frame_last_s1  <= out_flags_s0[FLAG_DE] && out_flags_s0[FLAG_FRAME_LAST];
+      out_frame_last_s1  <= out_flags_s0[FLAG_FRAME_LAST];
       out_frame_last_s2  <= out_frame_last_s1;
     end
   end

@@ -19,7 +19,7 @@ module ajg_out_crc (
   input rst_n;
   input out_valid_s2;
   input out_first_s2;
-  input out_last_s2;
+  input out_last_s2;  // frame end, with or without a pair
   input [DATA_W-1:0] out_data_s2;
   output out_crc_valid;
   output [CRC_W-1:0] out_crc;
@@ -107,7 +107,7 @@ module ajg_out_crc (
     end else begin
       out_valid_s3 <= out_valid_s2;
       out_first_s3 <= out_valid_s2 && out_first_s2;
-      out_last_s3  <= out_valid_s2 && out_last_s2;
+      out_last_s3  <= out_last_s2;
     end
   end
 
@@ -125,6 +125,11 @@ module ajg_out_crc (
   );
   wire [CRC_W-1:0] out_state_next = out_state_term ^ out_term_s3;
 
+  // The frame end can come without a pair when the copy applied at the latch
+  // has no active line left. The state restarts at every frame end, so a frame
+  // without active pixels gives the CRC of an empty message.
+  wire [CRC_W-1:0] out_state_last = out_valid_s3 ? out_state_next : out_state_q;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       out_state_q     <= ALL_ONES;
@@ -132,11 +137,11 @@ module ajg_out_crc (
       out_crc_q       <= {CRC_W{1'b0}};
     end else begin
       out_crc_valid_q <= out_last_s3;
-      if (out_valid_s3) begin
-        out_state_q <= out_state_next;
-      end
       if (out_last_s3) begin
-        out_crc_q <= ~out_state_next;
+        out_state_q <= ALL_ONES;
+        out_crc_q   <= ~out_state_last;
+      end else if (out_valid_s3) begin
+        out_state_q <= out_state_next;
       end
     end
   end

@@ -175,6 +175,8 @@ module ajg_tgen (
       .tgen_begin        (tgen_begin),
       .tgen_apply_q      (tgen_apply_q),
       .tgen_rebuild      (tgen_rebuild),
+      .tgen_latch        (tgen_latch),
+      .tgen_frame_end    (tgen_frame_end),
       .tgen_frame_last   (tgen_frame_last),
       .tgen_load_line    (tgen_load_line),
       .tgen_next_line    (tgen_next_line),

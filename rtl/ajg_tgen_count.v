@@ -26,6 +26,8 @@ module ajg_tgen_count (
     tgen_begin,
     tgen_apply_q,
     tgen_rebuild,
+    tgen_latch,
+    tgen_frame_end,
     tgen_frame_last,
     tgen_load_line,
     tgen_next_line,
@@ -90,6 +92,8 @@ module ajg_tgen_count (
   input tgen_begin;  // first line of the frame loads
   input tgen_apply_q;  // first cycle of a copy applied at the latch
   input tgen_rebuild;  // slot flags formed from the new copy
+  input tgen_latch;
+  input tgen_frame_end;
   output tgen_frame_last;
   output tgen_load_line;
   output tgen_next_line;
@@ -132,10 +136,10 @@ module ajg_tgen_count (
   reg tgen_v_band_first_q;
   reg tgen_v_last_q;
   reg [TGEN_VPOS_W-1:0] tgen_vpos_q;
+  reg tgen_act_seen_q;  // an active line of the frame has been seen
 
   // FLAGS OF THE NEXT LINE
   reg tgen_n_act_q;
-  reg tgen_n_first_q;
   reg tgen_n_final_q;
   reg tgen_n_win_q;
   reg tgen_n_win_first_q;
@@ -254,8 +258,8 @@ module ajg_tgen_count (
   wire [TGEN_SUM_W-1:0] tgen_copy_wv1 = tgen_copy_wv0 + {2'b00, cfg_out_h};
   wire [TGEN_VPOS_W-1:0] tgen_copy_vpos = tgen_line_q[TGEN_VPOS_W-1:0]
       - tgen_copy_wv0[TGEN_VPOS_W-1:0] + {{(TGEN_VPOS_W - 4) {1'b0}}, cfg_band_skip};
-  wire tgen_copy_act = (tgen_line_q >= cfg_v_active_start) && (tgen_line_ext < tgen_copy_end);
-  wire tgen_copy_first = (tgen_line_q == cfg_v_active_start);
+  wire tgen_copy_before_end = (tgen_line_ext < tgen_copy_end);
+  wire tgen_copy_act = (tgen_line_q >= cfg_v_active_start) && tgen_copy_before_end;
   wire tgen_copy_final = (tgen_line_ext + 15'd1 == tgen_copy_end);
   wire tgen_copy_win = (tgen_line_ext >= tgen_copy_wv0) && (tgen_line_ext < tgen_copy_wv1);
   wire tgen_copy_band_first = tgen_copy_win
@@ -335,6 +339,13 @@ module ajg_tgen_count (
   );
   wire [TGEN_HF_W-1:0] tgen_copy_next = tgen_slot ? tgen_copy_after : tgen_copy_here;
 
+  // FRAME START AND END
+  // A line is the frame's first when it is active and no earlier line was,
+  // because the copy applied at the latch can move V_ACTIVE_START. When that
+  // copy has no active line left, the end flag goes out alone in T + 1.
+  wire tgen_copy_first = tgen_copy_act && !tgen_act_seen_q;
+  wire tgen_copy_none_left = tgen_apply_q && !tgen_copy_before_end;
+
   // CURRENT LINE FLAGS
   wire tgen_v_act = tgen_apply_q ? tgen_copy_act : tgen_v_act_q;
   wire tgen_v_first = tgen_apply_q ? tgen_copy_first : tgen_v_first_q;
@@ -367,7 +378,8 @@ module ajg_tgen_count (
   assign tgen_early_de[TGEN_WIN_BIT] = tgen_slot && tgen_h_win && tgen_v_win;
   assign tgen_early_de[TGEN_LINE_FIRST_BIT] = tgen_slot && tgen_h_first && tgen_v_act;
   assign tgen_early_de[TGEN_FRAME_FIRST_BIT] = tgen_slot && tgen_h_first && tgen_v_first;
-  assign tgen_early_de[TGEN_FRAME_LAST_BIT] = tgen_slot && tgen_h_final && tgen_v_final;
+  assign tgen_early_de[TGEN_FRAME_LAST_BIT] = (tgen_slot && tgen_h_final && tgen_v_final)
+      || tgen_copy_none_left;
   assign tgen_early_de[TGEN_BAND_FIRST_BIT] = tgen_slot && tgen_h_u0 && tgen_v_band_first;
 
   // A slot in T itself was made from the old copy. Its flags are replaced in
@@ -469,7 +481,6 @@ module ajg_tgen_count (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tgen_n_act_q <= 1'b0;
-      tgen_n_first_q <= 1'b0;
       tgen_n_final_q <= 1'b0;
       tgen_n_win_q <= 1'b0;
       tgen_n_win_first_q <= 1'b0;
@@ -480,7 +491,6 @@ module ajg_tgen_count (
     end else begin
       tgen_n_act_q <= (tgen_line_next_q >= cfg_v_active_start)
           && (tgen_line_next_ext < tgen_v_end_q);
-      tgen_n_first_q <= (tgen_line_next_q == cfg_v_active_start);
       tgen_n_final_q <= (tgen_line_next_ext == tgen_v_fin_q);
       tgen_n_win_q <= (tgen_line_next_ext >= tgen_wv0_q) && (tgen_line_next_ext < tgen_wv1_q);
       tgen_n_win_first_q <= (tgen_line_next_ext == tgen_wv0_q);
@@ -568,7 +578,17 @@ module ajg_tgen_count (
       tgen_v_band_first_q <= 1'b0;
       tgen_v_last_q <= 1'b0;
       tgen_vpos_q <= {TGEN_VPOS_W{1'b0}};
+      tgen_act_seen_q <= 1'b0;
     end else begin
+      // The latch line holds the old copy's flags in T and T + 1, so they
+      // are not counted. The flag is set from the line flag rather than at
+      // the line end, which keeps it off the slot's fan-out.
+      if (tgen_frame_end) begin
+        tgen_act_seen_q <= 1'b0;
+      end else if (tgen_v_act_q && !tgen_latch && !tgen_apply_q) begin
+        tgen_act_seen_q <= 1'b1;
+      end
+
       if (!tgen_run && !tgen_begin) begin
         tgen_line_q <= {AJG_COORD_W{1'b0}};
         tgen_line_next_q <= {AJG_COORD_W{1'b0}};
@@ -582,7 +602,7 @@ module ajg_tgen_count (
 
       if (tgen_load_line) begin
         tgen_v_act_q <= tgen_n_act_q;
-        tgen_v_first_q <= tgen_n_first_q;
+        tgen_v_first_q <= tgen_n_act_q && !tgen_act_seen_q;
         tgen_v_final_q <= tgen_n_final_q;
         tgen_v_win_q <= tgen_n_win_q;
         tgen_v_band_first_q <= tgen_n_band_first;

@@ -64,7 +64,7 @@ module ajg_out_chk (
   ));
   a_crc_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) settled |-> out_crc_valid == $past(
-      tgen_de && tgen_de_frame_last, AJG_D
+      tgen_de_frame_last, AJG_D
   ));
   a_empty_valid :
   assert property (@(posedge clk) disable iff (!rst_n) clr_pix_empty |-> clr_pix_valid);

@@ -176,10 +176,12 @@ module ajg_tgen_chk (
   logic        slot_d;
   logic [12:0] slot_idx_d;
   logic [12:0] line_d;
+  logic        apply_d;
   always_ff @(posedge clk) begin
     slot_d <= tgen_slot;
     slot_idx_d <= tgen_slot_idx_q;
     line_d <= tgen_line_q;
+    apply_d <= tgen_apply_q;
   end
 
   int slot_x;
@@ -187,6 +189,7 @@ module ajg_tgen_chk (
   int slot_u;
   int slot_v;
   logic expect_act;
+  logic act_seen_q;  // an earlier slot of the frame was active
   logic expect_win;
   logic [5:0] expect_de;
   logic [1:0] expect_ovl;
@@ -204,8 +207,9 @@ module ajg_tgen_chk (
     expect_de[0] = expect_act;
     expect_de[1] = expect_win;
     expect_de[2] = expect_act && slot_x == 0;
-    expect_de[3] = expect_act && slot_x == 0 && slot_y == 0;
-    expect_de[4] = expect_act && slot_x + 2 == int'(cfg_h_active) && slot_y + 1 == int'(cfg_v_active);
+    expect_de[3] = expect_act && slot_x == 0 && !act_seen_q;
+    expect_de[4] = (expect_act && slot_x + 2 == int'(cfg_h_active) && slot_y + 1 == int'(cfg_v_active))
+        || (apply_d && slot_y >= int'(cfg_v_active));
     expect_de[5] = expect_win && slot_u == 0 && (slot_v == 0 || (slot_v + int'(cfg_band_skip)) % 16 == 0);
     for (int i = 0; i < 2; i++) begin
       expect_ovl[i] = cfg_ovl_en && expect_win && slot_u + i >= int'(cfg_ovl_x)
@@ -214,12 +218,69 @@ module ajg_tgen_chk (
     end
   end
 
+  // The frame start goes with the first active slot of the frame, whichever
+  // copy judged it. The frame end goes with the last active slot of the new
+  // copy, or alone in the cycle after the latch when that copy has no active
+  // line from the latch line on.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) act_seen_q <= 1'b0;
+    else if (tgen_frame_end) act_seen_q <= 1'b0;
+    else if (expect_act) act_seen_q <= 1'b1;
+  end
+
   a_de_flags :
   assert property (@(posedge clk) disable iff (!rst_n)
       warm |-> {tgen_de_band_first, tgen_de_frame_last, tgen_de_frame_first, tgen_de_line_first, tgen_de_win,
       tgen_de} == $past(
       expect_de, AJG_L - 1
   ));
+
+  // ONE START AND ONE END A FRAME
+  // The DE flags of a frame leave by its end E plus the lead, and those of
+  // the next frame come at least four cycles later.
+  logic [AJG_L-1:0] end_pipe_q;
+  logic de_bound;
+  logic de_seen_q;
+  logic de_last_seen_q;
+  assign de_bound = end_pipe_q[AJG_L-1];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) end_pipe_q <= '0;
+    else end_pipe_q <= {end_pipe_q[AJG_L-2:0], tgen_frame_end};
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      de_seen_q <= 1'b0;
+      de_last_seen_q <= 1'b0;
+    end else if (de_bound) begin
+      de_seen_q <= 1'b0;
+      de_last_seen_q <= 1'b0;
+    end else begin
+      de_seen_q <= de_seen_q || tgen_de;
+      de_last_seen_q <= de_last_seen_q || tgen_de_frame_last;
+    end
+  end
+
+  a_frame_first_de :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      warm && tgen_de |-> tgen_de_frame_first == !de_seen_q);
+
+  a_frame_first_only_de :
+  assert property (@(posedge clk) disable iff (!rst_n) tgen_de_frame_first |-> tgen_de);
+
+  a_frame_last_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      warm && tgen_de_frame_last |-> !de_last_seen_q);
+
+  a_no_de_after_last :
+  assert property (@(posedge clk) disable iff (!rst_n) warm && tgen_de |-> !de_last_seen_q);
+
+  a_frame_last_each_frame :
+  assert property (@(posedge clk) disable iff (!rst_n) warm && de_bound |-> de_last_seen_q);
+
+  c_frame_last_alone :
+  cover property (@(posedge clk) disable iff (!rst_n) tgen_de_frame_last && !tgen_de);
 
   // OVERLAY RECTANGLE
   a_ovl_at_de :
