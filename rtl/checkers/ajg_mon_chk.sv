@@ -74,9 +74,26 @@ module ajg_mon_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       tbuf_band_done |-> (tbuf_band_done_band <= cfg_band_last));
 
+  // The count of the last frame stays until the next frame start clears it, and a copy applied
+  // while stopped can lower BAND_LAST beneath it. The limit is checked again from that start.
+  logic [7:0] band_last_q;
+  logic count_stale_q;
+
+  wire count_stale = count_stale_q || ((cfg_band_last != band_last_q) && (mon_next_band_q != 9'd0));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      band_last_q   <= 8'd0;
+      count_stale_q <= 1'b0;
+    end else begin
+      band_last_q   <= cfg_band_last;
+      count_stale_q <= count_stale && !tgen_frame_start;
+    end
+  end
+
   a_next_band_limit :
   assert property (@(posedge clk) disable iff (!rst_n)
-      mon_next_band_q <= {1'b0, cfg_band_last} + 9'd1);
+      !count_stale |-> mon_next_band_q <= {1'b0, cfg_band_last} + 9'd1);
 
   // DEADLINES
   a_due_line :
