@@ -14,6 +14,8 @@ module ajg_cfg_check (
     cfg_shadow_fmt,
     cfg_shadow_layout,
     cfg_shadow_transposed,
+    cfg_shadow_out_w,
+    cfg_shadow_out_h,
     cfg_shadow_src_x,
     cfg_shadow_src_y,
     cfg_shadow_src_w,
@@ -75,6 +77,8 @@ module ajg_cfg_check (
   input [2:0] cfg_shadow_fmt;
   input [1:0] cfg_shadow_layout;
   input cfg_shadow_transposed;
+  input [AJG_COORD_W-1:0] cfg_shadow_out_w;
+  input [AJG_COORD_W-1:0] cfg_shadow_out_h;
   input [AJG_COORD_W-1:0] cfg_shadow_src_x;
   input [AJG_COORD_W-1:0] cfg_shadow_src_y;
   input [AJG_COORD_W-1:0] cfg_shadow_src_w;

@@ -454,6 +454,8 @@ module ajg_cfg (
       .cfg_shadow_fmt              (cfg_shadow_fmt),
       .cfg_shadow_layout           (cfg_shadow_layout),
       .cfg_shadow_transposed       (cfg_staged_transposed),
+      .cfg_shadow_out_w            (cfg_staged_out_w),
+      .cfg_shadow_out_h            (cfg_staged_out_h),
       .cfg_shadow_src_x            (cfg_shadow_src_x),
       .cfg_shadow_src_y            (cfg_shadow_src_y),
       .cfg_shadow_src_w            (cfg_shadow_src_w),

@@ -14,6 +14,8 @@ module ajg_cfg_check (
     cfg_shadow_fmt,
     cfg_shadow_layout,
     cfg_shadow_transposed,
+    cfg_shadow_out_w,
+    cfg_shadow_out_h,
     cfg_shadow_src_x,
     cfg_shadow_src_y,
     cfg_shadow_src_w,
@@ -94,6 +96,8 @@ module ajg_cfg_check (
   input [2:0] cfg_shadow_fmt;
   input [LAYOUT_W-1:0] cfg_shadow_layout;
   input cfg_shadow_transposed;
+  input [AJG_COORD_W-1:0] cfg_shadow_out_w;  // staged, so no rotation mux sits before the adds
+  input [AJG_COORD_W-1:0] cfg_shadow_out_h;
   input [AJG_COORD_W-1:0] cfg_shadow_src_x;
   input [AJG_COORD_W-1:0] cfg_shadow_src_y;
   input [AJG_COORD_W-1:0] cfg_shadow_src_w;
@@ -130,8 +134,8 @@ module ajg_cfg_check (
   reg [AJG_CHECKS-1:0] cfg_check_cause_q;
 
   // OUTPUT SIZE AND WINDOW
-  wire [AJG_COORD_W-1:0] cfg_check_out_w = cfg_shadow_transposed ? cfg_shadow_src_h : cfg_shadow_src_w;
-  wire [AJG_COORD_W-1:0] cfg_check_out_h = cfg_shadow_transposed ? cfg_shadow_src_w : cfg_shadow_src_h;
+  wire [AJG_COORD_W-1:0] cfg_check_out_w = cfg_shadow_out_w;
+  wire [AJG_COORD_W-1:0] cfg_check_out_h = cfg_shadow_out_h;
   wire [SUM_W-1:0] cfg_check_win_right = {1'b0, cfg_shadow_win_x} + {1'b0, cfg_check_out_w};
   wire [SUM_W-1:0] cfg_check_win_bottom = {1'b0, cfg_shadow_win_y} + {1'b0, cfg_check_out_h};
   wire [SUM_W-1:0] cfg_check_first_line = {1'b0, cfg_shadow_v_active_start} + {1'b0, cfg_shadow_win_y};
@@ -177,8 +181,10 @@ module ajg_cfg_check (
       || (cfg_shadow_ovl_fmt == AJG_FMT_ARGB2101010);
 
   // SURFACE ALIGNMENT
+  // The second plane is judged by PLANE1_OFFSET alone. It decides only where the base itself is
+  // aligned, and there base + PLANE1_OFFSET has the offset's low bits, so no add is needed.
   wire [TILE_ALIGN_W-1:0] cfg_check_base = cfg_shadow_buf_sel ? cfg_shadow_src1_low : cfg_shadow_src0_low;
-  wire [TILE_ALIGN_W-1:0] cfg_check_plane1 = cfg_check_base + cfg_shadow_plane1_low;
+  wire [TILE_ALIGN_W-1:0] cfg_check_plane1 = cfg_shadow_plane1_low;
   wire cfg_check_two_plane = (cfg_shadow_fmt == AJG_FMT_NV12) || (cfg_shadow_fmt == AJG_FMT_P010);
   wire cfg_check_tile_bad = (cfg_check_base != {TILE_ALIGN_W{1'b0}})
       || (cfg_check_two_plane && (cfg_check_plane1 != {TILE_ALIGN_W{1'b0}}))
