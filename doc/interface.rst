@@ -489,6 +489,17 @@ cycle after RUNNING falls. The first frame after ENABLE therefore
 runs with the committed settings throughout. The generator starts only once
 a commit has been applied since reset.
 
+The commit checks are run again at the apply, on exactly the values the
+active copy would take: the shadow values of cycle ``T``, or of the apply
+cycle while the generator is stopped. A shadow write made after the COMMIT
+is therefore checked as well. If any check fails, nothing is applied. Every
+active value stays as it was, the overlay, shift and color settings
+included, and the generator runs on with it. From the cycle after the
+apply, COMMIT_PENDING is clear and INT_STATUS.LATCHED is not set, and the
+commit is reported as a rejected COMMIT write is: STATUS.COMMIT_REJECTED,
+REJECT_CAUSE with the checks that failed on those values, and
+INT_STATUS.COMMIT_REJECT.
+
 Commit checks
 -------------
 

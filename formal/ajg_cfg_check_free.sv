@@ -47,6 +47,7 @@ module ajg_cfg_check (
     cfg_shadow_ovl_y,
     cfg_shadow_ovl_w,
     cfg_shadow_ovl_h,
+    cfg_check_current,
     cfg_check_cause
 );
 
@@ -110,12 +111,22 @@ module ajg_cfg_check (
   input [AJG_COORD_W-1:0] cfg_shadow_ovl_y;
   input [AJG_COORD_W-1:0] cfg_shadow_ovl_w;
   input [AJG_COORD_W-1:0] cfg_shadow_ovl_h;
+  output [AJG_CHECKS-1:0] cfg_check_current;
   output [AJG_CHECKS-1:0] cfg_check_cause;
 
-  // The verdict of every commit is left to the solver, which covers the
+  // The verdict of every commit and every apply is left to the solver, which covers the
   // real checks and lets a cover reach an accepted commit in a few cycles.
+  (* anyseq *) reg [AJG_CHECKS-1:0] cfg_check_current_free;
   (* anyseq *) reg [AJG_CHECKS-1:0] cfg_check_cause_free;
 
+  // Read by its hierarchical name, a free value seen by the proof harness differed from the
+  // one the unit used. A register holding the free value reads alike from both sides and is
+  // still free in every cycle.
+  reg [AJG_CHECKS-1:0] cfg_check_current_q;
+
+  always @(posedge clk) cfg_check_current_q <= cfg_check_current_free;
+
+  assign cfg_check_current = cfg_check_current_q;
   assign cfg_check_cause = cfg_check_cause_free;
 
 endmodule

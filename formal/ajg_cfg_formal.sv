@@ -192,8 +192,13 @@ module ajg_cfg_formal (
       .irq               ()
   );
 
-  // The commit state is taken from the unit. Everything else is modelled from the ports.
-  wire  pending = u_cfg.cfg_pending;
+  // The commit state and the free check results are taken from the unit. Everything else is
+  // modelled from the ports.
+  wire pending = u_cfg.cfg_pending;
+  wire [AJG_CHECKS-1:0] check_current = u_cfg.cfg_check_current;
+  wire accept = u_cfg.u_commit.cfg_commit_accept;
+  wire latched = u_cfg.cfg_int_status[AJG_INT_LATCHED];
+  wire rejected_int = u_cfg.cfg_int_status[AJG_INT_COMMIT_REJECT];
 
   // The first cycle is always in reset.
   logic started_q = 1'b0;
@@ -213,6 +218,9 @@ module ajg_cfg_formal (
   logic running_p;
   logic latch_p;
   logic pending_p;
+  logic [AJG_CHECKS-1:0] check_current_p;
+  logic accept_p;
+  logic latched_p;
   logic [3:0] active_p;
   logic [3:0] shadow_p;
   logic req_p;
@@ -247,6 +255,9 @@ module ajg_cfg_formal (
     running_p <= tgen_running;
     latch_p <= tgen_latch;
     pending_p <= pending;
+    check_current_p <= check_current;
+    accept_p <= accept;
+    latched_p <= latched;
     active_p <= active;
     shadow_p <= shadow_q;
     req_p <= cfg_tbl_req;
@@ -423,7 +434,23 @@ module ajg_cfg_formal (
   wire [14:0] index_packed = table_lut ? {node_b, node_g, node_r} : {7'd0, point};
 
   wire check_now = rst_sync_n && past_valid_q;
-  wire apply_p = rst_sync_n_p && pending_p && (latch_p || !running_p);
+  wire due_p = rst_sync_n_p && pending_p && (latch_p || !running_p);
+  wire apply_p = due_p && check_current_p == '0;
+  wire fail_p = due_p && check_current_p != '0;
+
+  // FAILED APPLY
+  // A commit whose checks fail at the apply changes no setting, sets no LATCHED and is reported
+  // as rejected with the failed checks.
+  always_comb begin
+    if (check_now && fail_p) begin
+      a_fail_keeps_settings :
+      assert (active == active_p && shift_active == shift_active_p && ovl_active == ovl_active_p);
+      a_fail_not_pending : assert (!pending || accept_p);
+      a_fail_no_latched : assert (!latched || latched_p);
+      a_fail_reported :
+      assert (u_cfg.cfg_rejected && u_cfg.cfg_reject_cause == check_current_p && rejected_int);
+    end
+  end
 
   // COLOR SETTINGS
   // The enables and SET change only in the cycle after an apply, and then take the shadow
@@ -516,6 +543,7 @@ module ajg_cfg_formal (
       c_shift_partial : cover (write_done && word_addr == AJG_REG_SHIFT && apb_pstrb == 4'b0110);
       c_shift_en_in_frame : cover (shift_active[0] && !shift_active_p[0] && running_p);
       c_ovl_en_in_frame : cover (ovl_active[0] && !ovl_active_p[0] && running_p);
+      c_fail_at_latch : cover (fail_p && running_p && shadow_p != active_p);
     end
   end
 

@@ -434,6 +434,7 @@ module ajg_cfg (
   wire [AJG_COORD_W-1:0] cfg_shadow_ovl_h;
 
   // COMMIT CHECKS
+  wire [AJG_CHECKS-1:0] cfg_check_current;
   wire [AJG_CHECKS-1:0] cfg_check_cause;
 
   ajg_cfg_check #(
@@ -487,6 +488,7 @@ module ajg_cfg (
       .cfg_shadow_ovl_y            (cfg_shadow_ovl_y),
       .cfg_shadow_ovl_w            (cfg_shadow_ovl_w),
       .cfg_shadow_ovl_h            (cfg_shadow_ovl_h),
+      .cfg_check_current           (cfg_check_current),
       .cfg_check_cause             (cfg_check_cause)
   );
 
@@ -552,6 +554,7 @@ module ajg_cfg (
       .cfg_commit       (cfg_commit),
       .tgen_running     (tgen_running),
       .tgen_latch       (tgen_latch),
+      .cfg_check_current(cfg_check_current),
       .cfg_check_cause  (cfg_check_cause),
       .cfg_active_d     (cfg_active_d),
       .cfg_commit_reject(cfg_commit_reject),

@@ -1,4 +1,4 @@
-// Commit checks on the shadow registers, one registered stage
+// Commit checks on the shadow registers
 module ajg_cfg_check (
     clk,
     rst_n,
@@ -47,6 +47,7 @@ module ajg_cfg_check (
     cfg_shadow_ovl_y,
     cfg_shadow_ovl_w,
     cfg_shadow_ovl_h,
+    cfg_check_current,
     cfg_check_cause
 );
 
@@ -129,7 +130,8 @@ module ajg_cfg_check (
   input [AJG_COORD_W-1:0] cfg_shadow_ovl_y;
   input [AJG_COORD_W-1:0] cfg_shadow_ovl_w;
   input [AJG_COORD_W-1:0] cfg_shadow_ovl_h;
-  output [AJG_CHECKS-1:0] cfg_check_cause;
+  output [AJG_CHECKS-1:0] cfg_check_current;  // shadow values of this cycle
+  output [AJG_CHECKS-1:0] cfg_check_cause;  // shadow values of the last cycle
 
   reg [AJG_CHECKS-1:0] cfg_check_cause_q;
 
@@ -282,6 +284,7 @@ module ajg_cfg_check (
     end
   end
 
-  assign cfg_check_cause = cfg_check_cause_q;
+  assign cfg_check_current = cfg_check_cause_d;
+  assign cfg_check_cause   = cfg_check_cause_q;
 
 endmodule

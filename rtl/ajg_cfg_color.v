@@ -207,10 +207,16 @@ module ajg_cfg_color (
       || (cfg_index_b_q > NODE_LAST);
   wire cfg_table_bad = cfg_table_lut ? cfg_node_bad :
       ((cfg_table_dg || cfg_table_rg) ? cfg_point_bad : 1'b1);
-  wire cfg_stage_on_d = (cfg_table_dg && cfg_dg_en_d) || (cfg_table_rg && cfg_rg_en_d)
-      || (cfg_table_lut && cfg_lut_en_d);
+  // Both outcomes are formed ahead and cfg_apply only picks one, because the apply arrives late
+  // from the commit checks.
+  wire cfg_stage_on_shadow = (cfg_table_dg && cfg_shadow_dg_en_q)
+      || (cfg_table_rg && cfg_shadow_rg_en_q) || (cfg_table_lut && cfg_shadow_lut_en_q);
+  wire cfg_stage_on_active = (cfg_table_dg && cfg_dg_en_q) || (cfg_table_rg && cfg_rg_en_q)
+      || (cfg_table_lut && cfg_lut_en_q);
+  wire cfg_set_busy_shadow = (cfg_table_set_q == cfg_shadow_color_set_q) && cfg_stage_on_shadow;
+  wire cfg_set_busy_active = (cfg_table_set_q == cfg_color_set_q) && cfg_stage_on_active;
   wire cfg_port_refuse_d = cfg_table_bad || !cfg_out_of_reset_q
-      || ((cfg_table_set_q == cfg_color_set_d) && cfg_stage_on_d);
+      || (cfg_apply ? cfg_set_busy_shadow : cfg_set_busy_active);
 
   // ENTRY OF A WRITE
   wire [AJG_LUT_ENTRY_W-1:0] cfg_port_wdata_d = cfg_table_lut ?

@@ -5,6 +5,7 @@ module ajg_cfg_commit (
     cfg_commit,
     tgen_running,
     tgen_latch,
+    cfg_check_current,
     cfg_check_cause,
     cfg_active_d,
     cfg_commit_reject,
@@ -29,6 +30,7 @@ module ajg_cfg_commit (
   input cfg_commit;
   input tgen_running;
   input tgen_latch;
+  input [AJG_CHECKS-1:0] cfg_check_current;
   input [AJG_CHECKS-1:0] cfg_check_cause;
   input [ACTIVE_W-1:0] cfg_active_d;
   output cfg_commit_reject;
@@ -40,8 +42,10 @@ module ajg_cfg_commit (
   output [ACTIVE_W-1:0] cfg_active;
 
   // COMMIT AND APPLY
-  // The check result is one cycle behind the shadow registers. APB completes two writes at
-  // least two cycles apart, so in the COMMIT cycle it always reflects the current shadow copy.
+  // The registered check result is one cycle behind the shadow registers. APB completes two
+  // writes at least two cycles apart, so in the COMMIT cycle it always reflects the current
+  // shadow copy. A shadow write can complete in the cycle before an apply, so the apply is
+  // judged on the unregistered result, which covers exactly the values the active copy takes.
   reg cfg_pending_q;
   reg cfg_rejected_q;
   reg [AJG_CHECKS-1:0] cfg_reject_cause_q;
@@ -49,8 +53,12 @@ module ajg_cfg_commit (
   reg [ACTIVE_W-1:0] cfg_active_q;
 
   wire cfg_commit_accept = cfg_commit && (cfg_check_cause == {AJG_CHECKS{1'b0}});
-  assign cfg_commit_reject = cfg_commit && (cfg_check_cause != {AJG_CHECKS{1'b0}});
-  assign cfg_apply = cfg_pending_q && (tgen_latch || !tgen_running);
+  wire cfg_write_reject = cfg_commit && (cfg_check_cause != {AJG_CHECKS{1'b0}});
+  wire cfg_apply_due = cfg_pending_q && (tgen_latch || !tgen_running);
+  wire cfg_apply_reject = cfg_apply_due && (cfg_check_current != {AJG_CHECKS{1'b0}});
+
+  assign cfg_apply = cfg_apply_due && (cfg_check_current == {AJG_CHECKS{1'b0}});
+  assign cfg_commit_reject = cfg_write_reject || cfg_apply_reject;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -60,8 +68,11 @@ module ajg_cfg_commit (
       cfg_valid_q        <= 1'b0;
       cfg_active_q       <= {ACTIVE_W{1'b0}};
     end else begin
-      cfg_pending_q <= cfg_commit_accept || (cfg_pending_q && !cfg_apply);
-      if (cfg_commit_reject) begin
+      cfg_pending_q <= cfg_commit_accept || (cfg_pending_q && !cfg_apply_due);
+      if (cfg_apply_reject) begin
+        cfg_rejected_q     <= 1'b1;
+        cfg_reject_cause_q <= cfg_check_current;
+      end else if (cfg_write_reject) begin
         cfg_rejected_q     <= 1'b1;
         cfg_reject_cause_q <= cfg_check_cause;
       end else if (cfg_commit_accept) begin

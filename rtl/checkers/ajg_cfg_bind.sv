@@ -24,6 +24,7 @@ bind ajg_cfg ajg_cfg_chk #(
     .mon_underflow        (mon_underflow),
     .irq                  (irq),
     .cfg_valid            (cfg_valid),
+    .check_current        (cfg_check_current),
     .check_cause          (cfg_check_cause),
     .commit_accept        (u_commit.cfg_commit_accept),
     .commit_reject        (cfg_commit_reject),

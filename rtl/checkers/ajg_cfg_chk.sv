@@ -24,6 +24,7 @@ module ajg_cfg_chk #(
     input logic                mon_underflow,
     input logic                irq,
     input logic                cfg_valid,
+    input logic [        15:0] check_current,
     input logic [        15:0] check_cause,
     input logic                commit_accept,
     input logic                commit_reject,
@@ -381,7 +382,7 @@ module ajg_cfg_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) !$stable(
       {cfg_color_set, cfg_lut_en, cfg_rg_en, cfg_dg_en}
   ) |-> $past(
-      pending && (tgen_latch || !tgen_running)
+      apply
   ));
 
   a_color_active_loads :
@@ -391,11 +392,27 @@ module ajg_cfg_chk #(
   ));
 
   // COMMIT
+  // A COMMIT write is judged on the registered checks and an apply on the current ones. An
+  // apply that fails reports a rejection and leaves the active copy as it was.
+  logic commit_write;
+  logic apply_due;
+  logic apply_fails;
+
+  assign commit_write = access && apb_pwrite && {apb_paddr[11:2], 2'b00} == AJG_REG_COMMIT
+      && apb_pstrb[0] && apb_pwdata[0];
+  assign apply_due = pending && (tgen_latch || !tgen_running);
+  assign apply_fails = apply_due && check_current != '0;
+
   a_commit_exclusive :
   assert property (@(posedge clk) disable iff (!rst_n) !(commit_accept && commit_reject));
 
-  a_reject_cause_nonzero :
-  assert property (@(posedge clk) disable iff (!rst_n) commit_reject |-> check_cause != '0);
+  a_commit_verdict :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit_write |-> commit_accept == (check_cause == '0));
+
+  a_reject_when :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit_reject == ((commit_write && check_cause != '0) || apply_fails));
 
   a_reject_not_pending :
   assert property (@(posedge clk) disable iff (!rst_n) commit_reject |=> !$rose(pending));
@@ -403,12 +420,12 @@ module ajg_cfg_chk #(
   a_reject_status :
   assert property (@(posedge clk) disable iff (!rst_n)
       commit_reject |=> rejected && reject_cause == $past(
-      check_cause
+      apply_fails ? check_current : check_cause
   ) && int_status[AJG_INT_COMMIT_REJECT]);
 
   a_accept_status :
   assert property (@(posedge clk) disable iff (!rst_n)
-      commit_accept |=> pending && !rejected && reject_cause == '0);
+      commit_accept && !apply_fails |=> pending && !rejected && reject_cause == '0);
 
   a_rejected_matches_cause :
   assert property (@(posedge clk) disable iff (!rst_n) rejected == (reject_cause != '0));
@@ -418,8 +435,15 @@ module ajg_cfg_chk #(
 
   // APPLY
   a_apply_when_allowed :
+  assert property (@(posedge clk) disable iff (!rst_n) apply == (apply_due && check_current == '0));
+
+  a_apply_fails_clean :
   assert property (@(posedge clk) disable iff (!rst_n)
-      apply == (pending && (tgen_latch || !tgen_running)));
+      apply_fails && !commit_accept |=> !pending && $stable(
+      active
+  ) && !$rose(
+      int_status[AJG_INT_LATCHED]
+  ));
 
   a_active_changes_on_apply :
   assert property (@(posedge clk) disable iff (!rst_n) !$stable(active) |-> $past(apply));
@@ -845,8 +869,11 @@ module ajg_cfg_chk #(
 
   a_ovl_commit_checks :
   assert property (@(posedge clk) disable iff (!rst_n)
-      commit_accept || commit_reject |->
-      check_cause[AJG_CHECK_OVL_LEAD:AJG_CHECK_OVL_RECT] == model_ovl_cause);
+      commit_write |-> check_cause[AJG_CHECK_OVL_LEAD:AJG_CHECK_OVL_RECT] == model_ovl_cause);
+
+  a_ovl_apply_checks :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      apply_due |-> check_current[AJG_CHECK_OVL_LEAD:AJG_CHECK_OVL_RECT] == model_ovl_cause);
 
   // OVERLAY FOOTPRINT
   // Formed here from the two corners of the rectangle through the orientation table. It must
@@ -954,6 +981,12 @@ module ajg_cfg_chk #(
 
   c_reject_while_pending :
   cover property (@(posedge clk) disable iff (!rst_n) commit_reject && pending);
+
+  c_apply_fails_at_latch :
+  cover property (@(posedge clk) disable iff (!rst_n) apply_fails && tgen_latch && tgen_running);
+
+  c_apply_fails_stopped :
+  cover property (@(posedge clk) disable iff (!rst_n) apply_fails && !tgen_running);
 
   c_clear_meets_count :
   cover property (@(posedge clk) disable iff (!rst_n) count_clear && mon_underflow);
