@@ -242,13 +242,28 @@ module ajg_cfg_status (
   wire [AJG_INTS-1:0] cfg_int_status_d = (cfg_int_status_q & ~cfg_int_clear) | cfg_int_set;
 
   // The interrupt is taken from next-state values so that it tracks the registers without lag.
+  // The commit outcome arrives late from the checks of the apply, so it joins the OR last.
+  reg  [AJG_INTS-1:0] cfg_int_early;
+
+  always @(*) begin
+    cfg_int_early = cfg_int_status_d;
+    cfg_int_early[AJG_INT_LATCHED] = cfg_int_status_q[AJG_INT_LATCHED]
+        && !cfg_int_clear[AJG_INT_LATCHED];
+    cfg_int_early[AJG_INT_COMMIT_REJECT] = cfg_int_status_q[AJG_INT_COMMIT_REJECT]
+        && !cfg_int_clear[AJG_INT_COMMIT_REJECT];
+  end
+
+  wire cfg_irq_d = |(cfg_int_early & cfg_int_enable_d)
+      || (cfg_apply && cfg_int_enable_d[AJG_INT_LATCHED])
+      || (cfg_commit_reject && cfg_int_enable_d[AJG_INT_COMMIT_REJECT]);
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cfg_int_status_q <= {AJG_INTS{1'b0}};
       cfg_irq_q        <= 1'b0;
     end else begin
       cfg_int_status_q <= cfg_int_status_d;
-      cfg_irq_q        <= |(cfg_int_status_d & cfg_int_enable_d);
+      cfg_irq_q        <= cfg_irq_d;
     end
   end
 
