@@ -434,6 +434,7 @@ module ajg_cfg (
   wire [AJG_COORD_W-1:0] cfg_shadow_ovl_h;
 
   // COMMIT CHECKS
+  wire [AJG_CHECKS-1:0] cfg_check_current;
   wire [AJG_CHECKS-1:0] cfg_check_cause;
 
   ajg_cfg_check #(
@@ -454,6 +455,8 @@ module ajg_cfg (
       .cfg_shadow_fmt              (cfg_shadow_fmt),
       .cfg_shadow_layout           (cfg_shadow_layout),
       .cfg_shadow_transposed       (cfg_staged_transposed),
+      .cfg_shadow_out_w            (cfg_staged_out_w),
+      .cfg_shadow_out_h            (cfg_staged_out_h),
       .cfg_shadow_src_x            (cfg_shadow_src_x),
       .cfg_shadow_src_y            (cfg_shadow_src_y),
       .cfg_shadow_src_w            (cfg_shadow_src_w),
@@ -485,6 +488,7 @@ module ajg_cfg (
       .cfg_shadow_ovl_y            (cfg_shadow_ovl_y),
       .cfg_shadow_ovl_w            (cfg_shadow_ovl_w),
       .cfg_shadow_ovl_h            (cfg_shadow_ovl_h),
+      .cfg_check_current           (cfg_check_current),
       .cfg_check_cause             (cfg_check_cause)
   );
 
@@ -550,6 +554,7 @@ module ajg_cfg (
       .cfg_commit       (cfg_commit),
       .tgen_running     (tgen_running),
       .tgen_latch       (tgen_latch),
+      .cfg_check_current(cfg_check_current),
       .cfg_check_cause  (cfg_check_cause),
       .cfg_active_d     (cfg_active_d),
       .cfg_commit_reject(cfg_commit_reject),
