@@ -241,6 +241,7 @@ task automatic recheck_stopped_round(input regfile_t good, input int kind, input
   reg_expect(AJG_REG_STATUS, 1 << AJG_STATUS_COMMIT_PENDING, 1 << AJG_STATUS_COMMIT_PENDING,
              $sformatf("%s: COMMIT pending", what));
   reg_write(recheck_offset(kind), value);
+  reg_write(AJG_REG_INT_STATUS, 32'hFF);
 
   target = mon.frames_closed + 1;
   while (mon.frames_closed < target) @(posedge clk);
