@@ -76,7 +76,8 @@ Decompression at fetch
   frames that do not fail, because a failure stops reads part of the way
   through a band. The failure tests check instead that no read of a failed
   band is issued more than 8 cycles after the failure is seen, a tolerance
-  of the testbench, which the specification does not state.
+  of the testbench. The interface specification bounds these reads by
+  count (at most five requests queued for AR), which no test checks.
 * ``comp_axi_error`` fails a header read while the band before it is still
   being issued, as the design review asks. An error on a block read cannot
   meet the same case, because a band's blocks are issued only after the
@@ -134,6 +135,27 @@ Weaknesses found by reasoning
   because the commit checks put the window after the prefetch line, so the
   color stages, the overlay and the shift of an older copy are never needed
   for it.
+* The testbench applies a commit that is pending when the generator stops
+  one cycle after the block does (``E + 54`` against ``E + 53``), so it
+  would mispredict a shadow write that completes in ``E + 53``. Its
+  generator also stops at ``E``, where RUNNING falls 53 cycles later, so a
+  commit made in that gap is applied by the testbench at ``W + 1``. No
+  test writes in either place.
+* The tests of a commit rejected at its apply read the rejection bits 16
+  cycles after the apply, so they do not pin the cycle from which the
+  interface specification shows them.
+* The partner output monitor of the frame lock tests (``mon_b``) judges
+  every pair by the model's active copy. Only the main monitor holds a pair
+  whose slot came before the latch to the colors of its own copy.
+* The monitor's band count assertion ``a_next_band_limit`` is not checked
+  from a change of BAND_LAST under a nonzero count until the next frame
+  start clears the count. A change of the band count at a running latch,
+  which legal runs never have, would be masked the same way.
+* The timing generator sends the frame's last-slot flag alone in ``T + 1``
+  when the copy applied at the latch has no active line from the latch line
+  on, so that the frame CRC is still taken. The commit checks put the
+  window after the latch line, so no copy that is applied can do this, and
+  the checker's cover ``c_frame_last_alone`` is reached by no test.
 * A band's pending shift copy is overwritten by the event of band
   ``b + 2``. That event comes after band ``b``'s deadline, so it can only
   meet a copy not yet taken in a frame that has already failed, and the

@@ -121,7 +121,8 @@ The register block is split into these modules:
      - CTRL, the base layer's shadow registers with the TILE32C header registers, and the values
        staged from them
    * - ajg_cfg_check
-     - commit checks on the shadow copy
+     - commit checks on the shadow copy, registered for a COMMIT write and
+       unregistered for the apply, which is judged on the values it takes
    * - ajg_cfg_commit
      - COMMIT, the latch and the active copy
    * - ajg_cfg_shift, ajg_cfg_ovl, ajg_cfg_color
@@ -486,7 +487,10 @@ tgen is built from three modules:
    * - tgen_de_win
      - the slot's pair lies in the window
    * - tgen_de_line_first, tgen_de_frame_first, tgen_de_frame_last
-     - first active slot of a line, first and last active slot of a frame
+     - first active slot of a line, first and last active slot of a frame.
+       The first is the frame's first active slot, whichever copy judged its
+       line. The last comes alone in ``T + 1`` when the copy applied at the
+       latch has no active line from the latch line on
    * - tgen_de_band_first
      - first window slot of a band's first window line
    * - tgen_de_band
