@@ -31,9 +31,9 @@ export CORE_UTILIZATION = 40
 export PLACE_DENSITY    = 0.60
 
 # TIMING REPAIR
-# Hold is repaired with 20 ps to spare, because the RAM write-data pins lost
-# up to 14 ps at BC between the last repair and the routed extraction.
-export HOLD_SLACK_MARGIN = 20
+# Hold is repaired with 30 ps to spare, because the RAM write-data pins lost
+# up to 24 ps at BC between the last repair and the routed extraction.
+export HOLD_SLACK_MARGIN = 30
 
 # REPORTS
 export POST_FINAL_REPORT_TCL = $(DESIGN_DIR)/final_report.tcl
