@@ -245,23 +245,25 @@ Weaknesses found by reasoning
   are still flops. They are read by two or three ports at once, which the
   platform's 1R1W register file cannot serve.
 * The MAX_LINE 512 synthesis of ``make pnr`` and ``make gls`` misses the
-  clock with an ideal clock: -177.4 ps, from the decoder's FIFO count
-  through its output select into the scatter's first stage
-  (``tbw_x_s1``), and -114.0 ps on the overlay blend multiply in ajg_clr.
-  Its layout estimate is +6.9 ps, and the layout of the same netlist meets
-  the clock (+53.8 ps at WC). The header unit's first header address, the
-  earlier miss at this size (-39.3 ps), now takes two stages, and the
+  clock with an ideal clock: -56.8 ps, on the overlay blend multiply in
+  ajg_clr (``clr_weight_s6`` to ``clr_prod_s7``). Its layout estimate is
+  +3.1 ps, and the layout of the same netlist meets the clock (+42.4 ps at
+  WC). Earlier builds of this size missed by up to -177.4 ps, from the
+  decoder's FIFO count through its output select into the scatter's first
+  stage (``tbw_x_s1``), where the path now has +372.4 ps. The header
+  unit's first header address, an earlier miss at this size (-39.3 ps),
+  now takes two stages, and the
   walker's column and 4 KB page steps keep their upper bits a step ahead.
   With those changes both sizes met in synthesis (+41.0 ps at full size,
   +13.4 ps at MAX_LINE 512), but that netlist's layout missed WC setup by
   9.8 ps, on the path from ``apb_pstrb`` to the staged band skip. The band
   skip is now formed from the shadow registers (proved equal to the staged
   form at every output of ajg_cfg_base after reset), which cleared the
-  layout and moved the 512 synthesis to the figure above. This is the
+  layout. This is the
   second attempt at this clock target, and the miss is listed with its
   figures.
-* The setup margin at full size is thin: ``make synth`` gives +63.7 ps
-  with an ideal clock and +19.1 ps by the layout estimate. Synthesis
+* The setup margin at full size is thin: ``make synth`` gives +40.9 ps
+  with an ideal clock and +8.7 ps by the layout estimate. Synthesis
   trades spare time for area until its estimate just meets the clock, so
   the worst path stays within a few tens of picoseconds of zero and moves
   between units with small changes of the RTL. Trial builds of the same
@@ -273,8 +275,10 @@ Weaknesses found by reasoning
   made the MAX_LINE 512 figure -154.0 ps with more units missing, and a
   copy of the blend weight for each component was merged back by
   synthesis, so neither was kept.
-* BC hold is +6.5 ps in ``make pnr``, in spite of the 20 ps repair
-  margin. No check of the flow counts slew violations.
+* BC hold is +10.1 ps in ``make pnr``, on a RAM write-data pin of the
+  transpose buffer, in spite of the 30 ps repair margin. With a 20 ps
+  margin the same design missed BC hold by 4.2 ps on such a pin. No check
+  of the flow counts slew violations.
 * After the latch line rebuild and the clock-edge reset of the color table
   port, full-size synthesis gave -49.9 ps with an ideal clock, from the
   cadence accumulator through the slot test into the line flag enables of
