@@ -317,7 +317,8 @@ Weaknesses found by reasoning
   The top-level and unit tests run the block in two states, where that
   unknown value is a constant drawn from the seed, so a use of stale data
   shows only where the constant differs from the data the RAM held. The
-  netlist test has not been run with these models.
+  netlist test runs four-state with these models, and its two tests
+  (``rot90_small_linear`` 1 and ``comp_orient`` 901) pass.
 * The reset checks of the testbench and of the read master's checker start
   one clock edge into reset. A simulator that draws random start values
   after time 0 cannot apply an asynchronous reset that is already low

@@ -164,7 +164,7 @@ timing, and checks the same targets over those bands.
 | sign-off run | every part passes | PASS in 2,508 s at 5 jobs on 5 cores: `make eye` 1,340 s (24 passed and the 2 listed LINEAR NV12 and P010 failures, every figure above reproduced), `make formal-signoff` 1 s (4 runs), `make mutant-proofs` 1,167 s (21 proved) | `make signoff` |
 | clock, full size (MAX_LINE 2160) | 450 MHz at the slow corner | met: worst setup slack +40.9 ps with an ideal clock and +8.7 ps by the synthesizer's layout estimate (see the known issues); 193,579 cells, 166 RAM macros (112 fakeram7_2048x39, 32 fakeram7_128x64, 12 fakeram7_256x32, 10 fakeregfile_32x46); the decoder 25,631 cells and 3,666 um2, the walker with its header unit 16,198 cells and 5,418 um2 (8 of the fakeram7_128x64 macros); the base layer's reader 19,750 cells; the base layer's converter, built without the un-premultiply, 5,263 cells and 832 um2 against the overlay's 10,223 cells and 1,500 um2; the register block, whose commit checks judge each apply in its own cycle, +187.9 ps | `make synth` |
 | layout at a 512-pixel maximum line | routed, no DRC, no negative slack at WC and BC, equivalent to the RTL | every net routed, no router DRC violation; setup +42.4 ps and hold +41.9 ps at WC, setup +680.4 ps and hold +10.1 ps at BC, every arc timed; every output held at least 50 ps after the edge for the receiving register (minimum output delay -50 ps), worst output hold slack +269.4 ps at WC and +124.9 ps at BC, both on the APB response; 316,135 cells with 94 macros; each of the twelve units' synthesized netlists (the decoder included), the second netlist of the overlay's reader, and both converters, each against the RTL at its own UNPREMULT, proved equal to its RTL (at most 31 s, the color unit), and the routed netlist to the synthesized one; the MAX_LINE 512 synthesis itself misses the clock with an ideal clock (-56.8 ps, +3.1 ps by its estimate, see the known issues) | `make pnr` |
-| gate-level test | every control output known after reset from X, one top-level test passes | all nine control outputs known from the first reset on; rot90_small_linear seed 1 passes on the synthesized MAX_LINE 512 netlist, with a delay of 37 cycles on every line of its three frames, and so does comp_orient seed 901 (TILE32C in every orientation with both formats, 32 frames, beats equal to the model's count) | `make gls` (and `make gls GLS_TEST=comp_orient GLS_SEED=901`) |
+| gate-level test | every control output known after reset from X, one top-level test passes | all nine control outputs known from the first reset on; rot90_small_linear seed 1 passes on the synthesized MAX_LINE 512 netlist, with a delay of 37 cycles on every line of its three frames, and so does comp_orient seed 901 (TILE32C in every orientation with both formats, 32 frames, beats equal to the model's count), both with RAM models whose read data is unknown after an edge without a read | `make gls` (and `make gls GLS_TEST=comp_orient GLS_SEED=901`) |
 | CI run time | at most 60 minutes on 2 cores (the work order's aim for now), under 90 minutes on 2 cores, about half an hour | 2 cores (`taskset -c 0,1`, clean clone, empty HOME, make signoff and another run on the other cores): 3,808 s (63.5 min), of which packages 6 s, lint, synthesis read and model checks 99 s, proofs 1,791 s (47%), regression 879 s (23%), coverage 914 s (24%), mutants 119 s (3%); 8 cores (JOBS=8, clean clone, empty HOME, on 6 cores for its first 12 minutes while the 2-core run finished, then on all 8): 1,731 s (29 min), of which lint, synthesis read and model checks 47 s, proofs 964 s (56%), regression 253 s (15%), coverage 435 s (25%), mutants 29 s (2%); see the known issues | `.ci/run` (`make check`) |
 
 ## Known issues
