@@ -142,8 +142,9 @@ Weaknesses found by reasoning
   commit made in that gap is applied by the testbench at ``W + 1``. No
   test writes in either place.
 * The tests of a commit rejected at its apply read the rejection bits 16
-  cycles after the apply, so they do not pin the cycle from which the
-  interface specification shows them.
+  cycles after the apply, and pin the rise of ``irq`` to ``T + 1`` only at
+  the latch. A rejection at the stop is accepted within 16 cycles, because
+  of the testbench's one-cycle offset there.
 * The partner output monitor of the frame lock tests (``mon_b``) judges
   every pair by the model's active copy. Only the main monitor holds a pair
   whose slot came before the latch to the colors of its own copy.

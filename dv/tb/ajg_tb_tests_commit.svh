@@ -95,8 +95,10 @@ task automatic commit_other_buffer(input regfile_t good, input bit enable, input
 endtask
 
 // The apply in cycle `at` met a failing copy. Nothing is applied, the
-// rejection shows in the registers of a rejected COMMIT and raises irq once.
-task automatic check_rejected_apply(input cause_t cause, input bit kept_buf, input longint at, input string what);
+// rejection shows in the registers of a rejected COMMIT and raises irq once,
+// in cycle `irq_at` when it is known and otherwise within REJECT_SETTLE.
+task automatic check_rejected_apply(input cause_t cause, input bit kept_buf, input longint at, input longint irq_at,
+                                    input string what);
   bit [31:0] status, int_status;
   int rises = 0;
 
@@ -114,10 +116,12 @@ task automatic check_rejected_apply(input cause_t cause, input bit kept_buf, inp
                        what, status, at, cause, kept_buf));
   if (!int_status[AJG_INT_COMMIT_REJECT] || int_status[AJG_INT_LATCHED])
     tb_error($sformatf("%s: INT_STATUS 0x%02h, expected COMMIT_REJECT 1 and LATCHED 0", what, int_status));
-  foreach (irq_rises[i]) if (irq_rises[i] >= at && irq_rises[i] <= at + REJECT_SETTLE) rises++;
+  foreach (irq_rises[i])
+    if (irq_at >= 0 ? irq_rises[i] == irq_at : irq_rises[i] >= at && irq_rises[i] <= at + REJECT_SETTLE) rises++;
   if (rises != 1 || irq_rises.size() != 1)
-    tb_error($sformatf("%s: irq rose %0d times, %0d of them from cycle %0d to %0d, expected once there", what,
-                       irq_rises.size(), rises, at, at + REJECT_SETTLE));
+    tb_error($sformatf("%s: irq rose %0d times, %0d of them %s, expected once there", what, irq_rises.size(), rises,
+                       irq_at >= 0 ? $sformatf("in cycle %0d", irq_at)
+                                   : $sformatf("from cycle %0d to %0d", at, at + REJECT_SETTLE)));
   reg_write(AJG_REG_INT_STATUS, 1 << AJG_INT_COMMIT_REJECT);
 endtask
 
@@ -190,7 +194,7 @@ task automatic recheck_at_latch_round(input regfile_t good, input int kind, inpu
            recheck_offset(kind), latch);
 
   wait_until(latch + REJECT_SETTLE);
-  check_rejected_apply(recheck_cause(kind), kept_buf, latch, what);
+  check_rejected_apply(recheck_cause(kind), kept_buf, latch, latch + 1, what);
   next_frame_within(report, ended, what);
 endtask
 
@@ -258,7 +262,7 @@ task automatic recheck_stopped_round(input regfile_t good, input int kind, input
            cycle, what, value, recheck_offset(kind), at);
 
   wait_until(at + REJECT_SETTLE);
-  check_rejected_apply(recheck_cause(kind), kept_buf, at, what);
+  check_rejected_apply(recheck_cause(kind), kept_buf, at, -1, what);
   reg_expect(AJG_REG_STATUS, 1 << AJG_STATUS_RUNNING, 0, $sformatf("%s: RUNNING", what));
   poll_idle(400);
   reg_expect(AJG_REG_INT_STATUS, 1 << AJG_INT_IDLE, 1 << AJG_INT_IDLE, $sformatf("%s: INT_STATUS.IDLE", what));
@@ -332,7 +336,7 @@ task automatic test_commit_recheck_latch_edge(int seed);
   commit_other_buffer(good, 1, what);
   apb.write_at(12'(recheck_offset(kind)), value, latch - 2);
   wait_until(latch + REJECT_SETTLE);
-  check_rejected_apply(recheck_cause(kind), kept_buf, latch, what);
+  check_rejected_apply(recheck_cause(kind), kept_buf, latch, latch + 1, what);
   next_frame_within(report, ended, what);
   if (!ended) return;
 
