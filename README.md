@@ -135,7 +135,7 @@ timing, and checks the same targets over those bands.
 | underflow, eye frame, ROT 90, ARGB8888, TILE32, latency 200 to 1,500, 60% of R stolen | none | none; minimum slack 9 lines at SRC_X 0, 3 and 24 | `make eye`: `eye_rot90_tile32_argb` seed 3 (and `_x3`, `_x24`); not run by CI |
 | underflow, same in LINEAR, latency 200 to 700 | none | none; minimum slack 4 lines, first band 5 lines | `make eye`: `eye_rot90_linear_argb` seed 3; not run by CI |
 | first band slack, prefetch 16 lines ahead, TILE32 | at least 4 lines | 9 lines (10 at SRC_X 24) | `make eye`: `eye_rot90_tile32_argb` seed 3; not run by CI |
-| underflow, eye frame, NV12 and P010, TILE32, as above | none | none; minimum slack 4 lines, first band 7 lines (2 and 3 lines minimum at SRC_X 47 with the 22-line lead of the programming note) | `make eye`: `eye_rot90_tile32_nv12` seed 3 (and `_p010`, `_x47`); not run by CI |
+| underflow, eye frame, NV12 and P010, TILE32, as above | none | none; minimum slack 4 lines, first band 7 lines (at SRC_X 47 with the 22-line lead of the programming note, minimum slack 2 lines and first band 13 lines for both formats) | `make eye`: `eye_rot90_tile32_nv12` seed 3 (and `_p010`, `_x47`); not run by CI |
 | underflow, eye frame, NV12 and P010, LINEAR, latency 200 to 700 | none (not a stated target) | band 0 late with a 16-line lead; a band takes about 17 lines, see the known issues | `make eye`: `eye_rot90_linear_nv12` seed 3 (and `_p010`); not run by CI |
 | cast output, 1,920 x 1,080 NV12 at ROT 0, 1080p60 timing | no underflow, every pixel and the CRC | none; minimum slack 16 lines, every pixel and the CRC match the model | `make eye`: `cast_nv12_rot0` seed 11; not run by CI |
 | frame lock of two instances | lock within two frames, then first active pixels on the same cycle | locked from the slave's second frame in every case, at most 53,746 cycles (1.9 frames of 28,164) after the first pulse, then 0 cycles between the first active pairs of every locked frame; the same after a lost lock and after a reset of the master | `make test TEST=lock_pair SEED=13` (and 14, `lock_drop_recapture` 15 and 16, `lock_partner_reset` 17 and 18) |
