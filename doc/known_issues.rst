@@ -165,15 +165,15 @@ Weaknesses found by reasoning
   by address, so an early read of blocks that another latched band also
   needs would not be seen.
 * The CI run misses its 60-minute aim on two cores and the half-hour aim.
-  A clean-clone ``.ci/run`` with an empty HOME under ``taskset -c 0,1``
-  took 3,808 s (63.5 minutes), under the 90-minute limit, while make
-  signoff and another CI run used the other six cores. Of that, the proofs
-  took 1,791 s, the regression 879 s, coverage 914 s (build 242 s) and the
-  mutants 119 s. The proofs are bound by the two scatter tasks over NV12
-  and P010 bases (1,145 s and 885 s in that run), which are already at
-  their smallest size. The run was of the tree before the scatter proofs'
-  time-out went from 20 to 30 minutes and before the last documents,
-  which change nothing it runs.
+  A clean-clone ``.ci/run`` with an empty HOME and environment under
+  ``taskset -c 0,1`` took 3,685 s (61.4 minutes), under the 90-minute
+  limit, while make signoff used the other six cores. Of that, the proofs
+  took 1,493 s, the regression 981 s, coverage 1,044 s (build 278 s) and
+  the mutants 108 s. The proofs are bound by the two scatter tasks over
+  NV12 and P010 bases (879 s and 615 s in that run), which are already at
+  their smallest size. The run was of the tree before the last documents
+  and the exact interrupt cycle of ``commit_recheck_at_latch``, which adds
+  no run time.
 * The coverage build is made with OVERLAY = 1 only, so the register
   block's zero read-back of the overlay registers in the OVERLAY = 0 build
   (``ajg_cfg_ovl.v``, the ``!BUILT`` arm) counts as missed. That build runs
