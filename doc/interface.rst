@@ -461,7 +461,8 @@ active copy.
 
 While the timing generator is stopped (STATUS.RUNNING low), an accepted
 COMMIT is applied in cycle ``W + 1`` and a pending one is applied in the
-cycle after RUNNING falls. The first frame after ENABLE therefore
+first cycle in which RUNNING reads low (``E + 53`` after the frame end
+``E``). The first frame after ENABLE therefore
 runs with the committed settings throughout. The generator starts only once
 a commit has been applied since reset.
 
@@ -593,8 +594,8 @@ the second cycle after the ENABLE write completes, or the second cycle
 after the first commit is applied, whichever is later. When a write that
 sets ENABLE again completes in cycle ``W`` after the generator has stopped
 at ``E`` but before RUNNING falls, the generator starts once RUNNING has
-fallen, with ``E`` the later of ``W + 2`` and the cycle after RUNNING falls.
-STATUS.IDLE and INT_STATUS.IDLE may rise in that cycle.
+fallen, from a new frame end at the later of ``W + 2`` and ``E + 54``.
+STATUS.IDLE and INT_STATUS.IDLE may rise in ``E + 54``.
 
 A testbench finds the slot cycle, and so the DE, of any slot from the
 ``frame_lock_out`` pulse and the cadence, and so measures the delay on
@@ -1427,7 +1428,10 @@ FRAME_CRC is the CRC-32 of IEEE 802.3 (reflected, polynomial 0x04C11DB7,
 initial value and final XOR 0xFFFFFFFF) over every active pixel of the
 frame in output order, pixel 0 before pixel 1 of each pair. Each pixel is
 taken as the 4 bytes of the little-endian word ``{2'b00, R, G, B}``.
-FRAME_CRC takes the value when the frame's last active pixel leaves.
+FRAME_CRC takes the value when the frame's last active pixel leaves. When
+the copy applied at the latch ``T`` has no active line from the latch line
+on, FRAME_CRC takes the value in ``T + 54``, the CRC of the pairs that left
+before, or 0x00000000 (the CRC of an empty message) when none did.
 MIN_SLACK, FIRST_SLACK, STATUS.FRAME_FAILED and FRAME_COUNT take the
 frame's values in the second cycle after the frame end ``E``.
 INT_STATUS.FRAME_END is set once both have happened, so all five hold the
@@ -1481,8 +1485,9 @@ A frame fails at band ``b`` when:
   (also an underflow, a safety net that the deadline check makes rare)
 
 From a failure at band ``f`` on, no read is formed for band ``f`` or a later
-band, and from a disable none for any band. Requests already queued for AR
-when a frame fails or is disabled, at most five, are still presented.
+band, and from cycle ``W + 3`` of a disable that completes in ``W`` none for
+any band. The requests formed before then are still presented, at most
+five after a failure and six after a disable.
 Outstanding reads complete, and the buffer is released. Only header reads
 run ahead of the band being fetched, so in every other layout no read of
 the frame is formed after the failure. In TILE32C an earlier band can still

@@ -77,7 +77,8 @@ Decompression at fetch
   through a band. The failure tests check instead that no read of a failed
   band is issued more than 8 cycles after the failure is seen, a tolerance
   of the testbench. The interface specification bounds these reads by
-  count (at most five requests queued for AR), which no test checks.
+  count (at most five presented after a failure and six after a disable),
+  which no test checks.
 * ``comp_axi_error`` fails a header read while the band before it is still
   being issued, as the design review asks. An error on a block read cannot
   meet the same case, because a band's blocks are issued only after the
@@ -136,11 +137,11 @@ Weaknesses found by reasoning
   color stages, the overlay and the shift of an older copy are never needed
   for it.
 * The testbench applies a commit that is pending when the generator stops
-  one cycle after the block does (``E + 54`` against ``E + 53``), so it
-  would mispredict a shadow write that completes in ``E + 53``. Its
-  generator also stops at ``E``, where RUNNING falls 53 cycles later, so a
-  commit made in that gap is applied by the testbench at ``W + 1``. No
-  test writes in either place.
+  in ``E + 54``, one cycle after the interface specification and the block
+  (``E + 53``), so it would mispredict a shadow write that completes in
+  ``E + 53``. Its generator also stops at ``E``, where RUNNING falls 53
+  cycles later, so a commit made in that gap is applied by the testbench
+  at ``W + 1``. No test writes in either place.
 * The tests of a commit rejected at its apply read the rejection bits 16
   cycles after the apply, and pin the rise of ``irq`` to ``T + 1`` only at
   the latch. A rejection at the stop is accepted within 16 cycles, because
@@ -154,9 +155,11 @@ Weaknesses found by reasoning
   which legal runs never have, would be masked the same way.
 * The timing generator sends the frame's last-slot flag alone in ``T + 1``
   when the copy applied at the latch has no active line from the latch line
-  on, so that the frame CRC is still taken. The commit checks put the
-  window after the latch line, so no copy that is applied can do this, and
-  the checker's cover ``c_frame_last_alone`` is reached by no test.
+  on, so that the frame CRC is still taken. A legal copy can do this,
+  because the commit checks bound its window by its own LATCH_LINE and
+  PREFETCH_LINE, not by the line of the latch that applies it. No test
+  applies such a copy, so the checker's cover ``c_frame_last_alone`` is not
+  reached and the FRAME_CRC of ``T + 54`` is not checked.
 * A band's pending shift copy is overwritten by the event of band
   ``b + 2``. That event comes after band ``b``'s deadline, so it can only
   meet a copy not yet taken in a frame that has already failed, and the
