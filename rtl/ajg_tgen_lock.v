@@ -53,7 +53,7 @@ module ajg_tgen_lock (
   // SEQUENCER AND LOCK
   reg [TGEN_ST_W-1:0] tgen_state_q;
   reg [TGEN_GAP_W-1:0] tgen_gap_q;
-  reg tgen_decide_q;  // gap follows a frame end in slave mode
+  reg tgen_decide_q;  // gap follows a start or a frame end in slave mode
   reg tgen_lock_in_q;
   reg tgen_lock_out_q;
   reg tgen_locked_q;
@@ -107,6 +107,7 @@ module ajg_tgen_lock (
             tgen_gap_q <= {TGEN_GAP_W{1'b0}};
             tgen_cyc_q <= {TGEN_CYC_W{1'b0}};
             tgen_lock_out_q <= !tgen_slave;
+            tgen_decide_q <= tgen_slave;
           end
         end
 
@@ -176,6 +177,8 @@ module ajg_tgen_lock (
   end
 
   // LOCK INPUT AND HOLD LIMIT
+  // A pulse is dropped in a cycle in which the generator is stopped, so the
+  // pulse of the cycle before a start never counts for the first frame.
   // The hold budget is the length of the frame that just ended, counted
   // from the cycle that played the part of its E.
   always @(posedge clk or negedge rst_n) begin
@@ -184,7 +187,7 @@ module ajg_tgen_lock (
       tgen_hold_left_q <= {TGEN_CYC_W{1'b0}};
       tgen_hold_expired_q <= 1'b0;
     end else begin
-      tgen_lock_in_q <= frame_lock_in;
+      tgen_lock_in_q <= frame_lock_in && tgen_running;
       tgen_hold_expired_q <= (tgen_hold_left_q == {TGEN_CYC_W{1'b0}});
       if (tgen_frame_last) begin
         tgen_hold_left_q <= tgen_cyc_q;

@@ -365,6 +365,18 @@ module ajg_tgen_chk (
       tgen_seen_q && tgen_decide_q
   ));
 
+  a_start_decides :
+  assert property (@(posedge clk) disable iff (!rst_n) ($past(
+      tgen_state_q
+  ) == STOP && tgen_state_q == GAP) |-> tgen_decide_q == ($past(
+      cfg_lock_mode
+  ) == AJG_LOCK_SLAVE));
+
+  a_start_nothing_seen :
+  assert property (@(posedge clk) disable iff (!rst_n) ($past(
+      tgen_state_q
+  ) == STOP && tgen_state_q == GAP) |=> !tgen_seen_q);
+
   a_hold_bounded :
   assert property (@(posedge clk) disable iff (!rst_n)
       (tgen_state_q == HOLD && tgen_hold_expired_q) |=> (tgen_state_q != HOLD));
