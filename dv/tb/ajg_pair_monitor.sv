@@ -45,7 +45,7 @@ module ajg_pair_monitor #(
   // One frame start of this instance as predicted
   typedef struct {
     longint first;
-    longint previous_end;  // E of the frame before, -1 after a start from stopped
+    longint previous_end;  // E of the frame before, the start's own E for the first frame
     bit     locked;
     bit     after_hold;
     bit     timed_out;
@@ -478,7 +478,9 @@ module ajg_pair_monitor #(
       if (running && !start_unknown && c >= frame_first && c < frame_end) step_timing(c);
 
       // a pulse before E belongs to the frame that ends at E
-      if (running && !holding && !start_unknown && c < frame_end && pulse) pulse_seen = 1;
+      // The generator is stopped until the start's own E, so no pulse
+      // counts while last_end is still -1.
+      if (running && last_end >= 0 && !holding && !start_unknown && c < frame_end && pulse) pulse_seen = 1;
       if (start_unknown && pulse)
         tb_error($sformatf("partner: lock pulse in cycle %0d while the frame start is not yet known", c));
 
