@@ -65,7 +65,7 @@ and the gap is listed in the known issues.
      - high
      - a slave holds only after it has seen a pulse, for at most one frame
        time, and otherwise runs free
-     - lock_drop_recapture, lock_partner_reset
+     - lock_drop_recapture, lock_partner_reset, lock_start_pulse
    * - ROT 90 TILE32 with the crop origin off the 4-column grid: two reads
        per slab double the tag pressure and the first band misses its
        4-line target; the LINEAR budget assumed out-of-order return per ID

@@ -1438,6 +1438,7 @@ task automatic run_test(string name, int seed);
     "lock_pair": test_lock_pair(seed);
     "lock_drop_recapture": test_lock_drop_recapture(seed);
     "lock_partner_reset": test_lock_partner_reset(seed);
+    "lock_start_pulse": test_lock_start_pulse(seed);
     "eye_rot90_linear_argb_x15": test_eye_x15(seed, 0);
     "eye_rot90_linear_argb_x15_short_lead": test_eye_x15(seed, 1);
     "active_last_line": test_active_last_line(seed);

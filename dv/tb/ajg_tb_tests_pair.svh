@@ -412,6 +412,173 @@ task automatic test_lock_partner_reset(int seed);
   if (mon_b.lock_drops != 1) tb_error($sformatf("partner dropped lock %0d times, expected once", mon_b.lock_drops));
 endtask
 
+// PULSES AROUND A START FROM STOPPED
+// Reads STATUS.LOCKED and INT_STATUS.LOCK_LOST of the partner in the middle
+// of its frame `index`, then clears LOCK_LOST
+task automatic sample_lock_b(input int index, output bit locked, output bit lost, output bit predicted);
+  longint len = frame_cycles(mon_b.current_regs);
+  longint give_up = cycle + 3 * len;
+  bit [31:0] status, int_status;
+  locked = 0;
+  lost = 0;
+  predicted = 0;
+  while (mon_b.starts.size() <= index && cycle < give_up) @(posedge clk);
+  if (mon_b.starts.size() <= index) begin
+    tb_error($sformatf("partner frame %0d not started within %0d cycles", index, 3 * len));
+    return;
+  end
+  wait_until(mon_b.starts[index].first + len / 2);
+  predicted = mon_b.locked;
+  reg_read_b(AJG_REG_STATUS, status);
+  reg_read_b(AJG_REG_INT_STATUS, int_status);
+  reg_write_b(AJG_REG_INT_STATUS, 1 << AJG_INT_LOCK_LOST);
+  locked = status[AJG_STATUS_LOCKED];
+  lost = int_status[AJG_INT_LOCK_LOST];
+endtask
+
+// Stops both instances and waits until both are idle
+task automatic stop_pair();
+  bit [31:0] status = 0;
+  reg_write_b(AJG_REG_CTRL, lock_ctrl(LOCK_SLAVE, 0));
+  while (mon_b.running) @(posedge clk);
+  for (int polls = 0; polls < 400 && !status[AJG_STATUS_IDLE]; polls++) reg_read_b(AJG_REG_STATUS, status);
+  if (!status[AJG_STATUS_IDLE] || status[AJG_STATUS_RUNNING] || status[AJG_STATUS_LOCKED])
+    tb_error($sformatf("stopped partner: STATUS 0x%08h, expected IDLE without RUNNING or LOCKED", status));
+  poll_idle(400);
+  reg_write(AJG_REG_INT_STATUS, 32'h7F);
+  reg_write_b(AJG_REG_INT_STATUS, 32'h7F);
+endtask
+
+// One round: the partner's ENABLE write completes in W and the master's
+// only pulse reaches it in W + delay
+task automatic start_pulse_round(input regfile_t regs, input int delay, output bit pass);
+  longint len = frame_cycles(regs);
+  longint half = regs[AJG_REG_H_TOTAL/4] / 2;
+  longint first_slot = regs[AJG_REG_V_ACTIVE_START/4] * half + regs[AJG_REG_H_ACTIVE_START/4] / 2;
+  longint to_first_pair = slot_offset(regs, first_slot) + L_DEADLINE + D_OUT;
+  longint enable_done, pulse, first, frame_end, next_first, seen_next;
+  int errors = error_count;
+  int index = mon_b.starts.size();
+  int pulses = mon_b.pulse_cycles.size();
+  int pairs = frame_starts_b.size();
+  int drops = mon_b.lock_drops;
+  int closed = mon_b.frames_closed;
+  bit want_locked = delay == 2;
+  bit want_hold = delay == 3;
+  bit locked[2], lost[2], predicted[2];
+  string name = $sformatf("W + %0d", delay);
+  longint give_up;
+
+  // expected outcome
+  enable_done = cycle + 16 + test_rng.range(0, 63);
+  pulse = enable_done + delay;
+  first = enable_done + 6;
+  frame_end = first + len - 4;
+  next_first = want_hold ? frame_end + len + 4 : frame_end + 4;
+  $display("[%0d] round %s: partner ENABLE in cycle %0d, pulse in %0d, first frame from %0d to E1 %0d, next expected in %0d",
+           cycle, name, enable_done, pulse, first, frame_end, next_first);
+
+  // The master is stopped again well inside its first frame, so it sends
+  // the one pulse of its start E alone.
+  fork
+    begin
+      apb.write_at(AJG_REG_CTRL, lock_ctrl(LOCK_MASTER, 1), pulse - 2);
+      wait_until(pulse + 200);
+      reg_write(AJG_REG_CTRL, lock_ctrl(LOCK_MASTER, 0));
+    end
+    begin
+      apb_b.write_at(AJG_REG_CTRL, lock_ctrl(LOCK_SLAVE, 1), enable_done);
+      sample_lock_b(index, locked[0], lost[0], predicted[0]);
+    end
+  join
+  sample_lock_b(index + 1, locked[1], lost[1], predicted[1]);
+
+  // partner stopped in the blanking after its second frame
+  give_up = cycle + 2 * len;
+  while (mon_b.frames_closed < closed + 2 && cycle < give_up) @(posedge clk);
+  stop_pair();
+
+  // lock bits
+  if (predicted[0] != want_locked || predicted[1] != 0)
+    tb_error($sformatf("round %s: testbench predicts LOCKED %0d then %0d, test expected %0d then 0", name, predicted[0],
+                       predicted[1], want_locked));
+  if (locked[0] != want_locked || locked[1] != 0)
+    tb_error($sformatf("round %s: partner STATUS.LOCKED %0d in frame 0 and %0d in frame 1, expected %0d and 0", name,
+                       locked[0], locked[1], want_locked));
+  if (lost[0] != 0 || lost[1] != want_locked)
+    tb_error($sformatf("round %s: partner INT_STATUS.LOCK_LOST %0d before E1 and %0d after, expected 0 and %0d", name,
+                       lost[0], lost[1], want_locked));
+  if (mon_b.lock_drops != drops + want_locked)
+    tb_error($sformatf("round %s: testbench predicts %0d lock drops, expected %0d", name, mon_b.lock_drops - drops,
+                       want_locked));
+
+  // pulses seen by the partner
+  if (mon_b.pulse_cycles.size() != pulses + 1 || mon_b.pulse_cycles[pulses] != pulse)
+    tb_error($sformatf("round %s: partner saw %0d pulses, the first in cycle %0d, expected one in %0d", name,
+                       mon_b.pulse_cycles.size() - pulses,
+                       mon_b.pulse_cycles.size() > pulses ? mon_b.pulse_cycles[pulses] : -1, pulse));
+
+  // predicted frame starts
+  if (mon_b.starts.size() < index + 2) begin
+    tb_error($sformatf("round %s: testbench predicts %0d partner frames, expected 2", name,
+                       mon_b.starts.size() - index));
+  end else begin
+    if (mon_b.starts[index].first != first || mon_b.starts[index].locked != want_locked)
+      tb_error($sformatf("round %s: testbench predicts frame 0 in cycle %0d, locked %0d, expected %0d, locked %0d", name,
+                         mon_b.starts[index].first, mon_b.starts[index].locked, first, want_locked));
+    if (mon_b.starts[index+1].first != next_first || mon_b.starts[index+1].previous_end != frame_end ||
+        mon_b.starts[index+1].locked || mon_b.starts[index+1].timed_out != want_hold)
+      tb_error({$sformatf("round %s: testbench predicts frame 1 in cycle %0d after E %0d, locked %0d, hold ran out %0d",
+                          name, mon_b.starts[index+1].first, mon_b.starts[index+1].previous_end,
+                          mon_b.starts[index+1].locked, mon_b.starts[index+1].timed_out),
+                $sformatf(", expected %0d after %0d, unlocked, %0d", next_first, frame_end, want_hold)});
+  end
+
+  // first active pairs on the output
+  seen_next = frame_starts_b.size() >= pairs + 2 ? frame_starts_b[pairs+1] - to_first_pair : -1;
+  if (frame_starts_b.size() != pairs + 2 || frame_starts_b[pairs] != first + to_first_pair || seen_next != next_first)
+    tb_error($sformatf("round %s: partner first active pairs in cycles %0d and %0d (%0d frames), expected %0d and %0d",
+                       name, frame_starts_b.size() > pairs ? frame_starts_b[pairs] : -1,
+                       frame_starts_b.size() > pairs + 1 ? frame_starts_b[pairs+1] : -1, frame_starts_b.size() - pairs,
+                       first + to_first_pair, next_first + to_first_pair));
+
+  pass = error_count == errors;
+  $display("[%0d] round %s: expected LOCKED %0d then 0, LOCK_LOST %0d, next frame at E1 + %0d. %s %s", cycle, name,
+           want_locked, want_locked, next_first - frame_end,
+           $sformatf("Seen LOCKED %0d then %0d, LOCK_LOST %0d, next frame %s.", locked[0], locked[1], lost[1],
+                     seen_next < 0 ? "missing" : $sformatf("at E1 + %0d", seen_next - frame_end)),
+           pass ? "PASS" : $sformatf("FAIL with %0d errors", error_count - errors));
+endtask
+
+// The partner started from stopped with the master's lone pulse in each of
+// the four cycles from its ENABLE write on, in an order drawn from the seed
+task automatic test_lock_start_pulse(int seed);
+  regfile_t regs_a, regs_b;
+  int order[4] = '{0, 1, 2, 3};
+  bit pass[4];
+  string verdict = "";
+
+  init_pair(seed, 1_000_000);
+  pair_memory(20, 120, 30, 70);
+  regs_a = pair_config(seed, LOCK_MASTER);
+  regs_b = pair_config(seed, LOCK_SLAVE);
+  fill_image(regs_a, 0, seed);
+  program_a(regs_a);
+  program_b(regs_b);
+  mon.fill_allowed = 1;
+  for (int i = 3; i > 0; i--) begin
+    int j = test_rng.range(0, i);
+    int swap = order[i];
+    order[i] = order[j];
+    order[j] = swap;
+  end
+
+  foreach (order[i]) start_pulse_round(regs_a, order[i], pass[order[i]]);
+  mon.fill_allowed = 0;
+  foreach (pass[i]) verdict = {verdict, $sformatf(" W + %0d %s", i, pass[i] ? "PASS" : "FAIL")};
+  $display("[%0d] lock_start_pulse rounds:%s", cycle, verdict);
+endtask
+
 // BAND DEADLINES FROM THE READ RECORD
 typedef struct {
   longint complete;  // cycle the data became complete, -1 when never
