@@ -141,7 +141,16 @@ Weaknesses found by reasoning
   (``E + 53``), so it would mispredict a shadow write that completes in
   ``E + 53``. Its generator also stops at ``E``, where RUNNING falls 53
   cycles later, so a commit made in that gap is applied by the testbench
-  at ``W + 1``. No test writes in either place.
+  at ``W + 1``, and an ENABLE written in that gap restarts its generator
+  at ``W + 2`` rather than at the later of ``W + 2`` and ``E + 54``. No
+  test writes in any of these places.
+* The partner monitor of the lock tests accepts any start from ``E + 4``
+  to ``E + H + 4`` after a hold that runs out, where the specification
+  gives ``E + H + 4``. It also takes a pulse in ``E + H`` as a lock and
+  reports one in ``E + H + 1`` to ``E + H + 3`` as an error, where the
+  specification counts both for the unlocked frame that starts at
+  ``E + H + 4``. Only ``lock_start_pulse`` checks the exact start, and no
+  test puts a pulse near the end of a hold.
 * The tests of a commit rejected at its apply read the rejection bits 16
   cycles after the apply, and pin the rise of ``irq`` to ``T + 1`` only at
   the latch. A rejection at the stop is accepted within 16 cycles, because
