@@ -428,6 +428,8 @@ module ajg_dec_formal (
       // credits, FIFO and work stage
       h_credit : assert (4'(credit) + 4'(stage_valid) + 4'(fifo_count) == 4'd4);
       h_fifo_count : assert (fifo_count <= 3'd4);
+      h_fifo_empty : assert (u_dec.dec_fifo_empty_q == (fifo_count == 0));
+      if (fifo_count != 0) h_fifo_head : assert (u_dec.dec_fifo_head_q == u_dec.dec_fifo_mem[fifo_read]);
       h_fifo_pointers : assert (2'(u_dec.dec_fifo_wr_q - fifo_read) == fifo_count[1:0]);
       h_work_range : assert (work_k <= work_end && work_end <= 4'd8);
       if (hold_pass) h_hold_pass : assert (head_held && !held_coded);

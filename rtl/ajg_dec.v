@@ -204,9 +204,12 @@ module ajg_dec #(
   // The FIFO of decoded beats goes first. A pass-through beat that tbw has
   // not yet taken stays selected, so the beat on the port never changes
   // under a low ready.
+  // The empty flag is registered, because the select drives every bit of
+  // the beat and tbw's position adds follow it in the same cycle.
   reg [FIFO_PTR_W:0] dec_fifo_count_q;
+  reg dec_fifo_empty_q;
   reg dec_hold_pass_q;
-  wire dec_sel_pass = dec_hold_pass_q || (dec_fifo_count_q == {(FIFO_PTR_W + 1) {1'b0}});
+  wire dec_sel_pass = dec_hold_pass_q || dec_fifo_empty_q;
   // No beat is taken or shown in reset or in the first cycle after it, as in
   // tbw.
   reg dec_run_q;
@@ -314,13 +317,30 @@ module ajg_dec #(
   // OUTPUT FIFO
   // An issue takes a credit and a pop returns one, so the pipeline never
   // stalls and the FIFO cannot overflow.
-  reg [FIFO_ENTRY_W-1:0] dec_fifo_mem  [0:FIFO_DEPTH-1];
-  reg [  FIFO_PTR_W-1:0] dec_fifo_wr_q;
-  reg [  FIFO_PTR_W-1:0] dec_fifo_rd_q;
+  reg [FIFO_ENTRY_W-1:0] dec_fifo_mem[0:FIFO_DEPTH-1];
+  reg [FIFO_PTR_W-1:0] dec_fifo_wr_q;
+  reg [FIFO_PTR_W-1:0] dec_fifo_rd_q;
+  reg [FIFO_ENTRY_W-1:0] dec_fifo_head_q;  // copy of the entry at the read pointer
+
+  wire [FIFO_ENTRY_W-1:0] dec_fifo_in = {dec_resp_d1, dec_index_d1, dec_desc_d1, dec_data_d2};
+  wire dec_fifo_to_head = dec_valid_d1 &&
+      (dec_fifo_empty_q || (dec_fifo_pop && dec_fifo_count_q == {{FIFO_PTR_W{1'b0}}, 1'b1}));
 
   always @(posedge clk) begin
     if (dec_valid_d1) begin
-      dec_fifo_mem[dec_fifo_wr_q] <= {dec_resp_d1, dec_index_d1, dec_desc_d1, dec_data_d2};
+      dec_fifo_mem[dec_fifo_wr_q] <= dec_fifo_in;
+    end
+  end
+
+  // The head is kept in a register of its own, so the beat on the port
+  // comes from no pointer-selected entry in the cycle that tbw's position
+  // adds follow. A new entry goes straight to the head when the FIFO is
+  // left empty by this cycle's pop.
+  always @(posedge clk) begin
+    if (dec_fifo_to_head) begin
+      dec_fifo_head_q <= dec_fifo_in;
+    end else if (dec_fifo_pop) begin
+      dec_fifo_head_q <= dec_fifo_mem[dec_fifo_rd_q+1'b1];
     end
   end
 
@@ -329,6 +349,7 @@ module ajg_dec #(
       dec_fifo_wr_q    <= {FIFO_PTR_W{1'b0}};
       dec_fifo_rd_q    <= {FIFO_PTR_W{1'b0}};
       dec_fifo_count_q <= {(FIFO_PTR_W + 1) {1'b0}};
+      dec_fifo_empty_q <= 1'b1;
       dec_credit_q     <= FIFO_DEPTH[2:0];
       dec_hold_pass_q  <= 1'b0;
     end else begin
@@ -342,8 +363,10 @@ module ajg_dec #(
 
       if (dec_valid_d1 && !dec_fifo_pop) begin
         dec_fifo_count_q <= dec_fifo_count_q + 1'b1;
+        dec_fifo_empty_q <= 1'b0;
       end else if (dec_fifo_pop && !dec_valid_d1) begin
         dec_fifo_count_q <= dec_fifo_count_q - 1'b1;
+        dec_fifo_empty_q <= (dec_fifo_count_q == {{FIFO_PTR_W{1'b0}}, 1'b1});
       end
 
       if (dec_issue_w && !dec_fifo_pop) begin
@@ -356,7 +379,7 @@ module ajg_dec #(
     end
   end
 
-  wire [FIFO_ENTRY_W-1:0] dec_fifo_head = dec_fifo_mem[dec_fifo_rd_q];
+  wire [FIFO_ENTRY_W-1:0] dec_fifo_head = dec_fifo_head_q;
   wire [DESC_W-1:0] dec_out_desc = dec_sel_pass ? dec_head_desc_s0 :
       dec_fifo_head[AJG_BEAT_W+:DESC_W];
 
@@ -405,7 +428,7 @@ module ajg_dec #(
   assign dec_err_old = dec_err_old_q;
 
   // IDLE
-  assign dec_idle = !(|dec_open_q) && !dec_left_w && !dec_valid_d1 &&
-      (dec_fifo_count_q == {(FIFO_PTR_W + 1) {1'b0}}) && !dec_err_valid_q;
+  assign dec_idle = !(|dec_open_q) && !dec_left_w && !dec_valid_d1 && dec_fifo_empty_q &&
+      !dec_err_valid_q;
 
 endmodule
