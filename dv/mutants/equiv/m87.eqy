@@ -16,8 +16,10 @@ gate-nomatch dec_sel_pass
 join *
 
 [partition *]
-# Readers of the FIFO count take its gold logic, reset included.
+# Readers of the FIFO count and empty flag take their gold logic, reset
+# included.
 amend dec_fifo_count_q
+amend dec_fifo_empty_q
 
 # The quick SAT strategy is left out. It passes this proof even without the
 # amend above, which PDR shows to be needed, so only PDR is trusted here.
