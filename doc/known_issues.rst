@@ -258,12 +258,13 @@ Weaknesses found by reasoning
   are still flops. They are read by two or three ports at once, which the
   platform's 1R1W register file cannot serve.
 * The MAX_LINE 512 synthesis of ``make pnr`` and ``make gls`` misses the
-  clock with an ideal clock: -56.8 ps, on the overlay blend multiply in
+  clock with an ideal clock: -80.4 ps, on the overlay blend multiply in
   ajg_clr (``clr_weight_s6`` to ``clr_prod_s7``). Its layout estimate is
-  +3.1 ps, and the layout of the same netlist meets the clock (+42.4 ps at
+  +0.8 ps, and the layout of the same netlist meets the clock (+88.5 ps at
   WC). Earlier builds of this size missed by up to -177.4 ps, from the
   decoder's FIFO count through its output select into the scatter's first
-  stage (``tbw_x_s1``), where the path now has +372.4 ps. The header
+  stage (``tbw_x_s1``). That path now starts at the decoder's registered
+  FIFO head and empty flag and has +127.3 ps. The header
   unit's first header address, an earlier miss at this size (-39.3 ps),
   now takes two stages, and the
   walker's column and 4 KB page steps keep their upper bits a step ahead.
@@ -275,8 +276,8 @@ Weaknesses found by reasoning
   layout. This is the
   second attempt at this clock target, and the miss is listed with its
   figures.
-* The setup margin at full size is thin: ``make synth`` gives +40.9 ps
-  with an ideal clock and +8.7 ps by the layout estimate. Synthesis
+* The setup margin at full size is thin: ``make synth`` gives +95.5 ps
+  with an ideal clock and +71.7 ps by the layout estimate. Synthesis
   trades spare time for area until its estimate just meets the clock, so
   the worst path stays within a few tens of picoseconds of zero and moves
   between units with small changes of the RTL. Trial builds of the same
@@ -288,7 +289,7 @@ Weaknesses found by reasoning
   made the MAX_LINE 512 figure -154.0 ps with more units missing, and a
   copy of the blend weight for each component was merged back by
   synthesis, so neither was kept.
-* BC hold is +10.1 ps in ``make pnr``, on a RAM write-data pin of the
+* BC hold is +15.2 ps in ``make pnr``, on a RAM write-data pin of the
   transpose buffer, in spite of the 30 ps repair margin. With a 20 ps
   margin the same design missed BC hold by 4.2 ps on such a pin. No check
   of the flow counts slew violations.

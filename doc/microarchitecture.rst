@@ -1235,7 +1235,10 @@ ajg_dec sits between axr's beat queue and tbw.
   the fields, adds the bases and packs the words. A 4-entry output FIFO
   takes the expanded beats under a credit count, so the stages never
   stall on ``tbw_beat_ready``. Expanded beats go to tbw ahead of
-  pass-through beats.
+  pass-through beats. The FIFO's head entry and its empty flag are kept in
+  registers of their own, so the output select and the beat that tbw's
+  first stage adds its offsets to come from flops, not from the read
+  pointer or the count.
 * While it has output beats to send, or no credit for them, the decoder
   holds ``dec_beat_ready`` low, so axr's credits run out and RREADY falls.
 * A reserved code is read as 8 beats, which pass through as a raw block.
