@@ -138,7 +138,7 @@ timing, and checks the same targets over those bands.
 | underflow, eye frame, NV12 and P010, TILE32, as above | none | none; minimum slack 4 lines, first band 7 lines (at SRC_X 47 with the 22-line lead of the programming note, minimum slack 2 lines and first band 13 lines for both formats) | `make eye`: `eye_rot90_tile32_nv12` seed 3 (and `_p010`, `_x47`); not run by CI |
 | underflow, eye frame, NV12 and P010, LINEAR, latency 200 to 700 | none (not a stated target) | band 0 late with a 16-line lead; a band takes about 17 lines, see the known issues | `make eye`: `eye_rot90_linear_nv12` seed 3 (and `_p010`); not run by CI |
 | cast output, 1,920 x 1,080 NV12 at ROT 0, 1080p60 timing | no underflow, every pixel and the CRC | none; minimum slack 16 lines, every pixel and the CRC match the model | `make eye`: `cast_nv12_rot0` seed 11; not run by CI |
-| frame lock of two instances | lock within two frames, then first active pixels on the same cycle | locked from the slave's second frame in every case, at most 53,746 cycles (1.9 frames of 28,164) after the first pulse, then 0 cycles between the first active pairs of every locked frame; the same after a lost lock and after a reset of the master; a slave started with its cycle E on a pulse locked from its first frame | `make test TEST=lock_pair SEED=13` (and 14, `lock_drop_recapture` 15 and 16, `lock_partner_reset` 17 and 18) |
+| frame lock of two instances | lock within two frames, then first active pixels on the same cycle | locked from the slave's second frame whenever it started at an arbitrary offset, at most 53,746 cycles (1.9 frames of 28,164) after the first pulse, then 0 cycles between the first active pairs of every locked frame; the same after a lost lock and after a reset of the master; a slave started with its cycle E on a pulse locked from its first frame | `make test TEST=lock_pair SEED=13` (and 14, `lock_drop_recapture` 15 and 16, `lock_partner_reset` 17 and 18) |
 | underflow, eye frame as above with degamma, regamma and the 3D LUT all on | none | none; minimum slack 9 lines, first band 9 lines, every pixel and the CRC match the model | `make eye`: `eye_rot90_tile32_argb_color` seed 3; not run by CI |
 | underflow, eye frame, ROT 90, ARGB8888, SHIFT_EN with a new random shift within +-64 on both axes every band, prefetch 32 lines ahead, TILE32 as above | none, first band at least 4 lines | none; minimum slack 3 lines and first band 20 lines at SRC_X 64, 4 and 26 lines at SRC_X 79 (a one-column first band); 142,227 reads against 72,900 unshifted (`eye_rot90_tile32_argb`) | `make eye`: `eye_rot90_tile32_argb_shift` seed 3 (and `_x79`); not run by CI |
 | same in LINEAR, latency 200 to 700 | none, first band at least 4 lines | none; minimum slack 4 lines and first band 20 lines at SRC_X 64, 1 and 21 lines at SRC_X 79 | `make eye`: `eye_rot90_linear_argb_shift` seed 3 (and `_x79`); not run by CI |
