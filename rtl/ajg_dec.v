@@ -428,7 +428,7 @@ module ajg_dec #(
   assign dec_err_old = dec_err_old_q;
 
   // IDLE
-  assign dec_idle = !(|dec_open_q) && !dec_left_w && !dec_valid_d1 && dec_fifo_empty_q &&
-      !dec_err_valid_q;
+  assign dec_idle = !(|dec_open_q) && !dec_left_w && !dec_valid_d1 &&
+      dec_fifo_empty_q && !dec_err_valid_q;
 
 endmodule
