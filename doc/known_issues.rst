@@ -176,16 +176,19 @@ Weaknesses found by reasoning
 * The testbench checks that no read of a band reaches AR before its event
   by address, so an early read of blocks that another latched band also
   needs would not be seen.
-* The CI run misses its 60-minute aim on two cores and the half-hour aim.
-  A clean-clone ``.ci/run`` with an empty HOME and environment under
-  ``taskset -c 0,1`` took 3,685 s (61.4 minutes), under the 90-minute
+* The CI run misses the half-hour aim on two cores. A clean-clone
+  ``.ci/run`` with an empty HOME and environment under ``taskset -c 0,1``
+  took 3,234 s (53.9 minutes), under the 60-minute aim and the 90-minute
   limit, while make signoff used the other six cores. Of that, the proofs
-  took 1,493 s, the regression 981 s, coverage 1,044 s (build 278 s) and
-  the mutants 108 s. The proofs are bound by the two scatter tasks over
-  NV12 and P010 bases (879 s and 615 s in that run), which are already at
-  their smallest size. The run was of the tree before the last documents
-  and the exact interrupt cycle of ``commit_recheck_at_latch``, which adds
-  no run time.
+  took 1,387 s, the regression 880 s, coverage 844 s (build 255 s) and the
+  mutants 84 s. The proofs are bound by the scatter tasks over NV12 and
+  P010 bases (820 s and 536 s in that run), which are already at their
+  smallest size. That run failed its mutant stage on row m89, whose drawn
+  line had been rewrapped. The line was restored and the row is killed
+  again by its test.
+* No test disables a slave while it holds for a pulse, so the disable arm
+  of the HOLD state in ajg_tgen_lock is the one line of that unit that
+  coverage does not reach.
 * The coverage build is made with OVERLAY = 1 only, so the register
   block's zero read-back of the overlay registers in the OVERLAY = 0 build
   (``ajg_cfg_ovl.v``, the ``!BUILT`` arm) counts as missed. That build runs
