@@ -1444,6 +1444,7 @@ task automatic run_test(string name, int seed);
     "active_last_line": test_active_last_line(seed);
     "commit_while_stopped": test_commit_while_stopped(seed);
     "reset_first_access": test_reset_first_access(seed);
+    "register_reset": test_register_reset(seed);
     "qos_levels": test_qos_levels(seed);
     "window_at_slot0": test_window_at_slot0(seed);
     "latch_line_move": test_latch_line_move(seed);

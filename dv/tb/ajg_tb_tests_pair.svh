@@ -6,6 +6,10 @@ localparam int PULSE_MARGIN = 16;  // cycles kept between a partner start or loc
 
 int frames_at_reset_b;
 
+// status, error and count registers that a run moves off their reset values
+localparam int STATUS_OFF_ZERO[7] = '{AJG_REG_STATUS, AJG_REG_INT_STATUS, AJG_REG_ERR_INFO, AJG_REG_ERR_ADDR_LO,
+                                     AJG_REG_FRAME_CRC, AJG_REG_UNDERFLOW_COUNT, AJG_REG_FRAME_COUNT};
+
 // PARTNER REGISTER ACCESS
 task automatic reg_write_b(int offset, bit [31:0] value);
   apb_b.write(12'(offset), value);
@@ -952,7 +956,7 @@ task automatic reset_with_access(bit write_first, int offset, bit [31:0] value, 
   longint release_cycle;
   logic [31:0] rdata;
   for (int i = 0; i < 20000 && mem.total_outstanding < 4; i++) @(posedge clk);
-  if (mem.total_outstanding == 0) tb_error("reset_first_access: no read outstanding at reset");
+  if (mem.total_outstanding == 0) tb_error("no read outstanding at reset");
   $display("[%0d] reset with %0d reads outstanding", cycle, mem.total_outstanding);
   rst_n <= 0;
   wait_cycles(3);
@@ -1019,6 +1023,103 @@ task automatic test_reset_first_access(int seed);
   reg_write(AJG_REG_CTRL, ctrl_value(1, 0));
   next_frame(report);
   if (irq_rises.size() == 0) tb_error("no FRAME_END interrupt with the INT_ENABLE written after reset");
+  clean_frames(1);
+endtask
+
+// REGISTER RESET VALUES
+// COLOR_DATA is left out, because its read returns a table entry and steps
+// COLOR_INDEX, and the tables are not reset.
+task automatic check_reset_values(string what);
+  for (int offset = 0; offset <= AJG_REG_OVL_HDR_PITCH; offset += 4) begin
+    bit [31:0] want;
+    if (!is_mapped(offset) || offset == AJG_REG_COLOR_DATA) continue;
+    case (offset)
+      AJG_REG_ID: want = {AJG_ID_MAGIC, AJG_ID_VERSION};
+      AJG_REG_CAPS: want = caps_value();
+      AJG_REG_STATUS: want = 1 << AJG_STATUS_IDLE;
+      default: want = 0;
+    endcase
+    reg_expect(offset, 32'hFFFF_FFFF, want, what);
+  end
+endtask
+
+function automatic bit [31:0] writable_mask(int offset);
+  case (offset)
+    AJG_REG_COLOR_TABLE: return COLOR_TABLE_MASK;
+    AJG_REG_COLOR_INDEX: return COLOR_INDEX_MASK;
+    AJG_REG_COLOR_DATA_B: return COLOR_DATA_B_MASK;
+    AJG_REG_COLOR_DATA: return 32'h0;
+    default: return rw_mask(offset);
+  endcase
+endfunction
+
+// Reset values from the random start state, and again after a reset in
+// mid-traffic that meets every writable bit set, a rejected commit, an AXI
+// error, an underflow and a frame count off zero. A read of SRC_W spans
+// that reset.
+task automatic test_register_reset(int seed);
+  regfile_t regs;
+  frame_report_t report;
+  longint first, deadline, addr, blocks[$];
+  bit [31:0] data;
+  int column, row;
+
+  init_bench(seed, 600_000);
+  mem.lat_min = 40;
+  mem.lat_max = 200;
+  mem.steal_pct = 30;
+  check_reset_values("after the first reset");
+
+  regs = small_config(FMT_ARGB8888, seed % 2, 1, 0);
+  regs[AJG_REG_CTRL/4][AJG_CTRL_BUF_SEL] = 1;
+  fill_image(regs, 1, seed);
+  start_block(regs);
+  next_frame(report);
+
+  // SLVERR in band 1
+  column = regs[AJG_REG_SRC_X/4] / 16 * 16 + 16;
+  row = regs[AJG_REG_SRC_Y/4] + regs[AJG_REG_SRC_H/4] / 2;
+  addr = element_address(regs, column, row) / 32 * 32;
+  frame_start(1, first);
+  mem.err_ranges.push_back('{addr, addr + 32, RESP_SLVERR});
+  mon.fill_allowed = 1;
+  next_frame(report, 1);
+  mem.err_ranges.delete();
+  if (!report.int_status[AJG_INT_AXI_ERROR])
+    tb_error($sformatf("register_reset: INT_STATUS 0x%02h after the SLVERR", report.int_status));
+
+  // band 0 held past its deadline
+  band0_blocks(regs, blocks);
+  frame_start(2, first);
+  deadline = first + window_de_offset(active_regs, 0, 0) - L_DEADLINE;
+  mem.watch_blocks(blocks, deadline + test_rng.range(20, 200));
+  next_frame(report, 1);
+  if (!report.int_status[AJG_INT_UNDERFLOW])
+    tb_error($sformatf("register_reset: INT_STATUS 0x%02h after the held band", report.int_status));
+  mon.fill_allowed = 0;
+
+  // every writable bit set and a rejected commit, ENABLE kept
+  frame_start(3, first);
+  for (int offset = 0; offset <= AJG_REG_OVL_HDR_PITCH; offset += 4)
+    if (writable_mask(offset) != 0) reg_write(offset, 32'hFFFF_FFFF);
+  commit_expect(0, "register_reset: all ones");
+  // OVL_EN is kept unseen without the overlay
+  for (int offset = 0; offset <= AJG_REG_OVL_HDR_PITCH; offset += 4)
+    if (writable_mask(offset) != 0)
+      reg_expect(offset, 32'hFFFF_FFFF, offset == AJG_REG_OVL_CTRL && !overlay_built ? 0 : writable_mask(offset),
+                 "all ones before the reset");
+  foreach (STATUS_OFF_ZERO[i]) begin
+    reg_read(STATUS_OFF_ZERO[i], data);
+    if (data == 0 || (STATUS_OFF_ZERO[i] == AJG_REG_STATUS && data == 1 << AJG_STATUS_IDLE))
+      tb_error($sformatf("register_reset: register 0x%03h reads 0x%08h before the reset", STATUS_OFF_ZERO[i], data));
+  end
+
+  wait_until(first + window_de_offset(active_regs, 30, 12) + test_rng.range(0, 400));
+  reset_with_access(0, AJG_REG_SRC_W, 0, data);
+  if (data !== 0) tb_error($sformatf("SRC_W read through the reset returned 0x%08h, expected 0", data));
+  check_reset_values("after a reset in mid-traffic");
+
+  start_block(regs);
   clean_frames(1);
 endtask
 
