@@ -176,16 +176,18 @@ Weaknesses found by reasoning
 * The testbench checks that no read of a band reaches AR before its event
   by address, so an early read of blocks that another latched band also
   needs would not be seen.
-* The CI run misses the half-hour aim on two cores. A clean-clone
-  ``.ci/run`` with an empty HOME and environment under ``taskset -c 0,1``
-  took 3,234 s (53.9 minutes), under the 60-minute aim and the 90-minute
-  limit, while make signoff used the other six cores. Of that, the proofs
-  took 1,387 s, the regression 880 s, coverage 844 s (build 255 s) and the
-  mutants 84 s. The proofs are bound by the scatter tasks over NV12 and
-  P010 bases (820 s and 536 s in that run), which are already at their
-  smallest size. That run failed its mutant stage on row m89, whose drawn
-  line had been rewrapped. The line was restored and the row is killed
-  again by its test.
+* The CI run misses the half-hour aim and the 60-minute aim on two cores.
+  A clean-clone ``.ci/run`` with an empty HOME and environment under
+  ``taskset -c 0,1``, with nothing else running, passed in 4,005 s (66.8
+  minutes), under the 90-minute limit. Of that, the proofs took 1,558 s,
+  the regression 1,135 s, coverage 1,157 s (build 334 s) and the mutants
+  96 s. The proofs are bound by the scatter tasks over NV12 and P010 bases,
+  which are already at their smallest size. An earlier two-core run of
+  the same stages took 3,234 s, with the proofs at 1,387 s, the regression
+  at 880 s and coverage at 844 s. Every stage was slower in this run, the
+  proofs included, and the regression and coverage had gained only the
+  register reset test (its three regression runs took 6 to 7 s each, and
+  its coverage run 7 s).
 * No test disables a slave while it holds for a pulse, so the disable arm
   of the HOLD state in ajg_tgen_lock is the one line of that unit that
   coverage does not reach.

@@ -158,14 +158,14 @@ timing, and checks the same targets over those bands.
 | identity tables | output equal to the stages off | equal for every stage combination, in the model (every code) and at the top level (every pixel and the CRC) | `make model-check`, `make test TEST=color_identity SEED=611` |
 | color table access during the window | waits only for cycles in which the table's RAMs are read for a pixel | every access completed in the cycle the rule gives; longest wait 4 cycles at cadence 33/50 and 66 at one pair every cycle | `make test TEST=color_wait SEED=651` |
 | color tables through a reset | no entry changes but a write that takes the RAMs in the cycle in which `rst_n` falls, and no table RAM pin moves between clock edges | 36 resets at 1 ps after an edge, at the falling edge and 1 ps before the next edge, against taken and waiting writes and reads of every table kind: every entry read back as written, no pin change between edges | `make test TEST=color_reset_phase SEED=663` (and 664) |
-| line and branch coverage | 90% | 98.6% of lines (889 of 902), 99.3% of branches (1,258 of 1,267) over the first seed of each small test, `random_shift_small` 702 and `random_overlay_small` 812 and 814 (92 runs); 123 of 123 cover points hit (every color stage combination with each set, refused accesses, table waits, clamped and rounded shifts, SHIFT writes around a latch event, tile-crossing slabs, 4 KB splits, the overlay's blend modes at each pixel and plane alpha, orientations, rectangle edges, bands and short bands, NV12 and P010 bases, shift, commits at the latch, errors, underflow and disable, and for TILE32C every coded length, raw blocks, overlay blocks, both decode errors, a header read error, header reads of the next band during a band's blocks, blocks issued after a later band failed, interleaved IDs at the decoder and its stalls among them), none waived; 844 s on 2 cores (build 255 s) | `make coverage` |
-| formal proofs | bank ownership, nothing lost or duplicated, mapping, tags; a table write never meets a pixel read of the same RAM, and the set in use cannot change inside a frame; the scatter under every bank shift; the decoder yields exactly 8 beats a block in order for any payload and never stalls; each CI proof at its smallest size, at most 10 minutes on one core | all proved in full (no bounded proof), the mapping for every row of the RGB and two-plane tables, the scatter for any shift of each bank and for overlay beats of any footprint and offset over RGB, NV12 and P010 bases, and the decoder at 2 IDs by k-induction, with its field select and base add cut free (the data of expanded beats is checked by simulation), every compressed block 8 beats in index order with its first beat's descriptor and a presented beat taken within 16 cycles; 18 CI runs in 1,387 s on 2 cores; three scatter tasks over 10 minutes on one core (923 s, 601 s and 598 s alone, see the known issues); the mapping at MAX_LINE 24, 32, 512 and 2160 in `make signoff` | `make formal`, `make formal-signoff` |
+| line and branch coverage | 90% | 98.6% of lines (889 of 902), 99.3% of branches (1,258 of 1,267) over the first seed of each small test, `random_shift_small` 702 and `random_overlay_small` 812 and 814 (93 runs); 123 of 123 cover points hit (every color stage combination with each set, refused accesses, table waits, clamped and rounded shifts, SHIFT writes around a latch event, tile-crossing slabs, 4 KB splits, the overlay's blend modes at each pixel and plane alpha, orientations, rectangle edges, bands and short bands, NV12 and P010 bases, shift, commits at the latch, errors, underflow and disable, and for TILE32C every coded length, raw blocks, overlay blocks, both decode errors, a header read error, header reads of the next band during a band's blocks, blocks issued after a later band failed, interleaved IDs at the decoder and its stalls among them), none waived; 1,157 s on 2 cores (build 334 s) | `make coverage` |
+| formal proofs | bank ownership, nothing lost or duplicated, mapping, tags; a table write never meets a pixel read of the same RAM, and the set in use cannot change inside a frame; the scatter under every bank shift; the decoder yields exactly 8 beats a block in order for any payload and never stalls; each CI proof at its smallest size, at most 10 minutes on one core | all proved in full (no bounded proof), the mapping for every row of the RGB and two-plane tables, the scatter for any shift of each bank and for overlay beats of any footprint and offset over RGB, NV12 and P010 bases, and the decoder at 2 IDs by k-induction, with its field select and base add cut free (the data of expanded beats is checked by simulation), every compressed block 8 beats in index order with its first beat's descriptor and a presented beat taken within 16 cycles; 18 CI runs in 1,558 s on 2 cores; three scatter tasks over 10 minutes on one core (923 s, 601 s and 598 s alone, see the known issues); the mapping at MAX_LINE 24, 32, 512 and 2160 in `make signoff` | `make formal`, `make formal-signoff` |
 | mutants | 30, at most two waived | 80 rows: 58 killed, each by its test on its mutated copy in every CI run; 21 proved equivalent, whose proofs all passed in `make signoff` (960 s at 5 jobs), while CI checks that each still finds its line, builds and has its proof file; 1 waived (a reset value that is loaded before use) | `make mutants`, `make mutant-proofs` |
 | sign-off run | every part passes | PASS in 2,100 s at 5 jobs on 6 cores while a two-core CI run used the other two: `make eye` 1,139 s (24 passed and the 2 listed LINEAR NV12 and P010 failures, every figure above reproduced), `make formal-signoff` 1 s (4 runs), `make mutant-proofs` 960 s (21 proved) | `make signoff` |
 | clock, full size (MAX_LINE 2160) | 450 MHz at the slow corner | met: worst setup slack +95.5 ps with an ideal clock and +71.7 ps by the synthesizer's layout estimate (see the known issues); 194,493 cells, 166 RAM macros (112 fakeram7_2048x39, 32 fakeram7_128x64, 12 fakeram7_256x32, 10 fakeregfile_32x46); the decoder 26,696 cells and 3,842 um2, the walker with its header unit 16,169 cells and 5,422 um2 (8 of the fakeram7_128x64 macros); the base layer's reader 19,787 cells; the base layer's converter, built without the un-premultiply, 5,277 cells and 830 um2 against the overlay's 10,220 cells and 1,502 um2; the register block, whose commit checks judge each apply in its own cycle, +228.2 ps | `make synth` |
 | layout at a 512-pixel maximum line | routed, no DRC, no negative slack at WC and BC, equivalent to the RTL | every net routed, no router DRC violation; setup +88.5 ps and hold +38.9 ps at WC, setup +707.8 ps and hold +15.2 ps at BC, every arc timed; every output held at least 50 ps after the edge for the receiving register (minimum output delay -50 ps), worst output hold slack +495.8 ps at WC, on the pixel data, and +249.5 ps at BC, on the APB response; 308,506 cells with 94 macros; each of the twelve units' synthesized netlists (the decoder included), the second netlist of the overlay's reader, and both converters, each against the RTL at its own UNPREMULT, proved equal to its RTL (at most 35 s, the color unit), and the routed netlist to the synthesized one; the MAX_LINE 512 synthesis itself misses the clock with an ideal clock (-80.4 ps, +0.8 ps by its estimate, see the known issues) | `make pnr` |
 | gate-level test | every control output known after reset from X, one top-level test passes | all nine control outputs known from the first reset on; rot90_small_linear seed 1 passes on the synthesized MAX_LINE 512 netlist, with a delay of 37 cycles on every line of its three frames, and so does comp_orient seed 901 (TILE32C in every orientation with both formats, 32 frames, beats equal to the model's count), both with RAM models whose read data is unknown after an edge without a read | `make gls` (and `make gls GLS_TEST=comp_orient GLS_SEED=901`) |
-| CI run time | at most 60 minutes on 2 cores (the work order's aim for now), under 90 minutes on 2 cores, about half an hour | 2 cores (`taskset -c 0,1`, clean clone, empty HOME and environment, make signoff on the other cores): 3,234 s (53.9 min), of which packages 7 s, lint, synthesis read and model checks 32 s, proofs 1,387 s (43%), regression 880 s (27%), coverage 844 s (26%), mutants 84 s (3%); that run failed one mutant row, m89, whose line it could not find, which was then restored and killed again (`make mutants`); see the known issues | `.ci/run` (`make check`) |
+| CI run time | at most 60 minutes on 2 cores (the work order's aim for now), under 90 minutes on 2 cores, about half an hour | 2 cores (`taskset -c 0,1`, clean clone, empty HOME and environment, nothing else running): PASS in 4,005 s (66.8 min), missing the 60-minute and half-hour aims, of which packages 13 s, lint, synthesis read and model checks 45 s, proofs 1,558 s (39%), regression 1,135 s (28%), coverage 1,157 s (29%), mutants 96 s (2%); see the known issues | `.ci/run` (`make check`) |
 
 ## Known issues
 
